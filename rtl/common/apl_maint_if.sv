@@ -1,0 +1,60 @@
+// Bank maintenance port
+
+interface apl_maint_if #(
+    parameter int unsigned ADDR_W = 8,
+    parameter int unsigned DATA_W = 8
+);
+
+  import apl_pkg::*;
+
+  // Request, granted only in a cycle the lookup slot leaves free
+  logic                              req_valid;
+  logic                              req_ready;
+  apl_maint_op_e                     req_op;
+  logic          [       ADDR_W-1:0] req_addr;
+  logic          [       DATA_W-1:0] req_data;
+  logic          [MaintTagWidth-1:0] req_tag;
+
+  // Response, in request order, for reads, writes and stages alike
+  logic                              rsp_valid;
+  apl_maint_op_e                     rsp_op;
+  logic          [MaintTagWidth-1:0] rsp_tag;
+  logic          [       DATA_W-1:0] rsp_data;
+  apl_ecc_e                          rsp_ecc;
+
+  // Staged commit word
+  logic                              staged;
+  logic                              commit_done;
+
+  modport engine(
+      output req_valid,
+      input req_ready,
+      output req_op,
+      output req_addr,
+      output req_data,
+      output req_tag,
+      input rsp_valid,
+      input rsp_op,
+      input rsp_tag,
+      input rsp_data,
+      input rsp_ecc,
+      input staged,
+      input commit_done
+  );
+  modport bank(
+      input req_valid,
+      output req_ready,
+      input req_op,
+      input req_addr,
+      input req_data,
+      input req_tag,
+      output rsp_valid,
+      output rsp_op,
+      output rsp_tag,
+      output rsp_data,
+      output rsp_ecc,
+      output staged,
+      output commit_done
+  );
+
+endinterface

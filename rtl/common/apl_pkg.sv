@@ -1,0 +1,486 @@
+// Antipolo-LPM package
+
+package apl_pkg;
+
+  // Build selection
+`ifdef APL_BUILD_SMALL
+  localparam int unsigned VrfCount = 2;
+  localparam int unsigned NodeDepth[1:14] = '{
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64,
+      64
+  };
+  localparam int unsigned ResultDepth = 512;
+  localparam int unsigned HostBuckets = 16;
+  localparam int unsigned NextHopDepth = 256;
+  localparam int unsigned EcmpGroups = 16;
+  localparam int unsigned EcmpMaxBuckets = 64;
+  localparam int unsigned AclGroups = 2;
+  localparam int unsigned AclBuckets = 8;
+  localparam int unsigned AclRules = 64;
+  localparam int unsigned AclOverflow = 8;
+`elsif APL_BUILD_SCALE16
+  localparam int unsigned VrfCount = 16;
+  localparam int unsigned NodeDepth[1:14] = '{
+      1024,
+      1024,
+      2048,
+      2048,
+      8192,
+      4096,
+      1024,
+      1024,
+      1024,
+      1024,
+      1024,
+      1024,
+      1024,
+      1024
+  };
+  localparam int unsigned ResultDepth = 16384;
+  localparam int unsigned HostBuckets = 128;
+  localparam int unsigned NextHopDepth = 4096;
+  localparam int unsigned EcmpGroups = 256;
+  localparam int unsigned EcmpMaxBuckets = 256;
+  localparam int unsigned AclGroups = 8;
+  localparam int unsigned AclBuckets = 32;
+  localparam int unsigned AclRules = 512;
+  localparam int unsigned AclOverflow = 8;
+`else
+  localparam int unsigned VrfCount = 256;
+  localparam int unsigned NodeDepth[1:14] = '{
+      16384,
+      16384,
+      32768,
+      32768,
+      131072,
+      65536,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384
+  };
+  localparam int unsigned ResultDepth = 262144;
+  localparam int unsigned HostBuckets = 2048;
+  localparam int unsigned NextHopDepth = 65536;
+  localparam int unsigned EcmpGroups = 4096;
+  localparam int unsigned EcmpMaxBuckets = 256;
+  localparam int unsigned AclGroups = 8;
+  localparam int unsigned AclBuckets = 512;
+  localparam int unsigned AclRules = 8192;
+  localparam int unsigned AclOverflow = 128;
+`endif
+
+  // Helpers
+  function automatic int unsigned width_of(input int unsigned count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
+
+  function automatic int unsigned max_node_depth();
+    int unsigned result = 0;
+    for (int stage = 1; stage <= 14; stage++) begin
+      if (NodeDepth[stage] > result) result = NodeDepth[stage];
+    end
+    return result;
+  endfunction
+
+  // Extended Hamming code: r check bits with 2**r >= data + r + 1, plus overall parity
+  function automatic int unsigned secded_check_bits(input int unsigned data_width);
+    int unsigned hamming = 1;
+    while ((1 << hamming) < data_width + hamming + 1) hamming++;
+    return hamming + 1;
+  endfunction
+
+  // Trie geometry
+  localparam int unsigned Stages = 14;
+  localparam int unsigned Ipv4LastStage = 6;
+  localparam int unsigned Ipv6LastStage = 14;
+  localparam int unsigned Stride = 4;
+  localparam int unsigned InternalBits = 15;
+  localparam int unsigned ExternalBits = 16;
+  localparam int unsigned RootSpan = 256;
+
+  // Field widths
+  localparam int unsigned TagWidth = 16;
+  localparam int unsigned VrfFieldWidth = 10;
+  localparam int unsigned AddrWidth = 128;
+  localparam int unsigned PortWidth = 16;
+  localparam int unsigned FlowHashWidth = 16;
+  localparam int unsigned EpochWidth = 2;
+  localparam int unsigned Epochs = 4;
+  localparam int unsigned VrfWidth = width_of(VrfCount);
+  localparam int unsigned NodePtrWidth = width_of(max_node_depth());
+  localparam int unsigned ResultPtrWidth = width_of(ResultDepth);
+  localparam int unsigned NextHopWidth = 16;
+  localparam int unsigned NextHopDataWidth = 32;
+  localparam int unsigned GroupWidth = width_of(EcmpGroups);
+  localparam int unsigned PoolWords = (EcmpGroups + 8) * 32;
+  localparam int unsigned PoolPtrWidth = width_of(PoolWords);
+  localparam int unsigned BucketsPerWord = 8;
+  localparam int unsigned MemberCountWidth = 9;
+  localparam int unsigned RuleIdWidth = 13;
+  localparam int unsigned PolicerWidth = 12;
+  localparam int unsigned CounterWidth = 14;
+  localparam int unsigned RangeEntries = 64;
+  localparam int unsigned RangeLabels = 16;
+  localparam int unsigned AclKeyWidth = 320;
+  localparam int unsigned TableIdWidth = 6;
+  localparam int unsigned MaintTagWidth = 8;
+  localparam int unsigned SeqWidth = 16;
+  localparam int unsigned TableAddrWidth = 20;
+  localparam int unsigned ScrubIntervalWidth = 16;
+
+  // Table depths
+  localparam int unsigned RootDepth = VrfCount * 2 * RootSpan;
+  localparam int unsigned ShortADepth = VrfCount * 2;
+  localparam int unsigned ShortBDepth = VrfCount * 2 * 16;
+  localparam int unsigned RootAddrWidth = width_of(RootDepth);
+  localparam int unsigned ShortAAddrWidth = width_of(ShortADepth);
+  localparam int unsigned ShortBAddrWidth = width_of(ShortBDepth);
+
+  // Pipeline schedule, in cycles after the intake register (cycle 0)
+  localparam int unsigned StepCycles = 2;
+  localparam int unsigned BankReadLatency = 2;
+  localparam int unsigned RootReadCycle = 0;
+  localparam int unsigned FirstNodeReadCycle = RootReadCycle + StepCycles;
+  localparam int unsigned ResultReadCycle = FirstNodeReadCycle + Stages * StepCycles;
+  localparam int unsigned GroupReadCycle = ResultReadCycle + StepCycles;
+  localparam int unsigned BucketReadCycle = GroupReadCycle + StepCycles;
+  localparam int unsigned NextHopReadCycle = BucketReadCycle + StepCycles;
+  localparam int unsigned LastReadCycle = NextHopReadCycle;
+  localparam int unsigned MergeCycle = NextHopReadCycle + BankReadLatency;
+  localparam int unsigned OutputCycle = MergeCycle + 1;
+  // From the request handshake to the result's first cycle on m_axis_res
+  localparam int unsigned LookupLatency = OutputCycle + 2;
+  localparam int unsigned OutputFifoDepth = 64;
+
+  function automatic int unsigned node_read_cycle(input int unsigned stage);
+    return FirstNodeReadCycle + (stage - 1) * StepCycles;
+  endfunction
+
+  // Table identifiers, used by commit tokens, audit commands and the error log
+  typedef logic [TableIdWidth-1:0] apl_table_t;
+
+  localparam apl_table_t TableRoot = 6'd0;
+  localparam apl_table_t TableShortA = 6'd1;
+  localparam apl_table_t TableShortB = 6'd2;
+  localparam apl_table_t TableNode1 = 6'd3;
+  localparam apl_table_t TableNode14 = 6'd16;
+  localparam apl_table_t TableResult = 6'd17;
+  localparam apl_table_t TableHostWay0 = 6'd18;
+  localparam apl_table_t TableHostWay1 = 6'd19;
+  localparam apl_table_t TableGroup = 6'd20;
+  localparam apl_table_t TableBucket = 6'd21;
+  localparam apl_table_t TableNextHop = 6'd22;
+  localparam apl_table_t TableRule = 6'd23;
+  localparam apl_table_t TableAclBucket0 = 6'd24;
+  localparam apl_table_t TableAclBucket15 = 6'd39;
+  localparam apl_table_t TableSrcRange = 6'd40;
+  localparam apl_table_t TableDstRange = 6'd41;
+  localparam apl_table_t TableOverflow = 6'd42;
+  localparam apl_table_t TableNone = 6'd63;
+
+  function automatic apl_table_t node_table(input int unsigned stage);
+    return TableNode1 + apl_table_t'(stage - 1);
+  endfunction
+
+  // Lookup request, one per AXI4-Stream beat
+  localparam int unsigned RequestWidth = 384;
+
+  typedef enum logic {
+    FamilyIpv4 = 1'b0,
+    FamilyIpv6 = 1'b1
+  } apl_family_e;
+
+  typedef struct packed {
+    logic [23:0]              reserved_high;
+    logic [FlowHashWidth-1:0] flow_hash;
+    logic [2:0]               reserved_flags;
+    logic                     ingress_port;
+    logic [5:0]               tcp_flags;
+    logic [5:0]               dscp;
+    logic [7:0]               protocol;
+    logic [PortWidth-1:0]     dst_port;
+    logic [PortWidth-1:0]     src_port;
+    logic [AddrWidth-1:0]     dst_addr;
+    logic [AddrWidth-1:0]     src_addr;
+    logic [4:0]               reserved_low;
+    apl_family_e              family;
+    logic [VrfFieldWidth-1:0] vrf;
+    logic [TagWidth-1:0]      tag;
+  } apl_request_t;
+
+  // Lookup result, one per AXI4-Stream beat
+  localparam int unsigned ResultWidth = 128;
+
+  typedef enum logic [1:0] {
+    ActionForward = 2'd0,
+    ActionDrop    = 2'd1,
+    ActionTrap    = 2'd2
+  } apl_action_e;
+
+  typedef enum logic [3:0] {
+    ReasonNextHop        = 4'd0,
+    ReasonEcc            = 4'd1,
+    ReasonAclDeny        = 4'd2,
+    ReasonAclTrap        = 4'd3,
+    ReasonBadVrf         = 4'd4,
+    ReasonRouteMiss      = 4'd5,
+    ReasonGroupInvalid   = 4'd6,
+    ReasonNextHopInvalid = 4'd7
+  } apl_reason_e;
+
+  typedef struct packed {
+    logic [3:0]                  reserved_counter;
+    logic                        counter_valid;
+    logic [CounterWidth-1:0]     counter;
+    logic                        policer_valid;
+    logic [PolicerWidth-1:0]     policer;
+    logic [NextHopDataWidth-1:0] next_hop_data;
+    logic [2:0]                  reserved_rule;
+    logic [RuleIdWidth-1:0]      rule_id;
+    logic [NextHopWidth-1:0]     next_hop;
+    logic [6:0]                  reserved_flags;
+    logic                        ecmp;
+    logic                        host_hit;
+    logic                        acl_hit;
+    apl_reason_e                 reason;
+    apl_action_e                 action;
+    logic [TagWidth-1:0]         tag;
+  } apl_result_t;
+
+  // Trie words
+  typedef struct packed {
+    logic                    valid;
+    logic [NodePtrWidth-1:0] child;
+  } apl_root_word_t;
+
+  typedef struct packed {
+    logic [ResultPtrWidth-1:0] result_base;
+    logic [InternalBits-1:0]   internal;
+  } apl_short_word_t;
+
+  typedef struct packed {
+    logic [ResultPtrWidth-1:0] result_base;
+    logic [NodePtrWidth-1:0]   child_base;
+    logic [ExternalBits-1:0]   external;
+    logic [InternalBits-1:0]   internal;
+  } apl_node_word_t;
+
+  typedef enum logic {
+    RouteNextHop = 1'b0,
+    RouteGroup   = 1'b1
+  } apl_route_kind_e;
+
+  typedef struct packed {
+    apl_route_kind_e         kind;
+    logic [NextHopWidth-1:0] index;
+  } apl_route_word_t;
+
+  // ECMP and next-hop words
+  typedef struct packed {
+    logic [PoolPtrWidth-1:0]     bucket_base;
+    logic [MemberCountWidth-1:0] members;
+    logic                        wide;
+    logic                        valid;
+  } apl_group_word_t;
+
+  typedef logic [BucketsPerWord-1:0][NextHopWidth-1:0] apl_bucket_word_t;
+
+  typedef struct packed {
+    logic [NextHopDataWidth-1:0] data;
+    apl_action_e                 action;
+    logic                        valid;
+  } apl_next_hop_word_t;
+
+  // ACL rule action
+  typedef enum logic [1:0] {
+    AclPermit   = 2'd0,
+    AclDeny     = 2'd1,
+    AclRedirect = 2'd2,
+    AclTrap     = 2'd3
+  } apl_acl_action_e;
+
+  typedef struct packed {
+    logic                    counter_valid;
+    logic [CounterWidth-1:0] counter;
+    logic                    policer_valid;
+    logic [PolicerWidth-1:0] policer;
+    logic [NextHopWidth-1:0] redirect;
+    apl_acl_action_e         action;
+  } apl_acl_action_t;
+
+  // ACL key, most significant field first
+  typedef struct packed {
+    logic [RangeLabels-1:0]   dst_labels;
+    logic [RangeLabels-1:0]   src_labels;
+    logic                     ingress_port;
+    logic [5:0]               tcp_flags;
+    logic [5:0]               dscp;
+    logic [7:0]               protocol;
+    logic [AddrWidth-1:0]     dst_addr;
+    logic [AddrWidth-1:0]     src_addr;
+    logic [VrfFieldWidth-1:0] vrf;
+    apl_family_e              family;
+  } apl_acl_key_t;
+
+  // Range table entry
+  typedef struct packed {
+    logic                   valid;
+    logic [PortWidth-1:0]   boundary;
+    logic [RangeLabels-1:0] labels;
+  } apl_range_entry_t;
+
+  // Maintenance port
+  typedef enum logic [1:0] {
+    MaintRead  = 2'd0,
+    MaintWrite = 2'd1,
+    MaintStage = 2'd2
+  } apl_maint_op_e;
+
+  typedef enum logic [1:0] {
+    EccClean         = 2'd0,
+    EccCorrected     = 2'd1,
+    EccUncorrectable = 2'd2
+  } apl_ecc_e;
+
+  typedef enum logic [1:0] {
+    SourceLookup = 2'd0,
+    SourceMaint  = 2'd1,
+    SourceScrub  = 2'd2
+  } apl_error_source_e;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      double_error;
+    apl_error_source_e         source;
+    logic [TableAddrWidth-1:0] addr;
+  } apl_bank_error_t;
+
+  // Commit token, injected in an entry slot with no lookup
+  typedef struct packed {
+    logic       valid;
+    apl_table_t table_id;
+    logic       epoch_advance;
+  } apl_token_t;
+
+  // Walk hand-off from the front end to the root stage
+  typedef struct packed {
+    logic                     valid;
+    logic [EpochWidth-1:0]    epoch;
+    logic [TagWidth-1:0]      tag;
+    logic [VrfWidth-1:0]      vrf;
+    logic                     bad_vrf;
+    apl_family_e              family;
+    logic [AddrWidth-1:0]     key;
+    logic [FlowHashWidth-1:0] flow_hash;
+  } apl_lookup_t;
+
+  // Walk hand-off from stage 14 to the result stage
+  typedef struct packed {
+    logic                      valid;
+    logic [EpochWidth-1:0]     epoch;
+    logic [TagWidth-1:0]       tag;
+    logic                      bad_vrf;
+    logic [FlowHashWidth-1:0]  flow_hash;
+    logic                      route_hit;
+    logic [ResultPtrWidth-1:0] result_ptr;
+    logic                      ecc_error;
+  } apl_walk_result_t;
+
+  // Side results that meet the walk at the result stage
+  typedef struct packed {
+    logic            hit;
+    apl_route_word_t route;
+    logic            ecc_error;
+  } apl_host_result_t;
+
+  typedef struct packed {
+    logic                   hit;
+    logic [RuleIdWidth-1:0] rule_id;
+    apl_acl_action_t        action;
+    logic                   ecc_error;
+  } apl_acl_result_t;
+
+  // Allocators
+  localparam int unsigned SizeClassWidth = 3;
+  localparam int unsigned AllocatorIdWidth = 5;
+  localparam int unsigned BlockAddrWidth = 20;
+
+  typedef struct packed {
+    logic [AllocatorIdWidth-1:0] allocator;
+    logic [BlockAddrWidth-1:0]   addr;
+    logic [SizeClassWidth-1:0]   size_class;
+  } apl_free_t;
+
+  // Commands and completions
+  typedef enum logic [7:0] {
+    OpNop          = 8'h00,
+    OpFence        = 8'h01,
+    OpRouteInsert  = 8'h10,
+    OpRouteReplace = 8'h11,
+    OpRouteDelete  = 8'h12,
+    OpNextHopWrite = 8'h20,
+    OpGroupCreate  = 8'h21,
+    OpGroupDelete  = 8'h22,
+    OpMemberAdd    = 8'h23,
+    OpMemberRemove = 8'h24,
+    OpMemberSwap   = 8'h25,
+    OpRuleInsert   = 8'h30,
+    OpRuleDelete   = 8'h31,
+    OpGroupPattern = 8'h32,
+    OpRangeWrite   = 8'h33,
+    OpRangeSwap    = 8'h34,
+    OpAuditRead    = 8'h40,
+    OpAuditWrite   = 8'h41,
+    OpAuditRepair  = 8'h42
+  } apl_opcode_e;
+
+  typedef enum logic [3:0] {
+    StatusOk                = 4'd0,
+    StatusExists            = 4'd1,
+    StatusNotFound          = 4'd2,
+    StatusUnsupportedLength = 4'd3,
+    StatusTableFull         = 4'd4,
+    StatusGroupNotEmpty     = 4'd5,
+    StatusEccError          = 4'd6,
+    StatusBadCommand        = 4'd7,
+    StatusNotRepaired       = 4'd8
+  } apl_status_e;
+
+  localparam int unsigned DescriptorBytes = 128;
+  localparam int unsigned DescriptorWidth = DescriptorBytes * 8;
+  localparam int unsigned CompletionBytes = 32;
+  localparam int unsigned CompletionWidth = CompletionBytes * 8;
+
+  typedef struct packed {
+    logic [127:0]        data;
+    logic [97:0]         reserved;
+    apl_ecc_e            ecc;
+    apl_status_e         status;
+    apl_opcode_e         opcode;
+    logic [SeqWidth-1:0] seq;
+  } apl_completion_t;
+
+  typedef enum logic [1:0] {
+    GrantOk      = 2'd0,
+    GrantPending = 2'd1,
+    GrantFull    = 2'd2
+  } apl_grant_e;
+
+endpackage
