@@ -16,6 +16,7 @@ interface apl_alloc_if #(
   logic                            grant_valid;
   apl_grant_e                      grant_status;
   logic       [        ADDR_W-1:0] grant_addr;
+  logic                            grant_reserve;
 
   // Free
   logic                            free_valid;
@@ -31,6 +32,7 @@ interface apl_alloc_if #(
       input grant_valid,
       input grant_status,
       input grant_addr,
+      input grant_reserve,
       output free_valid,
       input free_ready,
       output free_addr,
@@ -44,6 +46,7 @@ interface apl_alloc_if #(
       output grant_valid,
       output grant_status,
       output grant_addr,
+      output grant_reserve,
       input free_valid,
       output free_ready,
       input free_addr,

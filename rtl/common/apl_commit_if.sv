@@ -14,6 +14,7 @@ interface apl_commit_if;
   logic            req_ready;
   apl_table_t      req_table;
   logic            req_unlinks;
+  logic            req_last;
   apl_completion_t req_completion;
 
   modport engine(

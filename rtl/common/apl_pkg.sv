@@ -193,6 +193,7 @@ package apl_pkg;
   localparam apl_table_t TableSrcRange = 6'd40;
   localparam apl_table_t TableDstRange = 6'd41;
   localparam apl_table_t TableOverflow = 6'd42;
+  localparam apl_table_t TableHostStash = 6'd43;
   localparam apl_table_t TableNone = 6'd63;
 
   function automatic apl_table_t node_table(input int unsigned stage);
@@ -361,8 +362,9 @@ package apl_pkg;
 
   typedef enum logic [1:0] {
     SourceLookup = 2'd0,
-    SourceMaint  = 2'd1,
-    SourceScrub  = 2'd2
+    SourceMaint = 2'd1,
+    SourceScrub = 2'd2,
+    SourceAllocator = 2'd3
   } apl_error_source_e;
 
   typedef struct packed {
@@ -417,7 +419,11 @@ package apl_pkg;
     logic                   ecc_error;
   } apl_acl_result_t;
 
-  // Allocators
+  // Allocators: node banks 1 to 14 are allocators 0 to 13
+  localparam int unsigned ResultAllocator = Stages;
+  localparam int unsigned BucketAllocator = Stages + 1;
+  localparam int unsigned RuleAllocator = Stages + 2;
+  localparam int unsigned Allocators = Stages + 3;
   localparam int unsigned SizeClassWidth = 3;
   localparam int unsigned AllocatorIdWidth = 5;
   localparam int unsigned BlockAddrWidth = 20;
@@ -462,6 +468,20 @@ package apl_pkg;
     StatusBadCommand        = 4'd7,
     StatusNotRepaired       = 4'd8
   } apl_status_e;
+
+  // Engines, in the order the commit sequencer numbers them
+  localparam int unsigned EngineIdWidth = 2;
+  localparam int unsigned Engines = 4;
+  localparam logic [EngineIdWidth-1:0] EngineDispatcher = 2'd0;
+  localparam logic [EngineIdWidth-1:0] EngineRoute = 2'd1;
+  localparam logic [EngineIdWidth-1:0] EngineEcmp = 2'd2;
+  localparam logic [EngineIdWidth-1:0] EngineAcl = 2'd3;
+
+  // Queue depths
+  localparam int unsigned CommandQueueDepth = 32;
+  localparam int unsigned CompletionQueueDepth = 64;
+  localparam int unsigned DeferredFreeDepth = 64;
+  localparam int unsigned ErrorLogDepth = 16;
 
   localparam int unsigned DescriptorBytes = 128;
   localparam int unsigned DescriptorWidth = DescriptorBytes * 8;

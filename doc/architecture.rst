@@ -1,0 +1,830 @@
+Antipolo-LPM architecture
+=========================
+
+Antipolo-LPM is a route and ACL lookup engine with one clock (360 MHz on ASAP7), one synchronous
+active-low reset and a lookup pipeline that takes one request per cycle and, while the result port
+is ready, returns every result 41 cycles after its request. Three update engines change the tables
+between lookups. They use only the bank cycles that lookups leave free, and every change that a
+lookup can observe reaches the pipeline as a single commit that travels with the lookups. The
+ports, registers, command formats and statuses are specified in :doc:`interface`. This document
+describes the units behind them.
+
+.. code-block:: text
+
+     s_axis_req                                                                 m_axis_res
+         |                                                                           ^
+         v          apl_entry_if                    apl_route_if                     |
+    +-----------+    +------------+    +--------------+    +--------------+    +--------+
+    | front end |--->| root stage |--->| walk stages  |--->| result stage |--->| output |
+    | intake,   |    | root,      |    | 1 to 14, one |    | result, ECMP,|    | FIFO   |
+    | credits,  |    | short-A,   |    | node bank    |    | next hop,    |    +--------+
+    | epoch,    |    | short-B    |    | each         |    | merge        |         |
+    | ranges    |    +------------+    +--------------+    +--------------+         |
+    +-----------+                                            ^     ^     |          |
+       |  |  ^ ^       +-------------------------------+     |     |     |          |
+       |  +--|-|------>| host table, two ways, stash   |-----+     |     |          |
+       |     | |       +-------------------------------+           |     |          |
+       +-----|-|------>| ACL key, groups, overflow,    |-----------+     |          |
+             | |       | priority, rule table          |  apl_side_if    |          |
+             | |       +-------------------------------+                 |          |
+             | +------------------- apl_epoch_if (retire) ---------------+          |
+             +-------------------------- apl_credit_if (credit return) -------------+
+
+    s_axi ---> command queue ---> dispatcher ---+---> route engine ---+
+                                                +---> ACL engine -----+---> commit sequencer,
+                                                +---> ECMP manager ---+     epoch unit,
+                                                           |                deferred-free queue
+                                                           v                   |           |
+                                               allocators (apl_alloc_if)       |           |
+    s_axi <--- completion queue <----------------------------------------------+           |
+                                                             front end <-- apl_token_if ---+
+
+    s_axil <--> registers, error log ---> irq
+
+Every table RAM sits in a table bank (``apl_table_bank``) that gives the lookup pipeline a
+fixed-timing port (``apl_lookup_if``) and the owning engine a maintenance port
+(``apl_maint_if``).
+
+Units and interfaces
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Unit
+     - Function
+     - Interfaces
+   * - Request front end
+     - Intake register, output credits, epoch stamp and per-epoch counters, commit token
+       injection, source and destination port range matchers, range-table copy on commit
+     - ``apl_entry_if`` source, ``apl_token_if`` entry, ``apl_credit_if`` sink, ``apl_epoch_if``
+       counter
+   * - Root stage
+     - Reads root block, short-A and short-B
+     - ``apl_entry_if`` sink, three ``apl_lookup_if`` stage ports
+   * - Walk stage (14 instances)
+     - Reads one node bank, carries the best result forward
+     - ``apl_lookup_if`` stage port, ``apl_route_if`` source at stage 14
+   * - Result stage
+     - Reads result table, group descriptors, bucket pool and next-hop table, merges the outcome,
+       retires the epoch count, pushes the output FIFO
+     - ``apl_route_if`` sink, ``apl_side_if`` merge, four ``apl_lookup_if`` stage ports,
+       ``apl_epoch_if`` retire source, ``apl_credit_if`` source
+   * - IPv6 host table
+     - Hashes, reads two ways, compares with the stash
+     - ``apl_side_if`` host source, two ``apl_lookup_if`` stage ports
+   * - ACL groups
+     - Builds the key, hashes it per group, reads and compares the bucket tables, compares the
+       overflow array, resolves priority, reads the rule table
+     - ``apl_side_if`` ACL source, ``apl_lookup_if`` per bucket table and for the rule table
+   * - Route engine
+     - Route insert, replace and delete, host-table updates, audits of its tables
+     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 15 allocators,
+       ``apl_commit_if`` engine
+   * - ACL engine
+     - Rule insert and delete, group patterns, range tables, audits of its tables
+     - ``apl_maint_if`` engine per table, ``apl_commit_if`` engine
+   * - ECMP manager
+     - Next-hop writes, group and member commands, audits of its tables
+     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
+       ``apl_commit_if`` engine
+   * - Allocators
+     - Buddy allocation and free for node banks, result table and bucket pool
+     - ``apl_alloc_if`` allocator
+   * - Commit sequencer and epoch unit
+     - Grants commits in queue order, injects tokens, posts completions, keeps the deferred-free
+       queue
+     - ``apl_commit_if`` sequencer, ``apl_token_if`` sequencer, ``apl_epoch_if`` observer
+   * - Control
+     - AXI4 command and completion queues, dispatcher, AXI4-Lite registers, error log, interrupt
+     - flat ports of ``apl_top``
+
+Every bank also drives an error sideband (``apl_bank_error_t``) to the error log and an
+``init_done`` flag.
+
+Lookup pipeline
+---------------
+
+Cycle 0 is the intake register, the cycle after the request handshake on ``s_axis_req``. Every
+table step takes two cycles. A bank latches its address at the end of its read cycle c, the
+corrected data is registered at the end of c+1, and in cycle c+2 the stage logic selects bitmap
+bits, counts them, adds the base and drives the next bank's address in that same cycle. Each table
+is read by a lookup at most once, in a fixed cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Table or step
+     - Read cycle
+     - Read by
+   * - Root block, short-A, short-B
+     - 0
+     - every lookup with a good VRF
+   * - Node bank s (s = 1 to 14)
+     - 2s
+     - lookups whose walk reaches stage s
+   * - Source and destination range matchers (flops)
+     - 0
+     - every lookup
+   * - ACL bucket tables, all groups
+     - 26
+     - every lookup
+   * - Host table ways 0 and 1
+     - 26
+     - IPv6 lookups with a good VRF
+   * - ACL overflow array (flops)
+     - 27
+     - every lookup
+   * - Host stash (flops)
+     - 28
+     - IPv6 lookups with a good VRF
+   * - Result table
+     - 30
+     - lookups with a walk match and no host hit
+   * - ECMP group descriptor
+     - 32
+     - lookups whose route is a group
+   * - Rule table
+     - 34
+     - lookups with an ACL hit
+   * - ECMP bucket pool
+     - 34
+     - lookups whose group is valid
+   * - Next-hop table
+     - 36
+     - lookups with a selected next-hop index in range
+   * - Merge
+     - 38
+     - none
+   * - Output FIFO push
+     - 39
+     - none
+
+The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
+hashes are formed before cycle 26, and the bucket candidates are resolved by priority in cycles 28
+to 33. The host hash is formed in the cycles before 26, and the host
+result reaches the result stage in cycle 30. Cycle 36 is the last table read, and a lookup leaves
+its epoch count there.
+
+The latency budget, from the request handshake to the first cycle of the result on
+``m_axis_res`` with an empty FIFO, is the sum below (``LookupLatency`` in ``apl_pkg``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Step
+     - Cycles
+   * - Handshake to intake register
+     - 1
+   * - Root stage
+     - 2
+   * - Walk stages 1 to 14
+     - 28
+   * - Result table
+     - 2
+   * - ECMP group and bucket
+     - 4
+   * - Next-hop table
+     - 2
+   * - Merge and output register
+     - 2
+   * - Total
+     - 41
+
+Both families take 41 cycles, because an IPv4 lookup passes stages 7 to 14 without reading them.
+A bank is free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4
+lookup at banks 7 to 14 and the host table, a walk that has ended, a bad VRF, a route that is not a
+group at the ECMP banks, a host hit at the result table). Update writes, audit reads, scrubbing,
+error injection and init use only these free cycles.
+
+Results leave in request order through a 64-entry output FIFO. The front end holds one credit per
+free FIFO entry, takes one for each accepted request and gets it back when a result leaves, so
+backpressure on ``m_axis_res`` stops intake and no lookup in flight is ever lost. With
+``m_axis_res_tready`` high the FIFO does not fill and the request port stays ready.
+
+Tables
+------
+
+Depths
+~~~~~~
+
+The table id is the number used by commit tokens, audit commands, error injection and the error
+log. The 1/16-scale build divides the VRF count and every depth by 16 (the bucket pool follows
+its group count), and the small build sets each parameter near the low end of its range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 18 16 12 18
+
+   * - Table
+     - Id
+     - Default
+     - 1/16 scale
+     - Small
+     - Word bits (default)
+   * - Root block (VRFs x 512)
+     - 0
+     - 131,072
+     - 8,192
+     - 1,024
+     - 18
+   * - Short-A (VRFs x 2)
+     - 1
+     - 512
+     - 32
+     - 4
+     - 33
+   * - Short-B (VRFs x 32)
+     - 2
+     - 8,192
+     - 512
+     - 64
+     - 33
+   * - Node banks 1 and 2
+     - 3, 4
+     - 16,384 each
+     - 1,024 each
+     - 64 each
+     - 66
+   * - Node banks 3 and 4
+     - 5, 6
+     - 32,768 each
+     - 2,048 each
+     - 64 each
+     - 66
+   * - Node bank 5
+     - 7
+     - 131,072
+     - 8,192
+     - 64
+     - 66
+   * - Node bank 6
+     - 8
+     - 65,536
+     - 4,096
+     - 64
+     - 66
+   * - Node banks 7 to 14
+     - 9 to 16
+     - 16,384 each
+     - 1,024 each
+     - 64 each
+     - 66
+   * - Result table
+     - 17
+     - 262,144
+     - 16,384
+     - 512
+     - 17
+   * - Host table way 0, way 1 (buckets)
+     - 18, 19
+     - 2,048 each
+     - 128 each
+     - 16 each
+     - 624
+   * - ECMP group descriptors
+     - 20
+     - 4,096
+     - 256
+     - 16
+     - 29
+   * - ECMP bucket pool ((groups + 8) x 32)
+     - 21
+     - 131,328
+     - 8,448
+     - 768
+     - 128
+   * - Next-hop table
+     - 22
+     - 65,536
+     - 4,096
+     - 256
+     - 35
+   * - ACL rule table
+     - 23
+     - 8,192
+     - 512
+     - 64
+     - 63
+   * - ACL bucket tables (group g, table t)
+     - 24 + 2g + t
+     - 8 x 2 x 512
+     - 8 x 2 x 32
+     - 2 x 2 x 8
+     - 2,680
+   * - Source, destination range tables (flops)
+     - 40, 41
+     - 64 each
+     - 64 each
+     - 64 each
+     - 33
+   * - ACL overflow array (flops)
+     - 42
+     - 128
+     - 8
+     - 8
+     - 670
+   * - Host stash (flops)
+     - 43
+     - 8
+     - 8
+     - 8
+     - 156
+
+The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
+build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
+fragmentation can never stop a group of either size from being created.
+
+Word formats
+~~~~~~~~~~~~
+
+Pointer widths depend on the build. N is the node pointer width (for the deepest node bank), R the
+result pointer width and P the bucket-pool pointer width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Width
+     - Default
+     - 1/16 scale
+     - Small
+   * - N (``NodePtrWidth``)
+     - 17
+     - 13
+     - 6
+   * - R (``ResultPtrWidth``)
+     - 18
+     - 14
+     - 9
+   * - P (``PoolPtrWidth``)
+     - 18
+     - 14
+     - 10
+
+Fields are listed from bit 0 upwards. The structs named here are in ``apl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Word
+     - Fields
+   * - Root (``apl_root_word_t``)
+     - child [N-1:0] (stage-1 node address), valid [N]
+   * - Short-A, short-B (``apl_short_word_t``)
+     - internal [14:0], result_base [14+R:15]
+   * - Node (``apl_node_word_t``)
+     - internal [14:0], external [30:15], child_base [30+N:31], result_base [30+N+R:31+N]
+   * - Result entry (``apl_route_word_t``)
+     - index [15:0], kind [16] (0 next hop, 1 ECMP group)
+   * - Group descriptor (``apl_group_word_t``)
+     - valid [0], wide [1] (1 for 256 buckets, 0 for 64), members [10:2], bucket_base [10+P:11]
+   * - Bucket pool (``apl_bucket_word_t``)
+     - lane i (i = 0 to 7) in [16i+15:16i] holds the next-hop index of one bucket
+   * - Next hop (``apl_next_hop_word_t``)
+     - valid [0], action [2:1], data [34:3]
+   * - Rule table
+     - action [1:0], redirect [17:2], policer [29:18], policer_valid [30], counter [44:31],
+       counter_valid [45] (the ``apl_acl_action_t`` layout), location [61:46], valid [62]
+   * - Rule location
+     - in a group: slot [1:0], bucket [10:2], table [11], group [14:12], bit 15 clear. In the
+       overflow array: index [6:0], bits [14:7] clear, bit 15 set
+   * - ACL slot (bucket tables and overflow entry)
+     - value [319:0], mask [639:320], priority [655:640], rule_id [668:656], valid [669]. A
+       bucket word holds slot s in [670s+669:670s], s = 0 to 3
+   * - Host entry (ways and stash)
+     - route [16:0] (result entry format), address [144:17], vrf [154:145], valid [155]. A host
+       bucket word holds entry e in [156e+155:156e], e = 0 to 3
+   * - Range entry (``apl_range_entry_t``)
+     - labels [15:0], boundary [31:16], valid [32]
+
+Init writes zero to every word, and zero is the empty value of every table: no route, no child, an
+invalid group, an invalid next hop, an empty slot.
+
+Route trie
+----------
+
+Routes of one VRF and family form a tree bitmap with stride 4 below a direct root. The walk key is
+the destination address with IPv4 addresses placed at the top (key[127:96] = dst_addr[31:0] and
+key[95:0] = 0), and nibble n is key[127-4n:124-4n] for n = 0 to 31. Within a nibble v, a prefix
+of relative length l (0 to 3) sits at internal bitmap position (2^l - 1) + (v >> (4 - l)). Bit 0
+holds l = 0, bits 1 and 2 hold l = 1, bits 3 to 6 hold l = 2 and bits 7 to 14 hold l = 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Structure
+     - Address
+     - Contents
+   * - Short-A
+     - {vrf, family}
+     - prefixes /0 to /3 on nibble 0, and their result base
+   * - Short-B
+     - {vrf, family, nibble 0}
+     - prefixes /4 to /7 on nibble 1, and their result base
+   * - Root block
+     - {vrf, family, nibble 0, nibble 1}
+     - valid, address of one stage-1 node in node bank 1
+   * - Stage-s node
+     - in node bank s
+     - prefixes /(4s+4) to /(4s+7) on nibble s+1 (internal), children on nibble s+1 (external)
+   * - Last-stage node (stage 6 for IPv4, 14 for IPv6)
+     - in node bank 6 or 14
+     - external bit v marks the full-length prefix (/32 or /64) ending in nibble v
+   * - Result array
+     - result_base in the result table
+     - internal positions first, then last-stage external positions, in bit order
+
+The VRF field in these addresses is VrfWidth bits wide, so the root block needs VRFs x 512 words
+and no multiply for VRF counts that are not powers of two. A stage-s node with external[v] set and
+s below the family's last stage has a child in node bank s+1 at child_base +
+popcount(external[v-1:0]). An internal match at position p gives result result_base +
+popcount(internal[p-1:0]), and a last-stage external match at v gives result_base +
+popcount(internal) + popcount(external[v-1:0]).
+
+The walk reads short-A, short-B and the root word in cycle 0. Within a node the longest match wins
+(l = 3 down to 0), and a last-stage external match beats the internal ones. Short-B beats
+short-A, and each deeper node's match replaces the best result so far. The walk ends, and reads no
+deeper bank, when the root word is not valid, when the nibble's external bit is clear, or after
+the last stage. A lookup with vrf at or above the VRF count reads no route table at all.
+
+The children of a node form one array of 1 to 16 nodes, and its results one array of 1 to 31
+entries, each placed in an allocator block of the next power of two. The route engine removes a
+node that holds no result and no child, and it clears a root word whose node is removed. No prefix
+is ever expanded, so deleting a prefix re-exposes the covering route with no further work. IPv6
+/128 routes live only in the host table, and IPv6 lengths 65 to 127 are refused.
+
+Route updates
+~~~~~~~~~~~~~
+
+An insert or delete reads the path from the root in free cycles and finds the highest word that
+has to change (a root, short or node word). Below that word it writes new child arrays and a new
+result array bottom up into fresh blocks, copying unchanged sibling nodes (which keep their own
+subtrees). It then commits the one changed word in place. The arrays it replaced go to deferred
+free, never the subtrees their nodes point to. A route command allocates at most one block from
+each allocator and unlinks at most 15 blocks. A replace rewrites the one result entry in place and
+allocates nothing.
+
+ACL
+---
+
+Key
+~~~
+
+The ACL key (``apl_acl_key_t``) is 320 bits. IPv4 addresses sit in the low 32 bits of their
+fields, and the front end clears the upper 96 bits for IPv4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Field
+     - Bits
+     - Source
+   * - family
+     - [0]
+     - request family
+   * - vrf
+     - [10:1]
+     - request vrf, all 10 bits
+   * - src_addr
+     - [138:11]
+     - request source address
+   * - dst_addr
+     - [266:139]
+     - request destination address
+   * - protocol
+     - [274:267]
+     - request protocol
+   * - dscp
+     - [280:275]
+     - request DSCP
+   * - tcp_flags
+     - [286:281]
+     - request TCP flags, FIN in bit 281
+   * - ingress_port
+     - [287]
+     - request ingress port
+   * - src_labels
+     - [303:288]
+     - source-port range matcher
+   * - dst_labels
+     - [319:304]
+     - destination-port range matcher
+
+Range matchers
+~~~~~~~~~~~~~~
+
+Each port field has a range matcher built as the range-addressable lookup table of the CLNS paper
+"Addition-related memory reduction" (Section III.A and its Fig. 3). Only the region boundaries are
+stored, the port is compared against all of them in parallel, and the region is encoded. The table
+holds 64 entries of valid, a 16-bit boundary and a 16-bit label mask. The region is the
+highest-numbered valid entry whose boundary is at most the port, and its label mask goes into the
+key. A port below every valid boundary gets the mask zero. A rule requires label r by setting bit
+r in both its mask and its value.
+
+Each matcher keeps an active copy, which lookups compare in cycle 0, and a shadow copy, which range
+writes change. A range swap is a commit, and the front end copies the shadow into the active copy
+while the token is in the intake register. Both copies then hold the same entries, so later writes
+start from the active set. Both copies reset to all entries invalid.
+
+Groups and priority
+~~~~~~~~~~~~~~~~~~~
+
+Each of the G groups (2 to 8) has a 320-bit mask pattern, reset to zero, and two bucket tables.
+Table 0 of group g is addressed by the CRC-32 hash of the key ANDed with the group's pattern, and
+table 1 by the CRC-32C hash (both defined in :doc:`interface`). A bucket holds four slots. A rule
+may join a group only if its mask covers the pattern ((mask AND pattern) = pattern). A rule matches
+when the key ANDed with its mask equals its value, and the engine stores the value already ANDed
+with the mask. All 2G bucket tables are read in cycle 26, and the overflow array (up to 128 entries
+in flops) is compared in cycle 27. A bucket bank corrects and compares in the cycle after its read
+and registers only each slot's match bit, priority and rule ID, never the 2,680-bit word.
+
+Among the matching slots the winner has the lowest priority value, and on equal priority the
+lowest rule ID. Its rule ID reads the rule table in cycle 34 for the action (permit, deny,
+redirect with a next-hop index, or trap, plus optional policer and counter indices). Lookups use
+the action bits whatever the rule table entry's valid bit says. A lookup with no match takes the
+default action from a register.
+
+Rule placement
+~~~~~~~~~~~~~~
+
+The ACL engine and the host table use the same bounded cuckoo placement over two tables of
+four-slot buckets. An item has a home bucket in each table (h0 and h1), given by the two hashes.
+
+1. Free slot. Place the item in the lowest free slot of h0, or else in the lowest free slot of h1.
+2. Chain. Starting with c = h0, repeat for k = 1 to 8: take the victim in slot (k - 1) mod 4 of
+   bucket c and read its home bucket a in the other table. If a has a free slot, the chain has k
+   moves. Otherwise set c = a. The chain fails if it runs past 8 moves or if a victim slot is
+   already part of the chain. If the chain from h0 fails, the same search starts from h1.
+3. Execution. The moves run from the free end. The last victim is written into the free slot, then
+   each earlier victim is written over the old slot of the one after it, and finally the item is
+   written over the first victim's old slot. Each write waits for the acknowledgement of the one
+   before, so every moved item is visible in at least one slot in every cycle. The last write is
+   the commit, and the others are plain writes.
+
+The search reads every bucket before it writes anything. A failed search changes nothing.
+
+An ACL insert first tries step 1 in each eligible group in group order, then step 2 in each
+eligible group in group order. A rule that fits no group takes the lowest free entry of the
+overflow array, and if that is full the insert completes with TABLE_FULL. The moved rules' rule
+table locations are updated with plain writes. Rules do not move out of the overflow array.
+
+An insert writes the rule table entry (action, location, valid) before its commit. A rule ID whose
+delete has not yet left deferred free is pending, and an insert that names it waits until it is
+released.
+
+A delete reads the rule table entry and then the slot at its location. If the slot is valid and
+holds the requested rule ID, the delete commits the slot invalid. If the slot is empty or holds
+another rule ID (which happens after an audit write has cleared a corrupted bucket and the slot
+has been reused), the engine leaves the slot alone and commits with no table write. Either way it
+clears the rule table entry's valid bit, lowers the group's rule count and sends the rule ID to
+deferred free, and the command completes with OK. The rule table entry's action bits stay as they
+were, so a lookup that matched the slot before the commit still reads the right action.
+
+A group pattern can be changed only while the group holds no rule, which the engine tracks with a
+rule count per group.
+
+IPv6 host table
+---------------
+
+/128 routes live in a two-way cuckoo hash with four entries per bucket and an 8-entry stash in
+flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
+(defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 26 and
+compares the eight entries and the stash with its VRF and destination address. A hit gives the
+route result, skips the result table and beats any walk match. An insert first checks that the
+route is absent from both buckets and the stash, then places it with the procedure above (one
+group of two ways), then takes the lowest free stash entry, and completes with TABLE_FULL if all
+of these fail. A replace commits the entry in place and a delete commits it invalid.
+
+ECMP and next hops
+------------------
+
+A route whose result kind is a group reads its group descriptor in cycle 32. The group is invalid
+when its index is at or above the group count, its descriptor is not valid, or its member count is
+zero. Otherwise bucket b is flow_hash[7:0] for a wide group and flow_hash[5:0] otherwise, and the
+lookup reads pool word bucket_base + (b >> 3) in cycle 34 and takes lane b[2:0] as the next-hop
+index. A group's buckets are one block of 8 pool words (64 buckets) or 32 pool words (256
+buckets). A member change writes a whole new bucket array and commits it with one descriptor
+write, and the old array goes to deferred free. The reassignment rule is in :doc:`interface`.
+
+An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 36. A
+next-hop index at or above the next-hop depth, or an entry that is not valid, makes the next hop
+invalid.
+
+Commits, tokens and epochs
+--------------------------
+
+Every change that a lookup can observe is one commit: one word of one table written by a commit
+token, or one copy of a range table. Everything else an engine writes either lands where no
+lookup can reach it yet (a new child, result or bucket array, a rule table entry or a shadow range
+entry) or duplicates an entry that is already visible (a cuckoo move), so it cannot change a
+result.
+
+An engine requests its commit only after every write of the command has been acknowledged by its
+bank. It stages the commit word in the target bank (``MaintStage``), files the blocks it unlinks,
+and then requests the commit on ``apl_commit_if`` with the completion record. The commit sequencer
+grants commits in command queue order. A command that commits nothing (a failure, an audit read, a
+nop, a fence) still takes its turn and posts its completion at its turn without a token. An
+engine may prepare its next command while an earlier command of another engine has not yet
+committed, but it starts its next command only after its commit has been written.
+
+The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
+the intake register in a cycle in which it accepts no request, so tokens never lower
+``s_axis_req_tready`` (under back-to-back requests a commit waits for a gap). The sequencer posts
+the command's completion in the cycle the token is taken. The token then travels with the
+lookups. At each bank's read cycle, if its table id matches, the stage drives ``commit`` instead of
+``read`` and the bank writes its staged word and pulses ``commit_done``. A lookup therefore sees a
+commit at every table or at none, and a lookup that enters later sees every commit an earlier one
+saw. A token whose table id is ``TableNone`` writes nothing and only carries an epoch advance.
+
+Each lookup is stamped with the 2-bit current epoch at entry. The front end counts the lookups of
+each epoch from entry until cycle 36, and ``busy[e]`` is high while the count of epoch e is not
+zero. A commit that unlinks blocks (or deletes an ACL rule, whose ID is freed the same way) sets
+``epoch_advance``, and the epoch register increments when its token enters, so lookups accepted
+after the token carry the new epoch. Only such commits advance the epoch. With current epoch C,
+such a commit may enter only when ``busy[C+1 mod 4]`` is low and no free is pending under
+C+1 mod 4.
+
+The deferred-free queue holds 64 entries (``apl_free_t`` plus the epoch). The sequencer files the
+commit's frees under the current epoch C when its token enters. The entry at the head, filed under
+E, is released when E is no longer current and ``busy[e]`` is low for every epoch e from C+1 mod 4
+forward to E. A released block returns to its allocator, and a released rule ID becomes free for
+insert. The allocator ids in ``apl_free_t`` are 0 to 13 for node banks 1 to 14, 14 for the result
+table, 15 for the bucket pool and 16 for ACL rule IDs (address = rule ID).
+
+The sequencer holds a token, which stalls commands and never lookups, while the completion queue
+is full, while the deferred-free queue lacks room for the commit's frees, or while the epoch cannot
+advance. A fence completes at its turn once the deferred-free queue is empty and every released
+block has reached its allocator.
+
+A command keeps its turn until its last commit, and its completion is posted with that last
+token. Only a delete that restores an allocator reserve (below) has more than one commit.
+
+The commit, epoch and reclamation rules and the make-before-break moves are model-checked in
+Murphi. The models, what they cover and what they leave out are described in
+:doc:`ordering_model`.
+
+Allocators
+----------
+
+Each node bank, the result table and the bucket pool has a buddy allocator. Only the route
+engine uses the node and result allocators, and only the ECMP manager uses the pool allocator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 30
+
+   * - Allocator
+     - Table
+     - Block sizes (size class)
+     - Free count after reset
+   * - 0 to 13
+     - node bank 1 to 14
+     - 1, 2, 4, 8, 16 nodes (0 to 4)
+     - depth / 16 blocks of class 4
+   * - 14
+     - result table
+     - 1 to 32 entries (0 to 5)
+     - depth / 32 blocks of class 5
+   * - 15
+     - bucket pool
+     - 8, 16, 32 words (3 to 5), requests of 64 buckets (class 3) or 256 buckets (class 5)
+     - groups + 8 blocks of class 5
+
+The size class is log2 of the block size in table words. A request takes the lowest-addressed free
+block of the smallest class that fits, splits it, and leaves the upper halves free. A free merges
+the block with its buddy while the buddy is free. Each class has a free bitmap with one bit per
+aligned block, held in 64-bit words with SECDED in a RAM, and summary levels in flops with one bit
+per word below that has a free block. Priority encoders over the summaries find a free block in a
+fixed number of steps, so allocation and free take a bounded number of cycles and no loop searches
+a RAM. Init sets every allocator to all blocks free in the same sweep as the tables.
+
+A grant is Ok, Pending (no block fits but frees for this allocator are waiting in deferred free,
+so the client waits and asks again) or Full. An engine allocates everything a command needs before
+it writes anything. On Full it returns what it took at once, because no lookup has seen it, and
+completes with TABLE_FULL.
+
+Reserve
+~~~~~~~
+
+Copy-on-write means that a delete also allocates, so each allocator keeps a reserve of one largest
+block (16 nodes, 32 results, or one group of the largest size). Only a route delete and an ECMP
+member remove may take it (``alloc_reserve``). Any other request is refused if it would take or
+split the last free block of the largest class. The allocator reports when a grant has left no
+free block of the largest class, which means the reserve was used.
+
+A delete that used a reserve restores it before its engine starts the next command. Its first
+commit advances the epoch as usual, but the engine keeps its old blocks instead of sending them to
+deferred free, and waits until the lookups that could read them have left (the release condition
+for the epoch that the commit closed). It then builds the same changed path again, placing each new
+array at the start of the old block it replaced, which is at least as large. It returns the unused
+part of each old block to its allocator at once and commits again at the same word. The new blocks,
+including the piece of the reserve, go to deferred free, and the engine waits until they are back
+in their allocators. The reserve is whole again before the next command, so a delete never fails
+for space.
+
+Errors in allocator words
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single-bit error in a bitmap word is corrected, counted and written back by the allocator. An
+uncorrectable error in a bitmap word, found by an allocation, a free or a merge, is handled as
+follows.
+
+* The allocator writes the word back with no free block and fresh check bits, marks it lost in
+  flops and clears its summary bit. Every block that the word covers counts as allocated until
+  reset.
+* The error is logged with source allocator, the allocator id and the word address {class, word
+  index}, and counted as uncorrectable.
+* A free that needed the word, and any later free or merge that would need it, is retired without
+  returning its block, so the deferred-free queue never waits on the word.
+* An allocation that found the error searches again without the word.
+
+The capacity lost is at most the span of the word, 64 blocks of its size class (64 x 2^class
+table words), until reset. The allocator's bit in ``ALLOC_LOST`` is set. Its free counts then
+still include the free blocks that the lost word held, and the guarantee that a delete never
+fails for space no longer holds for that allocator until reset.
+
+Table bank
+----------
+
+``apl_table_bank`` wraps one ``apl_ram_sp`` (the ASAP7 fakeram has one port and no write mask) with
+SECDED, the lookup port, the maintenance port, the commit stage, the init sweep and the scrubber. A
+word of W data bits is coded as L = ceil(W / 128) lanes, each with its own extended Hamming check
+bits. Lane i holds floor((W + L - 1 - i) / L) data bits, so lane widths differ by at most one bit,
+and the lanes are placed in order from data bit 0. An ACL bucket word has 21 lanes (lanes 0 to 12
+of 128 bits, 13 to 20 of 127), a host bucket word 5 (four of 125 bits, then 124), and every other
+RAM word one lane. For audit commands the overflow entry (6 lanes of 112, 112, 112, 112, 111 and
+111 bits) and the stash entry (2 lanes of 78 bits) are split the same way. A word has one status
+per read: clean, corrected (some lane had a single-bit error) or uncorrectable (some lane had a
+double-bit error).
+
+In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
+write), the maintenance port, and the scrubber. ``maint.req_ready`` is low in a cycle whose slot is
+used and until init is done. Maintenance responses return in request order ``BankReadLatency`` (2)
+cycles after the grant. Reads return corrected data and the status, and writes and stages return
+an acknowledgement.
+
+The commit stage holds one (address, data) word. ``staged`` stays high until the token's commit
+writes it, and ``commit_done`` pulses in the write cycle.
+
+After reset the bank writes zero data with valid check bits to address k in cycle k, then raises
+``init_done``.
+
+The scrubber reads one address every ``SCRUB_INTERVAL`` cycles (0 turns it off), stepping through
+the bank, in a cycle that no one else uses. It writes a corrected word back in a later free cycle
+unless any write reached that address after the scrub read. A double-bit error is reported and
+never written back. Allocator bitmap words are not scrubbed.
+
+The error sideband (``apl_bank_error_t``) carries one event per word read with an error, with its
+source (lookup, maintenance or scrub) and address. A double-bit error seen by a lookup also sets
+that lookup's ECC flag, its walk reads no deeper bank, and its result is a trap with the ECC
+reason. An engine that reads an uncorrectable word while preparing a command changes nothing and
+completes with ECC_ERROR.
+
+Error injection for tests reads the stored codeword of the chosen address in a free cycle and
+writes it back with data bits 0 (single) or 0 and 1 (double) of the chosen lane inverted. Like a
+scrub write-back, it is skipped if the address was written in between.
+
+Repair
+~~~~~~
+
+The error log gives software the table and address of every uncorrectable word. The table's owner
+serves audit commands in queue order, and an audit write or repair is a commit of one word.
+
+* The plain audit write (``OpAuditWrite``) commits its word unconditionally. It can overwrite a
+  word that a queued update has made live, so you must use it only with updates stopped.
+* The repair form (``OpAuditRepair``) reads the word at its turn, after every earlier command of
+  the owner has committed. It commits the new value only if the word is still uncorrectable.
+  Otherwise it changes nothing and completes with NOT_REPAIRED, so a repair can never wipe a word
+  that an update has rewritten since the error was logged.
+
+An audit write changes the one word and nothing else. Blocks that only the lost word referenced
+stay allocated until reset, and engine state such as rule table entries and group rule counts is
+not adjusted (a later rule delete handles the mismatch as described under rule placement).
+
+Build status
+------------
+
+The shared package, the unit interfaces, the SECDED encoder and decoder, and the simulation
+models of the ASAP7 macros exist in RTL. The lookup path is being built: RAM wrappers and table
+bank with scrubber, request front end (intake, credits, epoch counters, token injection, range
+matchers and ACL key), root and walk stages, result stage with merge and output FIFO, and
+``apl_top``, which drives the host and ACL side results with no hit until those units exist.
+
+The following units are specified here and not yet built:
+
+* ACL groups, overflow array, priority and rule table read
+* ACL update engine
+* IPv6 host table and its updates
+* ECMP group manager
+* route update engine
+* allocators
+* epoch unit and deferred-free queue
+* commit sequencer
+* command and completion queues, dispatcher, AXI4-Lite registers and error log

@@ -1,0 +1,137 @@
+Antipolo-LPM design review
+==========================
+
+The architecture plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations that meet on the
+same state, full queues, errors and resets in mid-operation), recomputed its budgets, and reported
+only faults they could show with a failing case. Findings 1 to 9 come from that review and
+findings 10 to 13 from a second reading of the fixed plan. Every fix is part of
+:doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
+finding, and a planned test is described until it exists. The recomputed budgets held: 41 cycles
+of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
+slots against the bank work of the worst IPv4 insert, ACL changes within 18,000 cycles, and epoch
+advances far rarer than the pipeline drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An ACL commit advanced the epoch without freeing anything. A route delete then filed its
+       frees under an epoch that held no lookup, they were released at once, and the result array
+       was reused for another VRF while an older lookup still had to read it.
+     - high
+     - Only a commit that unlinks something advances the epoch. Frees of epoch E are released only
+       when E and every older epoch have no lookup left.
+     - planned: top-level test with an ACL or next-hop commit between a lookup's entry and a route
+       delete, then a reusing insert, under traffic. Reclamation proof that includes an empty
+       epoch
+   * - 2
+     - Rule 5 (permit) matched in its bucket, was deleted, and a new rule 5 (deny) was written to
+       the rule table before the lookup read the action, which returned deny. No model version
+       gives that.
+     - high
+     - A deleted rule ID passes through deferred free, and an insert of a pending ID waits for it.
+     - planned: top-level test that deletes and re-inserts one rule ID with another action, back
+       to back, under traffic that matches the old rule
+   * - 3
+     - A cuckoo chain issued both moves at once. The bank holding the new copy was busy, the old
+       copy was overwritten first, and the rule vanished for a cycle. A route commit could
+       likewise overtake a child write still queued at a busy bank.
+     - high
+     - A commit is requested only after every write of its command is acknowledged, and a write
+       that removes an old copy is issued only after the new copy is acknowledged.
+     - planned: ACL update engine test with a two-move chain while the bank of the new copy is
+       kept busy. Make-before-break proof. Route engine test with a busy child bank at commit
+   * - 4
+     - A slow member remove was queued before a fast route change to that group. The route
+       committed first and traffic reached the removed member. A next-hop write followed by a
+       route to it sent traffic to an unwritten next hop.
+     - high
+     - The commit sequencer grants commits and posts completions in command queue order, while
+       engines still prepare in parallel.
+     - planned: top-level test of each cross-engine pair (next-hop write then route insert, member
+       remove then route change), checking that no lookup sees the later change alone
+   * - 5
+     - Copy-on-write makes a delete allocate. With a full result table every delete returned
+       TABLE_FULL, and an insert right after a delete failed while the freed block waited in
+       deferred free.
+     - high
+     - An allocation that fails while frees are pending waits and retries. Each allocator keeps a
+       reserve that only route deletes and member removes may take.
+     - planned: route engine test that fills a small build, deletes everything and checks that the
+       free counts return to their reset values, and an insert right after a delete at a full bank
+   * - 6
+     - The bucket pool held 2,048 groups of 256 buckets, not 4K, and 64-bucket groups spread one
+       per region could leave no 256-bucket block free.
+     - high
+     - The pool holds (groups + 8) x 256 buckets, so eight 256-bucket blocks stay free whatever the
+       fragmentation.
+     - planned: ECMP test that creates every group at 256 buckets in a small build, and a
+       fragmentation pattern of 64-bucket groups followed by 256-bucket creates and member changes
+   * - 7
+     - A double-bit error in a sibling node made every later command that copies it fail with
+       ECC_ERROR, so software could not repair the range short of a reset.
+     - medium
+     - An audit write commits a raw word at any table address, so software can replace the bad
+       word and re-add its routes. The blocks it leaks are documented.
+     - planned: top-level test that injects a double-bit error in a node during a commit under
+       traffic, checks the trap results and the log, repairs, re-adds the routes and checks lookups
+   * - 8
+     - The 1/16-scale build registered 16 corrected bucket words of 2,680 bits per lookup (about
+       43K flops), and its ACL groups needed about 335K cells, far beyond one layout run.
+     - high
+     - A bucket step corrects and compares in one cycle and registers only match, priority and
+       rule ID per slot. make pnr runs unit by unit, the ACL unit as one group, each under about
+       40,000 cells.
+     - planned: make synth cell report per unit, make pnr per unit
+   * - 9
+     - Two-way cuckoo with one entry per bucket fills to about 50%, capping /128 routes near a
+       quarter of the IPv6 count, so the 1/16 mix could not reach 2K IPv6 prefixes.
+     - medium
+     - Each way has buckets of four entries, so a lookup compares eight entries and the stash.
+     - planned: host-table capacity test at 1/16 scale reaching the mix's /128 share, and the
+       data-center capacity test
+   * - 10
+     - A delete took part of the one-block reserve. Its old block went back to the allocator as a
+       smaller piece, the reserve never formed again, and a later delete at a full table failed
+       with TABLE_FULL.
+     - high
+     - A delete that used a reserve waits for its old blocks to drain, rewrites its new arrays into
+       them, commits again and waits for the reserve blocks to return before the next command.
+     - planned: route engine test at a full small build that deletes repeatedly, each delete
+       taking the reserve, and checks that every delete succeeds and the free counts return to
+       reset values
+   * - 11
+     - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
+       slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.
+     - high
+     - A rule delete compares the rule ID in the slot with the requested one. On a mismatch or an
+       empty slot it leaves the slot alone and releases only the rule table entry and the ID.
+     - planned: ACL test that injects a double-bit error in a bucket, clears it by audit write,
+       inserts a rule into the same slot, deletes the lost rule and checks that the new rule
+       still matches
+   * - 12
+     - A double-bit error hit an allocator bitmap word that a deferred free needed. Waiting on the
+       free blocked the epoch and hung every commit, and writing the corrected-looking word back
+       made live blocks look free.
+     - high
+     - The word's blocks count as allocated until reset (at most 64 blocks of its size class), the
+       summary is updated, the error is logged with source allocator, and the free is retired.
+     - planned: allocator test that injects a double-bit error into a bitmap word with a free
+       pending on it and checks that commits continue, the log entry, ALLOC_LOST and that no live
+       block is granted again
+   * - 13
+     - Software repaired a logged node error with an audit write, but a queued insert had meanwhile
+       reallocated that node and made it live, and the audit write wiped it.
+     - high
+     - A repair form of the audit write commits only if the word is still uncorrectable at its
+       turn and otherwise completes with NOT_REPAIRED. The plain audit write is for use with
+       updates stopped.
+     - planned: top-level test that queues an insert rewriting a corrupted node ahead of a repair
+       of that node and checks NOT_REPAIRED and the inserted route
