@@ -1,0 +1,40 @@
+// FIFO occupancy checker
+
+module apl_fifo_chk #(
+    parameter int DEPTH = 4,
+    parameter int COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   in_valid,
+    input logic                   in_ready,
+    input logic                   out_valid,
+    input logic                   out_ready,
+    input logic [COUNT_WIDTH-1:0] count
+);
+
+  logic push;
+  logic pop;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Refuse input when full
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_WIDTH'(DEPTH))
+  else $error("push while full");
+
+  // Offer output only when holding data
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0)
+  else $error("output valid while empty");
+
+  // Stay within depth
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_WIDTH'(DEPTH))
+  else $error("count %0d above depth", count);
+
+  // Follow pushes and pops
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
+      count + COUNT_WIDTH'(push) - COUNT_WIDTH'(pop)
+  ))
+  else $error("count %0d does not follow pushes and pops", count);
+
+endmodule

@@ -1,0 +1,62 @@
+// Intake and credit checker
+
+module apl_intake_chk
+  import apl_pkg::*;
+#(
+    parameter int CREDIT_W = $clog2(OutputFifoDepth + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                init_seen,
+    input logic                s_axis_req_tready,
+    input logic                accept,
+    input logic                release_credit,
+    input logic [CREDIT_W-1:0] credits,
+    input logic                token_request,
+    input logic                token_taken,
+    input logic                entry_lookup_valid,
+    input logic                entry_token_valid
+);
+
+  // Skip the evaluation at time 0, where random initial values can fake a clock edge
+  // before the testbench drives reset
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || $time == 0);
+
+  // Hold tready low in reset and until init is done
+  assert property (disable iff ($time == 0) !rst_n |-> !s_axis_req_tready)
+  else $error("s_axis_req_tready high in reset");
+
+  assert property (!init_seen |-> !s_axis_req_tready)
+  else $error("s_axis_req_tready high before init is done");
+
+  // Keep credits in range
+  assert property (credits <= CREDIT_W'(OutputFifoDepth))
+  else $error("credits %0d above the output FIFO depth", credits);
+
+  assert property (accept |-> credits != '0)
+  else $error("request accepted with no credit left");
+
+  assert property (release_credit && !accept |-> credits != CREDIT_W'(OutputFifoDepth))
+  else $error("credit returned with every credit held");
+
+  // Offer tready exactly while a credit is left
+  assert property (init_seen |-> s_axis_req_tready == (credits != '0))
+  else $error("s_axis_req_tready does not follow the credits");
+
+  // Take tokens only in free slots
+  assert property (token_taken |-> token_request && !accept)
+  else $error("token taken without a request or together with a lookup");
+
+  assert property (!(entry_lookup_valid && entry_token_valid))
+  else $error("token entered together with a lookup");
+
+  // Fill the slot one cycle after the handshake
+  assert property (accept |=> entry_lookup_valid)
+  else $error("accepted request missing from the intake register");
+
+  assert property (token_taken |=> entry_token_valid)
+  else $error("taken token missing from the intake register");
+
+endmodule

@@ -1,0 +1,67 @@
+// Primitive checker binds
+
+bind apl_fifo apl_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_in_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(in_valid),
+    .ready(in_ready),
+    .data (in_data)
+);
+
+bind apl_fifo apl_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_out_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
+
+bind apl_fifo apl_fifo_chk #(
+    .DEPTH(DEPTH),
+    .COUNT_WIDTH(CountWidth)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (count)
+);
+
+bind apl_skid apl_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_in_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(in_valid),
+    .ready(in_ready),
+    .data (in_data)
+);
+
+bind apl_skid apl_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_out_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
+
+bind apl_skid apl_fifo_chk #(
+    .DEPTH(2),
+    .COUNT_WIDTH(2)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (2'(out_valid) + 2'(skid_valid))
+);

@@ -1,0 +1,188 @@
+// Two-port RAM, one read and one write
+
+module apl_ram_1r1w #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 64,
+    localparam int AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                 clk,
+    input  logic                 we,
+    input  logic [AddrWidth-1:0] waddr,
+    input  logic [    WIDTH-1:0] wdata,
+    input  logic                 re,
+    input  logic [AddrWidth-1:0] raddr,
+    output logic [    WIDTH-1:0] rdata
+);
+
+  localparam int FlopLimit = 4096;
+  localparam int Macros = 3;
+  localparam longint HaloNm = 2000;
+
+  // Look up register file shape and LEF outline (nm)
+  function automatic int macro_depth(int macro);
+    case (macro)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int macro_width(int macro);
+    case (macro)
+      0, 1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic longint macro_outline(int macro);
+    case (macro)
+      0: return longint'(8360 + 2 * HaloNm) * (33600 + 2 * HaloNm);
+      1: return longint'(8360 + 2 * HaloNm) * (28000 + 2 * HaloNm);
+      default: return longint'(6080 + 2 * HaloNm) * (16800 + 2 * HaloNm);
+    endcase
+  endfunction
+
+  function automatic int macro_tiles(int macro);
+    return ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
+        ((WIDTH + macro_width(macro) - 1) / macro_width(macro));
+  endfunction
+
+  function automatic longint grid_area(int macro);
+    return macro_tiles(macro) * macro_outline(macro);
+  endfunction
+
+  // Pick the register file whose grid takes the least area with the placement halo, then the
+  // fewest macros. Every shape tiles, so arrays past the flop limit never fall back to flops.
+  function automatic int pick_macro();
+    int best;
+    longint best_area;
+    longint area;
+    bit fewer;
+    best = 0;
+    best_area = grid_area(0);
+    for (int macro = 1; macro < Macros; macro++) begin
+      area  = grid_area(macro);
+      fewer = macro_tiles(macro) < macro_tiles(best);
+      if (area < best_area || (area == best_area && fewer)) begin
+        best = macro;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FlopLimit) begin : gen_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Access flop array
+    always_ff @(posedge clk) begin
+      if (we) mem[waddr] <= wdata;
+      if (re) rdata <= mem[raddr];
+    end
+
+  end else begin : gen_macro
+    localparam int Macro = pick_macro();
+    localparam int MacroDepth = macro_depth(Macro);
+    localparam int MacroWidth = macro_width(Macro);
+    localparam int MacroAddrWidth = $clog2(MacroDepth);
+    localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [MacroAddrWidth-1:0] macro_waddr;
+    logic [MacroAddrWidth-1:0] macro_raddr;
+    logic [Columns*MacroWidth-1:0] macro_wdata;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    // verilator lint_off UNUSEDSIGNAL
+    // Pad bits of the last column are written as zero and never read.
+    logic [Columns*MacroWidth-1:0] row_rdata[Rows];
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Split addresses into row and macro word
+    assign macro_waddr = MacroAddrWidth'(waddr);
+    assign macro_raddr = MacroAddrWidth'(raddr);
+    assign macro_wdata = (Columns * MacroWidth)'(wdata);
+    if (Rows > 1) begin : gen_rows
+      assign write_row = waddr[AddrWidth-1:MacroAddrWidth];
+      assign read_row  = raddr[AddrWidth-1:MacroAddrWidth];
+    end else begin : gen_single_row
+      assign write_row = '0;
+      assign read_row  = '0;
+    end
+
+    // Tile register files
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic write_select;
+      logic read_select;
+
+      assign write_select = we && write_row == RowWidth'(r);
+      assign read_select  = re && read_row == RowWidth'(r);
+
+      for (genvar c = 0; c < Columns; c++) begin : gen_column
+        logic [MacroWidth-1:0] tile_wdata;
+        logic [MacroWidth-1:0] tile_rdata;
+
+        assign tile_wdata = macro_wdata[c*MacroWidth+:MacroWidth];
+        assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
+
+        case (Macro)
+          0: begin : gen_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk),
+                .ren_in   (read_select),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_select),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          1: begin : gen_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .ren_in   (read_select),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_select),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          default:
+          begin : gen_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk),
+                .ren_in   (read_select),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_select),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Select the row read last cycle
+    if (Rows > 1) begin : gen_row_mux
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (re) read_row_q <= read_row;
+      end
+
+      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : gen_row_pass
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,243 @@
+// Single-port RAM
+
+module apl_ram_sp #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 32,
+    localparam int AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                 clk,
+    input  logic                 en,
+    input  logic                 we,
+    input  logic [AddrWidth-1:0] addr,
+    input  logic [    WIDTH-1:0] wdata,
+    output logic [    WIDTH-1:0] rdata
+);
+
+  localparam int FlopLimit = 4096;
+  localparam int Macros = 9;
+  localparam longint HaloNm = 2000;
+
+  // Look up macro shape and LEF outline (nm)
+  function automatic int macro_depth(int macro);
+    case (macro)
+      0: return 2048;
+      1, 3, 4: return 256;
+      5: return 128;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int macro_width(int macro);
+    case (macro)
+      0: return 39;
+      1, 2: return 256;
+      3: return 32;
+      4: return 34;
+      5: return 64;
+      6: return 21;
+      7: return 25;
+      default: return 28;
+    endcase
+  endfunction
+
+  function automatic longint macro_outline(int macro);
+    case (macro)
+      0: return longint'(20330 + 2 * HaloNm) * (166600 + 2 * HaloNm);
+      1: return longint'(33250 + 2 * HaloNm) * (84000 + 2 * HaloNm);
+      2: return longint'(33250 + 2 * HaloNm) * (46800 + 2 * HaloNm);
+      3: return longint'(8360 + 2 * HaloNm) * (42000 + 2 * HaloNm);
+      4: return longint'(8930 + 2 * HaloNm) * (42000 + 2 * HaloNm);
+      5: return longint'(16720 + 2 * HaloNm) * (21600 + 2 * HaloNm);
+      6: return longint'(5510 + 2 * HaloNm) * (11200 + 2 * HaloNm);
+      7: return longint'(13110 + 2 * HaloNm) * (6000 + 2 * HaloNm);
+      default: return longint'(14630 + 2 * HaloNm) * (6000 + 2 * HaloNm);
+    endcase
+  endfunction
+
+  function automatic int macro_tiles(int macro);
+    return ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
+        ((WIDTH + macro_width(macro) - 1) / macro_width(macro));
+  endfunction
+
+  function automatic longint grid_area(int macro);
+    return macro_tiles(macro) * macro_outline(macro);
+  endfunction
+
+  // Pick the macro whose grid takes the least area with the placement halo, then the fewest macros
+  function automatic int pick_macro();
+    int best;
+    longint best_area;
+    longint area;
+    bit fewer;
+    best = 0;
+    best_area = grid_area(0);
+    for (int macro = 1; macro < Macros; macro++) begin
+      area  = grid_area(macro);
+      fewer = macro_tiles(macro) < macro_tiles(best);
+      if (area < best_area || (area == best_area && fewer)) begin
+        best = macro;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FlopLimit) begin : gen_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Access flop array
+    always_ff @(posedge clk) begin
+      if (en && we) mem[addr] <= wdata;
+      if (en && !we) rdata <= mem[addr];
+    end
+
+  end else begin : gen_macro
+    localparam int Macro = pick_macro();
+    localparam int MacroDepth = macro_depth(Macro);
+    localparam int MacroWidth = macro_width(Macro);
+    localparam int MacroAddrWidth = $clog2(MacroDepth);
+    localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [MacroAddrWidth-1:0] macro_addr;
+    logic [Columns*MacroWidth-1:0] macro_wdata;
+    logic [RowWidth-1:0] row;
+    // verilator lint_off UNUSEDSIGNAL
+    // Pad bits of the last column are written as zero and never read.
+    logic [Columns*MacroWidth-1:0] row_rdata[Rows];
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Split address into row and macro word
+    assign macro_addr  = MacroAddrWidth'(addr);
+    assign macro_wdata = (Columns * MacroWidth)'(wdata);
+    if (Rows > 1) begin : gen_rows
+      assign row = addr[AddrWidth-1:MacroAddrWidth];
+    end else begin : gen_single_row
+      assign row = '0;
+    end
+
+    // Tile macros
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic select;
+
+      assign select = en && row == RowWidth'(r);
+
+      for (genvar c = 0; c < Columns; c++) begin : gen_column
+        logic [MacroWidth-1:0] tile_wdata;
+        logic [MacroWidth-1:0] tile_rdata;
+
+        assign tile_wdata = macro_wdata[c*MacroWidth+:MacroWidth];
+        assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
+
+        case (Macro)
+          0: begin : gen_2048x39
+            fakeram7_2048x39 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          1: begin : gen_256x256
+            fakeram7_256x256 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          2: begin : gen_64x256
+            fakeram7_64x256 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          3: begin : gen_256x32
+            fakeram7_256x32 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          4: begin : gen_256x34
+            fakeram7_256x34 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          5: begin : gen_128x64
+            fakeram7_128x64 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          6: begin : gen_64x21
+            fakeram7_64x21 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          7: begin : gen_64x25
+            fakeram7_64x25 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+          default:
+          begin : gen_64x28
+            fakeram7_64x28 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (select)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Select the row read last cycle
+    if (Rows > 1) begin : gen_row_mux
+      logic [RowWidth-1:0] row_q;
+
+      always_ff @(posedge clk) begin
+        if (en) row_q <= row;
+      end
+
+      assign rdata = row_rdata[row_q][WIDTH-1:0];
+    end else begin : gen_row_pass
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,44 @@
+// Epoch stamp and in-flight counters
+
+module apl_epoch_counter
+  import apl_pkg::*;
+#(
+    // A lookup is counted from its intake register cycle to its last table read
+    localparam int IN_FLIGHT_LIMIT = LastReadCycle + 1,
+    localparam int COUNT_W = $clog2(IN_FLIGHT_LIMIT + 1)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  enter,
+    input  logic                  advance,
+    input  logic                  retire,
+    input  logic [EpochWidth-1:0] retire_epoch,
+    output logic [EpochWidth-1:0] current,
+    output logic [    Epochs-1:0] busy
+);
+
+  logic [COUNT_W-1:0] count[Epochs];
+
+  // Advance the epoch
+  always_ff @(posedge clk) begin
+    if (!rst_n) current <= '0;
+    else if (advance) current <= current + EpochWidth'(1'b1);
+  end
+
+  // Count lookups per epoch
+  for (genvar epoch = 0; epoch < Epochs; epoch++) begin : gen_epoch
+    logic increment;
+    logic decrement;
+
+    assign increment = enter && current == EpochWidth'(epoch);
+    assign decrement = retire && retire_epoch == EpochWidth'(epoch);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) count[epoch] <= '0;
+      else count[epoch] <= count[epoch] + COUNT_W'(increment) - COUNT_W'(decrement);
+    end
+
+    assign busy[epoch] = count[epoch] != '0;
+  end
+
+endmodule
