@@ -1,0 +1,23 @@
+// Table bank checker binds
+
+bind apl_table_bank apl_table_bank_chk #(
+    .TABLE_ID(TABLE_ID)
+) u_table_bank_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot_read  (slot.read),
+    .slot_commit(slot.commit),
+    .req_valid  (maint.req_valid),
+    .req_ready  (maint.req_ready),
+    .req_op     (maint.req_op),
+    .req_tag    (maint.req_tag),
+    .rsp_valid  (maint.rsp_valid),
+    .rsp_op     (maint.rsp_op),
+    .rsp_tag    (maint.rsp_tag),
+    .staged     (maint.staged),
+    .commit_done(maint.commit_done),
+    .init_done  (init_done),
+    .init_write (init_write),
+    .scrub_read (scrub_read),
+    .scrub_write(scrub_write)
+);

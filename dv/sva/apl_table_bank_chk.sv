@@ -1,0 +1,94 @@
+// Table bank checker
+
+module apl_table_bank_chk
+  import apl_pkg::*;
+#(
+    parameter apl_table_t TABLE_ID = TableNone
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              slot_read,
+    input logic                              slot_commit,
+    input logic                              req_valid,
+    input logic                              req_ready,
+    input apl_maint_op_e                     req_op,
+    input logic          [MaintTagWidth-1:0] req_tag,
+    input logic                              rsp_valid,
+    input apl_maint_op_e                     rsp_op,
+    input logic          [MaintTagWidth-1:0] rsp_tag,
+    input logic                              staged,
+    input logic                              commit_done,
+    input logic                              init_done,
+    input logic                              init_write,
+    input logic                              scrub_read,
+    input logic                              scrub_write
+);
+
+  logic                                                   slot_used;
+  logic                                                   grant;
+  logic          [                2:0]                    sweep_access;
+  logic          [BankReadLatency-1:0]                    grant_delay;
+  logic          [BankReadLatency-1:0][MaintTagWidth-1:0] tag_delay;
+  apl_maint_op_e [BankReadLatency-1:0]                    op_delay;
+
+  assign slot_used    = slot_read || slot_commit;
+  assign grant        = req_valid && req_ready;
+  assign sweep_access = {init_write, scrub_read, scrub_write};
+
+  // Keep the slot exclusive
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_read && slot_commit))
+  else $error("bank %0d: lookup read and commit in one cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_used |-> !grant)
+  else $error("bank %0d: maintenance grant in a used slot", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !req_ready)
+  else $error("bank %0d: maintenance ready before init is done", TABLE_ID);
+
+  assert property (@(posedge clk) !rst_n |-> !req_ready)
+  else $error("bank %0d: maintenance ready in reset", TABLE_ID);
+
+  // Commit only a staged word
+  assert property (@(posedge clk) disable iff (!rst_n) slot_commit |-> staged)
+  else $error("bank %0d: commit with nothing staged", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant && req_op == MaintStage |-> !staged)
+  else $error("bank %0d: stage while a word is staged", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done == slot_commit)
+  else $error("bank %0d: commit_done not in the commit cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_commit |=> !staged)
+  else $error("bank %0d: staged still set after the commit", TABLE_ID);
+
+  // Delay each grant to its response cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_delay <= '0;
+    end else begin
+      grant_delay <= {grant_delay[BankReadLatency-2:0], grant};
+    end
+    tag_delay <= {tag_delay[BankReadLatency-2:0], req_tag};
+    op_delay  <= {op_delay[BankReadLatency-2:0], req_op};
+  end
+
+  // Answer every grant at the fixed latency
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == grant_delay[BankReadLatency-1])
+  else $error("bank %0d: response not %0d cycles after its grant", TABLE_ID, BankReadLatency);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_tag == tag_delay[BankReadLatency-1] &&
+      rsp_op == op_delay[BankReadLatency-1])
+  else $error("bank %0d: response tag or op differs from its request", TABLE_ID);
+
+  // Keep the sweep out of used cycles
+  assert property (@(posedge clk) disable iff (!rst_n) |sweep_access |-> !slot_used && !grant)
+  else $error("bank %0d: sweep access in a used cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sweep_access))
+  else $error("bank %0d: two sweep accesses in one cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("bank %0d: init_done dropped", TABLE_ID);
+
+endmodule

@@ -1,0 +1,96 @@
+// Table bank test harness
+
+module apl_table_bank_harness
+  import apl_pkg::*;
+#(
+    parameter  int unsigned DEPTH         = 48,
+    parameter  int unsigned DATA_W        = 66,
+    parameter  int unsigned LANE_W        = 128,
+    localparam int unsigned BankAddrWidth = width_of(DEPTH)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          slot_read,
+    input  logic                          slot_commit,
+    input  logic [     BankAddrWidth-1:0] slot_addr,
+    output logic [            DATA_W-1:0] slot_data,
+    output logic                          slot_single_error,
+    output logic                          slot_double_error,
+    input  logic                          maint_req_valid,
+    output logic                          maint_req_ready,
+    input  logic [                   1:0] maint_req_op,
+    input  logic [     BankAddrWidth-1:0] maint_req_addr,
+    input  logic [            DATA_W-1:0] maint_req_data,
+    input  logic [     MaintTagWidth-1:0] maint_req_tag,
+    output logic                          maint_rsp_valid,
+    output logic [                   1:0] maint_rsp_op,
+    output logic [     MaintTagWidth-1:0] maint_rsp_tag,
+    output logic [            DATA_W-1:0] maint_rsp_data,
+    output logic [                   1:0] maint_rsp_ecc,
+    output logic                          maint_staged,
+    output logic                          maint_commit_done,
+    input  logic [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic                          init_done,
+    output logic                          error_valid,
+    output logic                          error_double,
+    output logic [                   1:0] error_source,
+    output logic [    TableAddrWidth-1:0] error_addr
+);
+
+  apl_bank_error_t error;
+
+  apl_lookup_if #(
+      .ADDR_W(BankAddrWidth),
+      .DATA_W(DATA_W)
+  ) slot ();
+
+  apl_maint_if #(
+      .ADDR_W(BankAddrWidth),
+      .DATA_W(DATA_W)
+  ) maint ();
+
+  // Flatten the lookup slot
+  assign slot.read         = slot_read;
+  assign slot.commit       = slot_commit;
+  assign slot.addr         = slot_addr;
+  assign slot_data         = slot.data;
+  assign slot_single_error = slot.single_error;
+  assign slot_double_error = slot.double_error;
+
+  // Flatten the maintenance port
+  assign maint.req_valid   = maint_req_valid;
+  assign maint_req_ready   = maint.req_ready;
+  assign maint.req_op      = apl_maint_op_e'(maint_req_op);
+  assign maint.req_addr    = maint_req_addr;
+  assign maint.req_data    = maint_req_data;
+  assign maint.req_tag     = maint_req_tag;
+  assign maint_rsp_valid   = maint.rsp_valid;
+  assign maint_rsp_op      = maint.rsp_op;
+  assign maint_rsp_tag     = maint.rsp_tag;
+  assign maint_rsp_data    = maint.rsp_data;
+  assign maint_rsp_ecc     = maint.rsp_ecc;
+  assign maint_staged      = maint.staged;
+  assign maint_commit_done = maint.commit_done;
+
+  // Flatten the error event
+  assign error_valid       = error.valid;
+  assign error_double      = error.double_error;
+  assign error_source      = error.source;
+  assign error_addr        = error.addr;
+
+  apl_table_bank #(
+      .TABLE_ID(TableNode1),
+      .DEPTH   (DEPTH),
+      .DATA_W  (DATA_W),
+      .LANE_W  (LANE_W)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (slot),
+      .maint         (maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done),
+      .error         (error)
+  );
+
+endmodule

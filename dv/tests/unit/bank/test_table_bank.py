@@ -1,0 +1,726 @@
+"""Table bank unit tests"""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import apl_sim
+
+CONFIGS = {
+    "flop": {"DEPTH": 48, "DATA_W": 66, "LANE_W": 128},
+    "macro": {"DEPTH": 2048, "DATA_W": 74, "LANE_W": 128},
+    "lanes": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128},
+    "uneven": {"DEPTH": 16, "DATA_W": 201, "LANE_W": 64},
+}
+
+MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
+ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
+SOURCE_LOOKUP, SOURCE_MAINT, SOURCE_SCRUB = 0, 1, 2
+BANK_READ_LATENCY = 2
+CLOCK_NS = 2.778
+
+
+def secded_check_bits(data_width):
+    """Extended Hamming check bits for one lane"""
+    hamming = 1
+    while (1 << hamming) < data_width + hamming + 1:
+        hamming += 1
+    return hamming + 1
+
+
+def lane_layout(data_width, lane_width):
+    """Stored bit range of each lane's code word, lowest lane first"""
+    lanes = -(-data_width // lane_width)
+    layout = []
+    base = 0
+    for lane in range(lanes):
+        width = (data_width + lanes - 1 - lane) // lanes
+        code = width + secded_check_bits(width)
+        layout.append(range(base, base + code))
+        base += code
+    return layout
+
+
+class RamBackdoor:
+    """Reads and flips stored bits of the bank's RAM, flop array or macro grid"""
+
+    def __init__(self, ram):
+        if hasattr(ram, "gen_flop"):
+            self.tiles = [[ram.gen_flop.mem]]
+            self.tile_depth = len(ram.gen_flop.mem)
+            self.tile_width = len(ram.gen_flop.mem[0])
+            self.width = self.tile_width
+            self.shape = f"flop array of {self.tile_depth} x {self.width} bits"
+            return
+        grid = ram.gen_macro
+        rows = []
+        for row in grid.gen_row:
+            columns = []
+            for column in row.gen_column:
+                shape = next(child for child in column if hasattr(child, "u_macro"))
+                columns.append(shape.u_macro.mem)
+            rows.append(columns)
+        self.tiles = rows
+        self.tile_depth = len(rows[0][0])
+        self.tile_width = len(rows[0][0][0])
+        self.width = self.tile_width * len(rows[0])
+        self.shape = (f"{len(rows)} x {len(rows[0])} grid of {self.tile_depth} x {self.tile_width} "
+                      "macros")
+
+    def _words(self, addr):
+        row = self.tiles[addr // self.tile_depth]
+        return [tile[addr % self.tile_depth] for tile in row]
+
+    def peek(self, addr, width):
+        value = 0
+        for index, word in enumerate(self._words(addr)):
+            value |= int(word.value) << (index * self.tile_width)
+        return value & ((1 << width) - 1)
+
+    def flip(self, addr, bits):
+        words = self._words(addr)
+        masks = [0] * len(words)
+        for bit in bits:
+            masks[bit // self.tile_width] ^= 1 << (bit % self.tile_width)
+        for word, mask in zip(words, masks):
+            if mask:
+                word.value = int(word.value) ^ mask
+
+
+class BankBench:
+    """Drives the bank one cycle at a time and checks it against a model of the stored words"""
+
+    def __init__(self, dut, seed, cycle_limit):
+        config = CONFIGS[os.environ.get("APL_BANK_CONFIG", "flop")]
+        self.dut = dut
+        self.log = dut._log
+        self.depth = config["DEPTH"]
+        self.data_width = config["DATA_W"]
+        self.lanes = lane_layout(config["DATA_W"], config["LANE_W"])
+        self.code_width = self.lanes[-1].stop
+        self.random = random.Random(seed)
+        self.cycle_limit = cycle_limit
+        self.cycle = 0
+        self.in_reset = True
+        self.reset_end = 0
+        self.scrub_interval = 0
+        self.backdoor = None
+        self.backdoor_actions = []
+        self.maint_queue = deque()
+        self.next_tag = 0
+        self._clear_model()
+
+        # Figures
+        self.lookups = 0
+        self.grants = 0
+        self.free_cycles = 0
+        self.scrub_events = []
+
+    def _clear_model(self):
+        self.words = {}
+        self.faults = {}
+        self.staged = None
+        self.expected_slot = {}
+        self.expected_response = {}
+        self.expected_error = {}
+        self.completed = {}
+
+    # Model
+
+    def status(self, addr):
+        flipped = self.faults.get(addr, set())
+        per_lane = [len([bit for bit in flipped if bit in lane]) for lane in self.lanes]
+        if any(count >= 2 for count in per_lane):
+            return ECC_UNCORRECTABLE
+        if any(per_lane):
+            return ECC_CORRECTED
+        return ECC_CLEAN
+
+    def _store(self, addr, data):
+        self.words[addr] = data
+        self.faults.pop(addr, None)
+
+    def _expect_error(self, cycle, source, addr, status):
+        if status != ECC_CLEAN:
+            self.expected_error[cycle] = (source, addr, status == ECC_UNCORRECTABLE)
+
+    # Stimulus
+
+    def request(self, op, addr, data=0):
+        tag = self.next_tag
+        self.next_tag = (self.next_tag + 1) % 256
+        self.maint_queue.append((op, addr, data, tag))
+        return tag
+
+    def flip(self, addr, bits):
+        self.backdoor_actions.append((addr, list(bits)))
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        self.backdoor = RamBackdoor(self.dut.u_bank.u_ram)
+        self.log.info(
+            "bank of %d words, %d data bits, %d SECDED lane(s), %d stored bits, %s",
+            self.depth,
+            self.data_width,
+            len(self.lanes),
+            self.code_width,
+            self.backdoor.shape,
+        )
+
+        # Flop arrays hold exactly the code word, macro grids pad the last column
+        if self.backdoor.shape.startswith("flop"):
+            assert self.backdoor.width == self.code_width, "stored word width"
+        else:
+            assert self.backdoor.width >= self.code_width, "stored word width"
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        self.log.info("cycle %d: reset for %d cycles", self.cycle, cycles)
+        from_traffic = self.cycle > 0
+        for index in range(cycles):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            dut.rst_n.value = 0
+
+            # Leave the last cycle's inputs in place for the first reset cycle in traffic
+            if index > 0 or not from_traffic:
+                self._drive_idle()
+            await ReadOnly()
+            assert int(dut.maint_req_ready.value) == 0, "maintenance ready in reset"
+        self.in_reset = True
+        self._clear_model()
+        self.maint_queue.clear()
+
+    def _drive_idle(self):
+        dut = self.dut
+        dut.slot_read.value = 0
+        dut.slot_commit.value = 0
+        dut.slot_addr.value = 0
+        dut.maint_req_valid.value = 0
+        dut.maint_req_op.value = 0
+        dut.maint_req_addr.value = 0
+        dut.maint_req_data.value = 0
+        dut.maint_req_tag.value = 0
+        dut.scrub_interval.value = self.scrub_interval
+
+    async def step(self, read=None, commit=False):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        if self.cycle > self.cycle_limit:
+            raise AssertionError(f"watchdog: test ran past {self.cycle_limit} cycles")
+
+        # Drive the slot, the head request and the scrub interval
+        dut.rst_n.value = 1
+        dut.slot_read.value = int(read is not None)
+        dut.slot_commit.value = int(commit)
+        dut.slot_addr.value = read if read is not None else self.random.randrange(self.depth)
+        head = self.maint_queue[0] if self.maint_queue else None
+        dut.maint_req_valid.value = int(head is not None)
+        if head is not None:
+            op, addr, data, tag = head
+            dut.maint_req_op.value = op
+            dut.maint_req_addr.value = addr
+            dut.maint_req_data.value = data
+            dut.maint_req_tag.value = tag
+        dut.scrub_interval.value = self.scrub_interval
+
+        # Corrupt stored words
+        for addr, bits in self.backdoor_actions:
+            self.backdoor.flip(addr, bits)
+            self.faults[addr] = self.faults.get(addr, set()) ^ set(bits)
+        self.backdoor_actions = []
+
+        await ReadOnly()
+        self._check(read, commit, head)
+
+    # Checks
+
+    def _check(self, read, commit, head):
+        dut = self.dut
+        cycle = self.cycle
+        init_done = int(dut.init_done.value)
+        if self.in_reset:
+            self.in_reset = False
+            self.reset_end = cycle
+        ready = int(dut.maint_req_ready.value)
+        slot_used = read is not None or commit
+        assert ready == int(init_done and not slot_used), (
+            f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}"
+        )
+        assert int(dut.maint_staged.value) == int(self.staged is not None), (
+            f"cycle {cycle}: staged flag does not match"
+        )
+        assert int(dut.maint_commit_done.value) == int(commit), (
+            f"cycle {cycle}: commit_done does not match the commit cycle"
+        )
+        self._check_slot(cycle)
+        self._check_response(cycle)
+        self._check_error(cycle)
+
+        # Apply this cycle's accesses to the model
+        if init_done and not slot_used:
+            self.free_cycles += 1
+        if read is not None:
+            self.lookups += 1
+            status = self.status(read)
+            self.expected_slot[cycle + BANK_READ_LATENCY] = (read, self.words.get(read, 0), status)
+            self._expect_error(cycle + BANK_READ_LATENCY, SOURCE_LOOKUP, read, status)
+        if commit:
+            assert self.staged is not None, f"cycle {cycle}: test committed with nothing staged"
+            self._store(*self.staged)
+            self.staged = None
+        if head is not None and ready:
+            self.maint_queue.popleft()
+            self._grant(cycle, head)
+
+    def _grant(self, cycle, head):
+        op, addr, data, tag = head
+        self.grants += 1
+        due = cycle + BANK_READ_LATENCY
+        if op == MAINT_READ:
+            status = self.status(addr)
+            self.expected_response[due] = (op, tag, self.words.get(addr, 0), status)
+            self._expect_error(due, SOURCE_MAINT, addr, status)
+            return
+        self.expected_response[due] = (op, tag, None, None)
+        if op == MAINT_WRITE:
+            self._store(addr, data)
+        else:
+            assert self.staged is None, f"cycle {cycle}: test staged twice"
+            self.staged = (addr, data)
+
+    def _check_slot(self, cycle):
+        dut = self.dut
+        single = int(dut.slot_single_error.value)
+        double = int(dut.slot_double_error.value)
+        expected = self.expected_slot.pop(cycle, None)
+        if expected is None:
+            assert not single and not double, f"cycle {cycle}: error flags without a lookup read"
+            return
+        addr, data, status = expected
+        assert single == int(status == ECC_CORRECTED), (
+            f"cycle {cycle}: lookup of {addr} single_error {single}, expected status {status}"
+        )
+        assert double == int(status == ECC_UNCORRECTABLE), (
+            f"cycle {cycle}: lookup of {addr} double_error {double}, expected status {status}"
+        )
+        if status != ECC_UNCORRECTABLE:
+            actual = int(dut.slot_data.value)
+            assert actual == data, (
+                f"cycle {cycle}: lookup of {addr} read {actual:#x}, model {data:#x}"
+            )
+
+    def _check_response(self, cycle):
+        dut = self.dut
+        valid = int(dut.maint_rsp_valid.value)
+        expected = self.expected_response.pop(cycle, None)
+        assert valid == int(expected is not None), (
+            f"cycle {cycle}: response valid {valid}, expected {expected is not None}"
+        )
+        if expected is None:
+            return
+        op, tag, data, status = expected
+        assert int(dut.maint_rsp_op.value) == op, f"cycle {cycle}: response op"
+        assert int(dut.maint_rsp_tag.value) == tag, f"cycle {cycle}: response tag"
+        if op == MAINT_READ:
+            ecc = int(dut.maint_rsp_ecc.value)
+            assert ecc == status, f"cycle {cycle}: maintenance read ecc {ecc}, expected {status}"
+            if status != ECC_UNCORRECTABLE:
+                actual = int(dut.maint_rsp_data.value)
+                assert actual == data, (
+                    f"cycle {cycle}: maintenance read {actual:#x}, model {data:#x}"
+                )
+        self.completed[tag] = cycle
+
+    def _check_error(self, cycle):
+        dut = self.dut
+        expected = self.expected_error.pop(cycle, None)
+        if not int(dut.error_valid.value):
+            assert expected is None, f"cycle {cycle}: missing error event {expected}"
+            return
+        event = (
+            int(dut.error_source.value),
+            int(dut.error_addr.value),
+            bool(int(dut.error_double.value)),
+        )
+        if event[0] != SOURCE_SCRUB:
+            assert event == expected, f"cycle {cycle}: error event {event}, expected {expected}"
+            return
+        assert expected is None, f"cycle {cycle}: scrub event in a lookup or maintenance read cycle"
+        source, addr, double = event
+        status = self.status(addr)
+        assert status != ECC_CLEAN, f"cycle {cycle}: scrub reported clean word {addr}"
+        assert double == (status == ECC_UNCORRECTABLE), f"cycle {cycle}: scrub event type at {addr}"
+        self.scrub_events.append((cycle, addr, double))
+
+    # Sequences
+
+    async def wait_init(self):
+        """Step idle until init_done and return the cycles it was low"""
+        low = 0
+        while True:
+            await self.step()
+            if int(self.dut.init_done.value):
+                return low
+            low += 1
+
+    def near_sweep(self, offset):
+        """Address a few words ahead of the scrubber, to keep scrub tests short"""
+        return (int(self.dut.u_bank.u_scrubber.sweep_addr.value) + offset) % self.depth
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self):
+        """Step idle until every request has been answered"""
+        while self.maint_queue or self.expected_response or self.expected_slot:
+            await self.step()
+
+    async def write(self, addr, data):
+        self.request(MAINT_WRITE, addr, data)
+        await self.drain()
+
+    async def lookup(self, addr):
+        await self.step(read=addr)
+        await self.drain()
+
+    async def maint_read(self, addr):
+        self.request(MAINT_READ, addr)
+        await self.drain()
+
+    async def wait_scrub(self, addr, limit):
+        """Step idle until the scrubber reports an error at addr"""
+        seen = len(self.scrub_events)
+        for _ in range(limit):
+            await self.step()
+            for cycle, event_addr, double in self.scrub_events[seen:]:
+                if event_addr == addr:
+                    return cycle, double
+            seen = len(self.scrub_events)
+        raise AssertionError(f"no scrub event at {addr} within {limit} cycles")
+
+    def random_data(self):
+        return self.random.getrandbits(self.data_width)
+
+    def lane_of(self, bit):
+        return next(lane for lane in self.lanes if bit in lane)
+
+
+async def start_bench(dut, seed, cycle_limit):
+    bench = BankBench(dut, seed, cycle_limit)
+    await bench.start()
+    return bench
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_init(dut):
+    """Init sweep: no grant before init_done, DEPTH cycles, every word zero and clean"""
+    bench = await start_bench(dut, seed=11, cycle_limit=40000)
+
+    # Hold a request from the first cycle after reset
+    for round_index in range(2):
+        tag = bench.request(MAINT_READ, bench.depth - 1)
+        cycles = await bench.wait_init()
+        assert cycles == bench.depth, f"init took {cycles} cycles, expected {bench.depth}"
+        await bench.drain()
+        granted = bench.completed[tag] - BANK_READ_LATENCY - bench.reset_end
+        assert granted == bench.depth, f"first request granted in cycle {granted} after reset"
+        bench.log.info("init round %d: %d cycles, first request granted in cycle %d", round_index,
+                       cycles, granted)
+
+        # Read every word back through both ports
+        for addr in range(bench.depth):
+            await bench.step(read=addr)
+        for addr in range(bench.depth):
+            bench.request(MAINT_READ, addr)
+        await bench.drain()
+        bench.log.info("init round %d: %d words read back zero and clean", round_index, bench.depth)
+
+        # Dirty every word, then reset in mid-traffic
+        if round_index == 0:
+            for addr in range(bench.depth):
+                bench.request(MAINT_WRITE, addr, bench.random_data())
+            await bench.idle(bench.depth // 2)
+            bench.flip(3, [0, 1])
+            for _ in range(3):
+                await bench.step(read=bench.random.randrange(bench.depth))
+            bench.request(MAINT_STAGE, 0, bench.random_data())
+            await bench.step()
+            await bench.reset()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_arbitration(dut):
+    """Random lookups on 83% of cycles against random maintenance traffic and commits"""
+    bench = await start_bench(dut, seed=23, cycle_limit=60000)
+    await bench.wait_init()
+    bench.scrub_interval = 5
+    cycles = 6000
+    stage_pending = False
+    start_grants = bench.grants
+    start_free = bench.free_cycles
+    for index in range(cycles):
+        # Offer maintenance traffic on a random half of cycles
+        if not bench.maint_queue and bench.random.random() < 0.5:
+            op = bench.random.choice([MAINT_READ, MAINT_READ, MAINT_WRITE, MAINT_STAGE])
+            if op == MAINT_STAGE and (stage_pending or bench.staged is not None):
+                op = MAINT_WRITE
+            addr = bench.random.randrange(bench.depth)
+            bench.request(op, addr, bench.random_data() if op != MAINT_READ else 0)
+            stage_pending = stage_pending or op == MAINT_STAGE
+
+        # Fill the slot, with the odd commit
+        read = None
+        commit = False
+        if bench.random.random() < 0.83:
+            if bench.staged is not None and bench.random.random() < 0.05:
+                commit = True
+                stage_pending = False
+            else:
+                read = bench.random.randrange(bench.depth)
+        await bench.step(read=read, commit=commit)
+        if index % 2000 == 1999:
+            bench.log.info("arbitration: %d cycles, %d lookups, %d grants", index + 1,
+                           bench.lookups, bench.grants - start_grants)
+    await bench.drain()
+    grants = bench.grants - start_grants
+    free = bench.free_cycles - start_free
+    bench.log.info("arbitration: %d maintenance grants in %d free cycles (%.1f%%)", grants, free,
+                   100.0 * grants / free)
+    assert grants > cycles // 10, "maintenance port starved"
+
+    # Reset in mid-traffic and check the sweep again
+    for _ in range(20):
+        bench.request(MAINT_WRITE, bench.random.randrange(bench.depth), bench.random_data())
+        await bench.step(read=bench.random.randrange(bench.depth))
+    await bench.reset(cycles=1)
+    cycles = await bench.wait_init()
+    assert cycles == bench.depth, f"init after reset took {cycles} cycles"
+    for addr in range(bench.depth):
+        await bench.step(read=addr)
+    await bench.drain()
+    bench.log.info("arbitration: reset in traffic, %d words zero after the sweep", bench.depth)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_commit_timing(dut):
+    """Commit between lookup reads of the same word"""
+    bench = await start_bench(dut, seed=37, cycle_limit=20000)
+    await bench.wait_init()
+    trials = 24
+    for trial in range(trials):
+        addr = bench.random.randrange(bench.depth)
+        old = bench.random_data()
+        new = bench.random_data()
+        await bench.write(addr, old)
+        bench.request(MAINT_STAGE, addr, new)
+        while bench.maint_queue:
+            await bench.step()
+        variant = trial % 3
+
+        # Commit right after the stage grant, or between two reads
+        if variant == 1:
+            await bench.step(commit=True)
+        else:
+            await bench.step(read=addr)
+            await bench.step(commit=True)
+        assert bench.words[addr] == new
+
+        # Read at once, or stage again first and read behind it
+        if variant == 2:
+            bench.request(MAINT_STAGE, addr, old)
+            bench.request(MAINT_READ, addr)
+            await bench.step()
+            await bench.step(read=addr)
+            await bench.drain()
+            await bench.step(read=addr)
+            await bench.step(commit=True)
+            await bench.step(read=addr)
+        else:
+            await bench.step(read=addr)
+            await bench.step(read=addr)
+        await bench.drain()
+    bench.log.info("commit timing: %d commits, each read saw the old word before it and the new "
+                   "word after it", trials)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_ecc_every_bit(dut):
+    """Single- and double-bit errors at every stored bit, seen by lookups and maintenance reads"""
+    bench = await start_bench(dut, seed=41, cycle_limit=200000)
+    await bench.wait_init()
+    for bit in range(bench.code_width):
+        addr = bench.random.randrange(bench.depth)
+        await bench.write(addr, bench.random_data())
+
+        # Single error
+        bench.flip(addr, [bit])
+        await bench.lookup(addr)
+        await bench.maint_read(addr)
+
+        # Double error with a random partner in the same lane
+        lane = bench.lane_of(bit)
+        partner = bench.random.choice([other for other in lane if other != bit])
+        bench.flip(addr, [partner])
+        await bench.lookup(addr)
+        await bench.maint_read(addr)
+        if bit % 32 == 31:
+            bench.log.info("ecc: bits 0 to %d of %d done", bit, bench.code_width)
+
+    # One single error in every lane at once
+    if len(bench.lanes) > 1:
+        addr = bench.random.randrange(bench.depth)
+        await bench.write(addr, bench.random_data())
+        bench.flip(addr, [bench.random.choice(lane) for lane in bench.lanes])
+        await bench.lookup(addr)
+        bench.flip(addr, [bench.random.choice([bit for bit in bench.lanes[0] if bit not in
+                                               bench.faults[addr]])])
+        await bench.lookup(addr)
+        await bench.maint_read(addr)
+        bench.log.info("ecc: errors in %d lanes at once", len(bench.lanes))
+    bench.log.info("ecc: %d stored bits checked", bench.code_width)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_scrub(dut):
+    """Scrubber corrects in place, leaves doubles, and yields to writes after its read"""
+    bench = await start_bench(dut, seed=53, cycle_limit=400000)
+    await bench.wait_init()
+    bench.scrub_interval = 1
+    limit = 4 * bench.depth + 100
+
+    # Correct in place, with unrelated traffic and writes elsewhere
+    for trial in range(4):
+        addr = bench.near_sweep(8 + trial)
+        await bench.write(addr, bench.random_data())
+        clean = bench.backdoor.peek(addr, bench.code_width)
+        bit = bench.random.randrange(bench.code_width)
+        bench.flip(addr, [bit])
+        cycle, double = await bench.wait_scrub(addr, limit)
+        assert not double
+        if trial % 2:
+            other = (addr + 1) % bench.depth
+            bench.request(MAINT_WRITE, other, bench.random_data())
+        await bench.idle(4)
+        await bench.drain()
+        raw = bench.backdoor.peek(addr, bench.code_width)
+        assert raw == clean, f"scrubber left {raw:#x} at {addr}, expected {clean:#x}"
+        bench.faults.pop(addr)
+        await bench.lookup(addr)
+        bench.log.info("scrub: bit %d at %d corrected in place (event in cycle %d)", bit, addr,
+                       cycle)
+
+    # Leave a double-bit error alone
+    addr = bench.near_sweep(8)
+    await bench.write(addr, bench.random_data())
+    lane = bench.lanes[-1]
+    bits = bench.random.sample(list(lane), 2)
+    bench.flip(addr, bits)
+    await bench.step()
+    corrupt = bench.backdoor.peek(addr, bench.code_width)
+    first, double = await bench.wait_scrub(addr, limit)
+    assert double
+    second, double = await bench.wait_scrub(addr, limit)
+    assert double
+    assert bench.backdoor.peek(addr, bench.code_width) == corrupt, "scrubber wrote a double error"
+    bench.log.info("scrub: double error at %d reported in cycles %d and %d, left alone", addr,
+                   first, second)
+    await bench.write(addr, 0)
+
+    # Yield to a maintenance write or a commit between the scrub read and the write-back
+    for trial in range(6):
+        addr = bench.near_sweep(6)
+        await bench.write(addr, bench.random_data())
+        fresh = bench.random_data()
+        use_commit = trial % 2 == 1
+        if use_commit:
+            bench.request(MAINT_STAGE, addr, fresh)
+            await bench.drain()
+        bench.flip(addr, [bench.random.randrange(bench.code_width)])
+        busy = 0.5 if trial < 2 else 0.9
+        seen = len(bench.scrub_events)
+        while True:
+            other = (addr + 1 + bench.random.randrange(bench.depth - 1)) % bench.depth
+            read = other if bench.random.random() < busy else None
+            await bench.step(read=read)
+            if any(event[1] == addr for event in bench.scrub_events[seen:]):
+                break
+            seen = len(bench.scrub_events)
+        if use_commit:
+            await bench.step(commit=True)
+        else:
+            bench.request(MAINT_WRITE, addr, fresh)
+        await bench.idle(6)
+        await bench.drain()
+        await bench.lookup(addr)
+        await bench.maint_read(addr)
+        kind = "commit" if use_commit else "maintenance write"
+        bench.log.info("scrub: %s at %d after the scrub read kept its word", kind, addr)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_scrub_rate(dut):
+    """Scrub reads come exactly scrub_interval cycles apart on an idle port and wrap"""
+    bench = await start_bench(dut, seed=67, cycle_limit=100000)
+    await bench.wait_init()
+
+    # Put a single-bit error in every word
+    for addr in range(bench.depth):
+        bench.flip(addr, [bench.random.randrange(bench.code_width)])
+    await bench.step()
+    interval = 12
+    bench.scrub_interval = interval
+    target = bench.depth + 4
+    repaired = 0
+    reinjected = False
+    while len(bench.scrub_events) < target:
+        await bench.step()
+
+        # Words are written back before the next scrub read
+        while repaired < len(bench.scrub_events) - 1:
+            bench.faults.pop(bench.scrub_events[repaired][1])
+            repaired += 1
+
+        # Break the first words again before the sweep wraps
+        if not reinjected and bench.scrub_events and bench.scrub_events[-1][1] == bench.depth // 2:
+            for addr in range(4):
+                bench.flip(addr, [bench.random.randrange(bench.code_width)])
+            reinjected = True
+    bench.scrub_interval = 0
+    await bench.idle(4)
+    bench.faults.pop(bench.scrub_events[-1][1])
+
+    gaps = {b[0] - a[0] for a, b in zip(bench.scrub_events, bench.scrub_events[1:])}
+    assert gaps == {interval}, f"scrub gaps {sorted(gaps)}, expected {interval}"
+    addrs = [event[1] for event in bench.scrub_events]
+    assert addrs[0] == 0, f"first scrub read at {addrs[0]}"
+    for first, second in zip(addrs, addrs[1:]):
+        assert second == (first + 1) % bench.depth, f"scrub went from {first} to {second}"
+    bench.log.info("scrub rate: %d words, one every %d cycles, wrapped at %d", len(addrs),
+                   interval, bench.depth)
+
+    # Corrected words read back clean
+    for addr in range(bench.depth):
+        await bench.step(read=addr)
+    await bench.drain()
+
+
+@pytest.mark.parametrize("config", list(CONFIGS))
+def test_table_bank(config, monkeypatch):
+    monkeypatch.setenv("APL_BANK_CONFIG", config)
+    apl_sim.run(
+        "apl_table_bank_harness",
+        "test_table_bank",
+        sources=["dv/tests/unit/bank/apl_table_bank_harness.sv"],
+        parameters=CONFIGS[config],
+        seed=101,
+        name=f"bank_{config}",
+    )
