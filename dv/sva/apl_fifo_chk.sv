@@ -27,9 +27,11 @@ module apl_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0)
   else $error("output valid while empty");
 
-  // Stay within depth
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_WIDTH'(DEPTH))
-  else $error("count %0d above depth", count);
+  // Stay within depth, where the count width allows more
+  if (DEPTH < 2 ** COUNT_WIDTH - 1) begin : gen_depth_bound
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_WIDTH'(DEPTH))
+    else $error("count %0d above depth", count);
+  end
 
   // Follow pushes and pops
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(

@@ -36,9 +36,9 @@ module apl_ram_1r1w #(
 
   function automatic longint macro_outline(int macro);
     case (macro)
-      0: return longint'(8360 + 2 * HaloNm) * (33600 + 2 * HaloNm);
-      1: return longint'(8360 + 2 * HaloNm) * (28000 + 2 * HaloNm);
-      default: return longint'(6080 + 2 * HaloNm) * (16800 + 2 * HaloNm);
+      0: return (8360 + 2 * HaloNm) * (33600 + 2 * HaloNm);
+      1: return (8360 + 2 * HaloNm) * (28000 + 2 * HaloNm);
+      default: return (6080 + 2 * HaloNm) * (16800 + 2 * HaloNm);
     endcase
   endfunction
 
@@ -88,6 +88,7 @@ module apl_ram_1r1w #(
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
     localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int RowSlots = 2 ** RowWidth;
 
     logic [MacroAddrWidth-1:0] macro_waddr;
     logic [MacroAddrWidth-1:0] macro_raddr;
@@ -95,21 +96,24 @@ module apl_ram_1r1w #(
     logic [RowWidth-1:0] write_row;
     logic [RowWidth-1:0] read_row;
     // verilator lint_off UNUSEDSIGNAL
-    // Pad bits of the last column are written as zero and never read.
-    logic [Columns*MacroWidth-1:0] row_rdata[Rows];
+    // Pad bits of the last column and the spare slot of a single row are never read.
+    logic [Columns*MacroWidth-1:0] row_rdata[RowSlots];
     // verilator lint_on UNUSEDSIGNAL
 
     // Split addresses into row and macro word
-    assign macro_waddr = MacroAddrWidth'(waddr);
-    assign macro_raddr = MacroAddrWidth'(raddr);
-    assign macro_wdata = (Columns * MacroWidth)'(wdata);
     if (Rows > 1) begin : gen_rows
       assign write_row = waddr[AddrWidth-1:MacroAddrWidth];
-      assign read_row  = raddr[AddrWidth-1:MacroAddrWidth];
+      assign read_row = raddr[AddrWidth-1:MacroAddrWidth];
+      assign macro_waddr = waddr[MacroAddrWidth-1:0];
+      assign macro_raddr = raddr[MacroAddrWidth-1:0];
     end else begin : gen_single_row
       assign write_row = '0;
-      assign read_row  = '0;
+      assign read_row = '0;
+      assign macro_waddr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, waddr};
+      assign macro_raddr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, raddr};
     end
+
+    assign macro_wdata = {{(Columns * MacroWidth - WIDTH) {1'b0}}, wdata};
 
     // Tile register files
     for (genvar r = 0; r < Rows; r++) begin : gen_row
@@ -169,6 +173,11 @@ module apl_ram_1r1w #(
           end
         endcase
       end
+    end
+
+    // Tie off row slots past the last row
+    for (genvar r = Rows; r < RowSlots; r++) begin : gen_empty_row
+      assign row_rdata[r] = '0;
     end
 
     // Select the row read last cycle

@@ -42,15 +42,15 @@ module apl_ram_sp #(
 
   function automatic longint macro_outline(int macro);
     case (macro)
-      0: return longint'(20330 + 2 * HaloNm) * (166600 + 2 * HaloNm);
-      1: return longint'(33250 + 2 * HaloNm) * (84000 + 2 * HaloNm);
-      2: return longint'(33250 + 2 * HaloNm) * (46800 + 2 * HaloNm);
-      3: return longint'(8360 + 2 * HaloNm) * (42000 + 2 * HaloNm);
-      4: return longint'(8930 + 2 * HaloNm) * (42000 + 2 * HaloNm);
-      5: return longint'(16720 + 2 * HaloNm) * (21600 + 2 * HaloNm);
-      6: return longint'(5510 + 2 * HaloNm) * (11200 + 2 * HaloNm);
-      7: return longint'(13110 + 2 * HaloNm) * (6000 + 2 * HaloNm);
-      default: return longint'(14630 + 2 * HaloNm) * (6000 + 2 * HaloNm);
+      0: return (20330 + 2 * HaloNm) * (166600 + 2 * HaloNm);
+      1: return (33250 + 2 * HaloNm) * (84000 + 2 * HaloNm);
+      2: return (33250 + 2 * HaloNm) * (46800 + 2 * HaloNm);
+      3: return (8360 + 2 * HaloNm) * (42000 + 2 * HaloNm);
+      4: return (8930 + 2 * HaloNm) * (42000 + 2 * HaloNm);
+      5: return (16720 + 2 * HaloNm) * (21600 + 2 * HaloNm);
+      6: return (5510 + 2 * HaloNm) * (11200 + 2 * HaloNm);
+      7: return (13110 + 2 * HaloNm) * (6000 + 2 * HaloNm);
+      default: return (14630 + 2 * HaloNm) * (6000 + 2 * HaloNm);
     endcase
   endfunction
 
@@ -99,23 +99,26 @@ module apl_ram_sp #(
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
     localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int RowSlots = 2 ** RowWidth;
 
     logic [MacroAddrWidth-1:0] macro_addr;
     logic [Columns*MacroWidth-1:0] macro_wdata;
     logic [RowWidth-1:0] row;
     // verilator lint_off UNUSEDSIGNAL
-    // Pad bits of the last column are written as zero and never read.
-    logic [Columns*MacroWidth-1:0] row_rdata[Rows];
+    // Pad bits of the last column and the spare slot of a single row are never read.
+    logic [Columns*MacroWidth-1:0] row_rdata[RowSlots];
     // verilator lint_on UNUSEDSIGNAL
 
     // Split address into row and macro word
-    assign macro_addr  = MacroAddrWidth'(addr);
-    assign macro_wdata = (Columns * MacroWidth)'(wdata);
     if (Rows > 1) begin : gen_rows
       assign row = addr[AddrWidth-1:MacroAddrWidth];
+      assign macro_addr = addr[MacroAddrWidth-1:0];
     end else begin : gen_single_row
       assign row = '0;
+      assign macro_addr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, addr};
     end
+
+    assign macro_wdata = {{(Columns * MacroWidth - WIDTH) {1'b0}}, wdata};
 
     // Tile macros
     for (genvar r = 0; r < Rows; r++) begin : gen_row
@@ -224,6 +227,11 @@ module apl_ram_sp #(
           end
         endcase
       end
+    end
+
+    // Tie off row slots past the last row
+    for (genvar r = Rows; r < RowSlots; r++) begin : gen_empty_row
+      assign row_rdata[r] = '0;
     end
 
     // Select the row read last cycle
