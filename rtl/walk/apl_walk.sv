@@ -1,0 +1,173 @@
+// VRF root and tree-bitmap walk
+
+module apl_walk
+  import apl_pkg::*;
+  import apl_walk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    apl_entry_if.sink   entry,
+    apl_route_if.source route,
+
+    apl_maint_if.bank root_maint,
+    apl_maint_if.bank short_a_maint,
+    apl_maint_if.bank short_b_maint,
+    apl_maint_if.bank node_maint   [1:Stages],
+
+    input  logic            [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic            [        WalkTables-1:0] init_done,
+    output apl_bank_error_t [        WalkTables-1:0] error
+);
+
+  apl_lookup_if #(
+      .ADDR_W(RootAddrWidth),
+      .DATA_W(RootWordWidth)
+  ) root_slot ();
+
+  apl_lookup_if #(
+      .ADDR_W(ShortAAddrWidth),
+      .DATA_W(ShortWordWidth)
+  ) short_a_slot ();
+
+  apl_lookup_if #(
+      .ADDR_W(ShortBAddrWidth),
+      .DATA_W(ShortWordWidth)
+  ) short_b_slot ();
+
+  apl_walk_context_t                    walk_context[Stages+1];
+  logic                                 node_valid  [Stages+1];
+  logic              [NodePtrWidth-1:0] node_addr   [Stages+1];
+  apl_walk_result_t                     walk_result;
+
+  // Root stage and its banks
+  apl_root_stage u_root_stage (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .entry       (entry),
+      .root_slot   (root_slot),
+      .short_a_slot(short_a_slot),
+      .short_b_slot(short_b_slot),
+      .context_out (walk_context[0]),
+      .node_valid  (node_valid[0]),
+      .node_addr   (node_addr[0])
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableRoot),
+      .DEPTH   (RootDepth),
+      .DATA_W  (RootWordWidth)
+  ) u_root_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (root_slot),
+      .maint         (root_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done[int'(TableRoot)]),
+      .error         (error[int'(TableRoot)])
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableShortA),
+      .DEPTH   (ShortADepth),
+      .DATA_W  (ShortWordWidth)
+  ) u_short_a_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (short_a_slot),
+      .maint         (short_a_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done[int'(TableShortA)]),
+      .error         (error[int'(TableShortA)])
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableShortB),
+      .DEPTH   (ShortBDepth),
+      .DATA_W  (ShortWordWidth)
+  ) u_short_b_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (short_b_slot),
+      .maint         (short_b_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done[int'(TableShortB)]),
+      .error         (error[int'(TableShortB)])
+  );
+
+  // Node stages and their banks
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_stage
+    localparam int unsigned BankAddrWidth = bank_address_width(stage);
+    localparam apl_table_t TableId = node_table(stage);
+
+    apl_lookup_if #(
+        .ADDR_W(BankAddrWidth),
+        .DATA_W(NodeWordWidth)
+    ) slot ();
+
+    apl_maint_if #(
+        .ADDR_W(BankAddrWidth),
+        .DATA_W(NodeWordWidth)
+    ) maint ();
+
+    apl_walk_stage #(
+        .STAGE(stage)
+    ) u_stage (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .context_in    (walk_context[stage-1]),
+        .node_valid_in (node_valid[stage-1]),
+        .node_addr_in  (node_addr[stage-1]),
+        .slot          (slot),
+        .context_out   (walk_context[stage]),
+        .node_valid_out(node_valid[stage]),
+        .node_addr_out (node_addr[stage])
+    );
+
+    // Narrow the node port to the bank depth
+    // The route engine keeps node addresses below the depth, so the upper bits are dropped.
+    assign maint.req_valid = node_maint[stage].req_valid;
+    assign maint.req_op = node_maint[stage].req_op;
+    assign maint.req_addr = node_maint[stage].req_addr[BankAddrWidth-1:0];
+    assign maint.req_data = node_maint[stage].req_data;
+    assign maint.req_tag = node_maint[stage].req_tag;
+    assign node_maint[stage].req_ready = maint.req_ready;
+    assign node_maint[stage].rsp_valid = maint.rsp_valid;
+    assign node_maint[stage].rsp_op = maint.rsp_op;
+    assign node_maint[stage].rsp_tag = maint.rsp_tag;
+    assign node_maint[stage].rsp_data = maint.rsp_data;
+    assign node_maint[stage].rsp_ecc = maint.rsp_ecc;
+    assign node_maint[stage].staged = maint.staged;
+    assign node_maint[stage].commit_done = maint.commit_done;
+
+    apl_table_bank #(
+        .TABLE_ID(TableId),
+        .DEPTH   (NodeDepth[stage]),
+        .DATA_W  (NodeWordWidth)
+    ) u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slot          (slot),
+        .maint         (maint),
+        .scrub_interval(scrub_interval),
+        .init_done     (init_done[int'(TableId)]),
+        .error         (error[int'(TableId)])
+    );
+  end
+
+  // Hand the walk to the result stage in cycle 30
+  always_comb begin
+    walk_result.valid = walk_context[Stages].valid;
+    walk_result.epoch = walk_context[Stages].epoch;
+    walk_result.tag = walk_context[Stages].tag;
+    walk_result.bad_vrf = walk_context[Stages].bad_vrf;
+    walk_result.flow_hash = walk_context[Stages].flow_hash;
+    walk_result.route_hit = walk_context[Stages].best_valid;
+    walk_result.result_ptr = walk_context[Stages].best_ptr;
+    walk_result.ecc_error = walk_context[Stages].ecc_error;
+  end
+
+  assign route.walk  = walk_result;
+  assign route.token = walk_context[Stages].token;
+
+endmodule
