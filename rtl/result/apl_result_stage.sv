@@ -1,0 +1,199 @@
+// Result stage
+
+module apl_result_stage
+  import apl_pkg::*;
+  import apl_result_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Walk result and side results
+          apl_route_if.sink                        route,
+          apl_side_if.merge                        side,
+    input apl_action_e                             miss_action,
+    input logic             [NextHopDataWidth-1:0] miss_data,
+
+    // Epoch retirement and output credits
+    apl_epoch_if.retire_source epoch,
+    apl_credit_if.source       credit,
+
+    // Table maintenance
+           apl_maint_if.bank                          result_maint,
+           apl_maint_if.bank                          group_maint,
+           apl_maint_if.bank                          bucket_maint,
+           apl_maint_if.bank                          next_hop_maint,
+    input  logic             [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic                                      result_init_done,
+    output logic                                      group_init_done,
+    output logic                                      bucket_init_done,
+    output logic                                      next_hop_init_done,
+    output apl_bank_error_t                           result_error,
+    output apl_bank_error_t                           group_error,
+    output apl_bank_error_t                           bucket_error,
+    output apl_bank_error_t                           next_hop_error,
+
+    // Result stream
+    output logic                   m_axis_res_tvalid,
+    input  logic                   m_axis_res_tready,
+    output logic [ResultWidth-1:0] m_axis_res_tdata
+);
+
+  localparam int unsigned FifoCountWidth = $clog2(OutputFifoDepth + 1);
+
+  apl_lookup_if #(
+      .ADDR_W(ResultPtrWidth),
+      .DATA_W(RouteWordWidth)
+  ) result_slot ();
+
+  apl_lookup_if #(
+      .ADDR_W(GroupWidth),
+      .DATA_W(GroupWordWidth)
+  ) group_slot ();
+
+  apl_lookup_if #(
+      .ADDR_W(PoolPtrWidth),
+      .DATA_W(BucketWordWidth)
+  ) bucket_slot ();
+
+  apl_lookup_if #(
+      .ADDR_W(NextHopAddrWidth),
+      .DATA_W(NextHopWordWidth)
+  ) next_hop_slot ();
+
+  apl_route_state_t                      route_state;
+  apl_hop_state_t                        hop_state;
+  apl_merge_state_t                      merge_state;
+  logic                                  result_valid;
+  apl_result_t                           result;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound checker reads the FIFO's ready and count, because credits keep it from filling.
+  logic                                  fifo_in_ready;
+  logic             [FifoCountWidth-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Read the route word
+  apl_route_read u_route_read (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .route(route),
+      .host (side.host),
+      .slot (result_slot),
+      .state(route_state)
+  );
+
+  // Read the ECMP group and bucket
+  apl_ecmp_read u_ecmp_read (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .route      (route_state),
+      .group_slot (group_slot),
+      .bucket_slot(bucket_slot),
+      .hop        (hop_state)
+  );
+
+  // Read the next hop
+  apl_next_hop_read u_next_hop_read (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .hop  (hop_state),
+      .acl  (side.acl),
+      .slot (next_hop_slot),
+      .epoch(epoch),
+      .state(merge_state)
+  );
+
+  // Merge into one result
+  apl_merge u_merge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .state       (merge_state),
+      .miss_action (miss_action),
+      .miss_data   (miss_data),
+      .result_valid(result_valid),
+      .result      (result)
+  );
+
+  // Tables
+  apl_table_bank #(
+      .TABLE_ID(TableResult),
+      .DEPTH   (ResultDepth),
+      .DATA_W  (RouteWordWidth)
+  ) u_result_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (result_slot),
+      .maint         (result_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (result_init_done),
+      .error         (result_error)
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableGroup),
+      .DEPTH   (EcmpGroups),
+      .DATA_W  (GroupWordWidth)
+  ) u_group_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (group_slot),
+      .maint         (group_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (group_init_done),
+      .error         (group_error)
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableBucket),
+      .DEPTH   (PoolWords),
+      .DATA_W  (BucketWordWidth)
+  ) u_bucket_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (bucket_slot),
+      .maint         (bucket_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (bucket_init_done),
+      .error         (bucket_error)
+  );
+
+  apl_table_bank #(
+      .TABLE_ID(TableNextHop),
+      .DEPTH   (NextHopDepth),
+      .DATA_W  (NextHopWordWidth)
+  ) u_next_hop_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (next_hop_slot),
+      .maint         (next_hop_maint),
+      .scrub_interval(scrub_interval),
+      .init_done     (next_hop_init_done),
+      .error         (next_hop_error)
+  );
+
+  // Queue results for the stream
+  apl_fifo #(
+      .WIDTH(ResultWidth),
+      .DEPTH(OutputFifoDepth)
+  ) u_output_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (result),
+      .out_valid(m_axis_res_tvalid),
+      .out_ready(m_axis_res_tready),
+      .out_data (m_axis_res_tdata),
+      .count    (fifo_count)
+  );
+
+  // Register the returned credit so that m_axis_res_tready has no path into the front end.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit.release_credit <= 1'b0;
+    end else begin
+      credit.release_credit <= m_axis_res_tvalid && m_axis_res_tready;
+    end
+  end
+
+endmodule
