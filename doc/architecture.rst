@@ -666,6 +666,35 @@ block has reached its allocator.
 A command keeps its turn until its last commit, and its completion is posted with that last
 token. Only a delete that restores an allocator reserve (below) has more than one commit.
 
+The ordering models fixed the following rules, which the RTL must keep exactly:
+
+- Frees travel with the commit request and are filed under the epoch that is current before the
+  token advances it. Filing them under the epoch the token opens deadlocks a command that waits
+  for its own block.
+- The deferred-free queue releases at most one entry per cycle, oldest first, so it needs no
+  search.
+- A free counts as pending for its allocator until the allocator has marked the block free. An
+  allocation that fails while a free is pending waits, and TABLE_FULL is returned only when no
+  block is free (an insert may not take the reserve) and none is pending.
+- A command that commits nothing takes its turn without a token and without an idle entry cycle.
+  It needs only room in the completion queue.
+- An insert of a rule ID that is present gives EXISTS, an insert of a rule ID in deferred free
+  waits for it, and a delete of a rule ID in deferred free gives NOT_FOUND.
+- A bank acknowledges a write in the cycle it writes the word, never at acceptance.
+- In a move, the removal of the old copy may be the commit itself. It is requested only after the
+  new copy has been acknowledged.
+- The staged word is written in exactly the cycle the token is at the bank's read stage, and in no
+  other cycle. One staging register per bank is enough, because each table has one owner and an
+  engine starts its next command only after its commit is written.
+- A scrub write-back is dropped when a commit or a maintenance write has written the word since
+  the scrub read it.
+- A lookup is counted from its entry cycle through the cycle of its last read (cycle 36). A block
+  released in one cycle can be granted in the next.
+- Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
+  ready turn waits at most the longest run of back-to-back requests, and an allocation waiting for
+  a pending free gets its block at most 37 cycles after the last lookup of the free's epoch (or an
+  older one) entered, plus one cycle per older entry in the deferred-free queue.
+
 The commit, epoch and reclamation rules and the make-before-break moves are model-checked in
 Murphi. The models, what they cover and what they leave out are described in
 :doc:`ordering_model`.
