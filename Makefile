@@ -20,11 +20,13 @@ ci:
 
 lint: $(BUILDS:%=lint-%) lint-format
 
+# slang's useless-cast is waived because a width cast that a parameterized module needs for one
+# build is a no-op in another
 $(BUILDS:%=lint-%): lint-%:
 	@echo "lint: verilator $* build"
 	verilator --lint-only -Wall --top-module apl_top -F rtl/apl_$*.f -F rtl/apl_macros.f dv/verilator.vlt
 	@echo "lint: slang $* build"
-	slang --quiet --error-limit=0 -Wextra -Werror --top apl_top -F rtl/apl_$*.f -F rtl/apl_macros.f
+	slang --quiet --error-limit=0 -Wextra -Werror -Wno-useless-cast --top apl_top -F rtl/apl_$*.f -F rtl/apl_macros.f
 
 lint-format: sv-files
 	@echo "lint: verible format check"

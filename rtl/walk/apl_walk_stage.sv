@@ -109,7 +109,7 @@ module apl_walk_stage
   assign leaf_hit = last && external_hit;
 
   // Index the node's result array
-  assign result_offset = leaf_hit ? OffsetWidth'(internal_total) + OffsetWidth'(external_offset) :
+  assign result_offset = leaf_hit ? OffsetWidth'(internal_total) + external_offset :
       OffsetWidth'(internal_offset);
   assign result_ptr = node.result_base + ResultPtrWidth'(result_offset);
 
