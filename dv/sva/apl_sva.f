@@ -1,0 +1,13 @@
+apl_epoch_counter_chk.sv
+apl_fifo_chk.sv
+apl_handshake_chk.sv
+apl_intake_chk.sv
+apl_range_matcher_chk.sv
+apl_result_chk.sv
+apl_table_bank_chk.sv
+apl_walk_chk.sv
+apl_bank_binds.sv
+apl_front_binds.sv
+apl_prim_binds.sv
+apl_result_binds.sv
+apl_walk_binds.sv

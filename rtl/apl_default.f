@@ -1,0 +1,1 @@
+-F apl_sources.f

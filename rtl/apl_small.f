@@ -1,0 +1,2 @@
++define+APL_BUILD_SMALL
+-F apl_sources.f

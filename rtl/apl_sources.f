@@ -1,0 +1,41 @@
+common/apl_pkg.sv
+walk/apl_walk_pkg.sv
+result/apl_result_pkg.sv
+common/apl_lookup_if.sv
+common/apl_maint_if.sv
+common/apl_entry_if.sv
+common/apl_route_if.sv
+common/apl_side_if.sv
+common/apl_epoch_if.sv
+common/apl_token_if.sv
+common/apl_credit_if.sv
+common/apl_commit_if.sv
+common/apl_command_if.sv
+common/apl_order_if.sv
+common/apl_alloc_if.sv
+common/apl_secded_enc.sv
+common/apl_secded_dec.sv
+common/apl_ram_sp.sv
+common/apl_ram_1r1w.sv
+common/apl_fifo.sv
+common/apl_skid.sv
+common/apl_popcount.sv
+common/apl_prio_enc.sv
+common/apl_bank_scrubber.sv
+common/apl_table_bank.sv
+front/apl_intake.sv
+front/apl_epoch_counter.sv
+front/apl_range_matcher.sv
+front/apl_acl_key.sv
+front/apl_front_end.sv
+walk/apl_internal_match.sv
+walk/apl_root_stage.sv
+walk/apl_walk_stage.sv
+walk/apl_walk.sv
+result/apl_step_delay.sv
+result/apl_route_read.sv
+result/apl_ecmp_read.sv
+result/apl_next_hop_read.sv
+result/apl_merge.sv
+result/apl_result_stage.sv
+top/apl_top.sv
