@@ -38,4 +38,13 @@ result/apl_ecmp_read.sv
 result/apl_next_hop_read.sv
 result/apl_merge.sv
 result/apl_result_stage.sv
+ctrl/apl_command_queue.sv
+ctrl/apl_completion_queue.sv
+ctrl/apl_axi_command.sv
+ctrl/apl_command_check.sv
+ctrl/apl_dispatcher.sv
+ctrl/apl_commit_sequencer.sv
+ctrl/apl_error_log.sv
+ctrl/apl_registers.sv
+ctrl/apl_control.sv
 top/apl_top.sv

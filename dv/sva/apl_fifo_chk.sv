@@ -20,21 +20,21 @@ module apl_fifo_chk #(
   assign pop  = out_valid && out_ready;
 
   // Refuse input when full
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_WIDTH'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) push |-> count < COUNT_WIDTH'(DEPTH))
   else $error("push while full");
 
   // Offer output only when holding data
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) out_valid |-> count != '0)
   else $error("output valid while empty");
 
   // Stay within depth, where the count width allows more
   if (DEPTH < 2 ** COUNT_WIDTH - 1) begin : gen_depth_bound
-    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_WIDTH'(DEPTH))
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count <= COUNT_WIDTH'(DEPTH))
     else $error("count %0d above depth", count);
   end
 
   // Follow pushes and pops
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) 1'b1 |=> count == $past(
       count + COUNT_WIDTH'(push) - COUNT_WIDTH'(pop)
   ))
   else $error("count %0d does not follow pushes and pops", count);

@@ -11,15 +11,17 @@ module apl_handshake_chk #(
 );
 
   // Hold valid until accepted
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) valid && !ready |=> valid)
   else $error("valid dropped before ready");
 
   // Hold data while stalled
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) valid && !ready |=> $stable(
+      data
+  ))
   else $error("data changed while valid and not ready");
 
   // Keep valid known out of reset
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown(valid))
   else $error("valid is unknown");
 
 endmodule

@@ -6,8 +6,14 @@ apl_range_matcher_chk.sv
 apl_result_chk.sv
 apl_table_bank_chk.sv
 apl_walk_chk.sv
+apl_axi_chk.sv
+apl_axil_chk.sv
+apl_control_chk.sv
+apl_dispatcher_chk.sv
+apl_error_log_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
 apl_result_binds.sv
 apl_walk_binds.sv
+apl_ctrl_binds.sv

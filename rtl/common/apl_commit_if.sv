@@ -25,6 +25,7 @@ interface apl_commit_if;
       input req_ready,
       output req_table,
       output req_unlinks,
+      output req_last,
       output req_completion
   );
   modport sequencer(
@@ -35,6 +36,7 @@ interface apl_commit_if;
       output req_ready,
       input req_table,
       input req_unlinks,
+      input req_last,
       input req_completion
   );
 

@@ -79,6 +79,10 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
+  localparam int unsigned ErrorEvents = WalkTables + 4;
+  localparam int unsigned SizeClasses = 6;
+  localparam int unsigned FreeCountWidth = 20;
+  localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1);
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -87,6 +91,14 @@ module apl_top
   apl_credit_if credit ();
   apl_epoch_if epoch ();
   apl_token_if commit_token ();
+
+  // Engine interfaces
+  apl_command_if route_command ();
+  apl_command_if ecmp_command ();
+  apl_command_if acl_command ();
+  apl_commit_if route_commit ();
+  apl_commit_if ecmp_commit ();
+  apl_commit_if acl_commit ();
 
   // Walk bank maintenance ports
   apl_maint_if #(
@@ -130,29 +142,50 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
-  logic                                      range_write_valid;
-  apl_table_t                                range_write_table;
-  logic             [   RangeIndexWidth-1:0] range_write_index;
-  apl_range_entry_t                          range_write_entry;
-  logic                                      acl_key_valid;
-  apl_acl_key_t                              acl_key;
-  apl_token_t                                acl_token;
+  logic range_write_valid;
+  apl_table_t range_write_table;
+  logic [RangeIndexWidth-1:0] range_write_index;
+  apl_range_entry_t range_write_entry;
+  logic acl_key_valid;
+  apl_acl_key_t acl_key;
+  apl_token_t acl_token;
 
-  logic             [        WalkTables-1:0] walk_init_done;
-  apl_bank_error_t  [        WalkTables-1:0] walk_error;
-  logic                                      result_init_done;
-  logic                                      group_init_done;
-  logic                                      bucket_init_done;
-  logic                                      next_hop_init_done;
-  apl_bank_error_t                           result_error;
-  apl_bank_error_t                           group_error;
-  apl_bank_error_t                           bucket_error;
-  apl_bank_error_t                           next_hop_error;
-  logic                                      init_done;
+  logic [WalkTables-1:0] walk_init_done;
+  apl_bank_error_t [WalkTables-1:0] walk_error;
+  logic result_init_done;
+  logic group_init_done;
+  logic bucket_init_done;
+  logic next_hop_init_done;
+  apl_bank_error_t result_error;
+  apl_bank_error_t group_error;
+  apl_bank_error_t bucket_error;
+  apl_bank_error_t next_hop_error;
+  logic init_done;
+  logic [Engines-1:0] engine_present;
+  logic free_valid;
+  logic free_ready;
+  apl_free_t free;
+  logic [EpochWidth-1:0] free_epoch;
+  logic epoch_can_advance;
+  logic frees_pending;
+  logic [DeferredCountWidth-1:0] deferred_level;
+  apl_acl_action_t acl_default_action;
+  apl_bank_error_t [ErrorEvents-1:0] error_event;
+  apl_table_t [ErrorEvents-1:0] error_table;
+  logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
+  logic [RuleAllocator-1:0] alloc_lost;
+  logic ecc_inject_valid;
+  logic [1:0] ecc_inject_bits;
+  logic [4:0] ecc_inject_lane;
+  logic [TableIdWidth-1:0] ecc_inject_target;
+  logic ecc_inject_allocator;
+  logic [TableAddrWidth-1:0] ecc_inject_addr;
+  logic ecc_inject_done;
+  logic ecc_inject_skipped;
 
-  logic             [ScrubIntervalWidth-1:0] scrub_interval;
-  apl_action_e                               miss_action;
-  logic             [  NextHopDataWidth-1:0] miss_data;
+  logic [ScrubIntervalWidth-1:0] scrub_interval;
+  apl_action_e miss_action;
+  logic [NextHopDataWidth-1:0] miss_data;
 
   // Gather init status
   assign init_done = &walk_init_done && result_init_done && group_init_done && bucket_init_done
@@ -223,19 +256,162 @@ module apl_top
   );
 
   // Answer host and ACL lookups as misses until those units exist
+  // A miss still applies the default ACL action.
   assign side.host = '0;
-  assign side.acl = '0;
+  always_comb begin
+    side.acl = '0;
+    side.acl.action = acl_default_action;
+  end
 
-  // INTERIM: tie-offs until the control unit and the update engines are integrated
-  assign scrub_interval = '0;
-  assign miss_action = ActionDrop;
-  assign miss_data = '0;
+  // Control, command queue and registers
+  apl_control #(
+      .ERROR_EVENTS(ErrorEvents)
+  ) u_control (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .s_axi_awid          (s_axi_awid),
+      .s_axi_awaddr        (s_axi_awaddr),
+      .s_axi_awlen         (s_axi_awlen),
+      .s_axi_awsize        (s_axi_awsize),
+      .s_axi_awburst       (s_axi_awburst),
+      .s_axi_awlock        (s_axi_awlock),
+      .s_axi_awcache       (s_axi_awcache),
+      .s_axi_awprot        (s_axi_awprot),
+      .s_axi_awvalid       (s_axi_awvalid),
+      .s_axi_awready       (s_axi_awready),
+      .s_axi_wdata         (s_axi_wdata),
+      .s_axi_wstrb         (s_axi_wstrb),
+      .s_axi_wlast         (s_axi_wlast),
+      .s_axi_wvalid        (s_axi_wvalid),
+      .s_axi_wready        (s_axi_wready),
+      .s_axi_bid           (s_axi_bid),
+      .s_axi_bresp         (s_axi_bresp),
+      .s_axi_bvalid        (s_axi_bvalid),
+      .s_axi_bready        (s_axi_bready),
+      .s_axi_arid          (s_axi_arid),
+      .s_axi_araddr        (s_axi_araddr),
+      .s_axi_arlen         (s_axi_arlen),
+      .s_axi_arsize        (s_axi_arsize),
+      .s_axi_arburst       (s_axi_arburst),
+      .s_axi_arlock        (s_axi_arlock),
+      .s_axi_arcache       (s_axi_arcache),
+      .s_axi_arprot        (s_axi_arprot),
+      .s_axi_arvalid       (s_axi_arvalid),
+      .s_axi_arready       (s_axi_arready),
+      .s_axi_rid           (s_axi_rid),
+      .s_axi_rdata         (s_axi_rdata),
+      .s_axi_rresp         (s_axi_rresp),
+      .s_axi_rlast         (s_axi_rlast),
+      .s_axi_rvalid        (s_axi_rvalid),
+      .s_axi_rready        (s_axi_rready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .irq                 (irq),
+      .engine_present      (engine_present),
+      .route_command       (route_command),
+      .ecmp_command        (ecmp_command),
+      .acl_command         (acl_command),
+      .route_commit        (route_commit),
+      .ecmp_commit         (ecmp_commit),
+      .acl_commit          (acl_commit),
+      .commit_token        (commit_token),
+      .epoch               (epoch),
+      .free_valid          (free_valid),
+      .free_ready          (free_ready),
+      .free                (free),
+      .free_epoch          (free_epoch),
+      .epoch_can_advance   (epoch_can_advance),
+      .frees_pending       (frees_pending),
+      .deferred_level      (deferred_level),
+      .miss_action         (miss_action),
+      .miss_data           (miss_data),
+      .acl_default_action  (acl_default_action),
+      .scrub_interval      (scrub_interval),
+      .error_event         (error_event),
+      .error_table         (error_table),
+      .free_count          (free_count),
+      .alloc_lost          (alloc_lost),
+      .ecc_inject_valid    (ecc_inject_valid),
+      .ecc_inject_bits     (ecc_inject_bits),
+      .ecc_inject_lane     (ecc_inject_lane),
+      .ecc_inject_target   (ecc_inject_target),
+      .ecc_inject_allocator(ecc_inject_allocator),
+      .ecc_inject_addr     (ecc_inject_addr),
+      .ecc_inject_done     (ecc_inject_done),
+      .ecc_inject_skipped  (ecc_inject_skipped)
+  );
+
+  // Gather bank errors in ascending table id, the logging order
+  for (genvar table_index = 0; table_index < WalkTables; table_index++) begin : gen_walk_error
+    assign error_event[table_index] = walk_error[table_index];
+    assign error_table[table_index] = apl_table_t'(table_index);
+  end
+
+  assign error_event[WalkTables] = result_error;
+  assign error_table[WalkTables] = TableResult;
+  assign error_event[WalkTables+1] = group_error;
+  assign error_table[WalkTables+1] = TableGroup;
+  assign error_event[WalkTables+2] = bucket_error;
+  assign error_table[WalkTables+2] = TableBucket;
+  assign error_event[WalkTables+3] = next_hop_error;
+  assign error_table[WalkTables+3] = TableNextHop;
+
+  // INTERIM: tie-offs until the update engines and the epoch unit are integrated
+  assign engine_present = Engines'(1) << EngineDispatcher;
+  assign route_command.ready = 1'b0;
+  assign ecmp_command.ready = 1'b0;
+  assign acl_command.ready = 1'b0;
+  assign route_commit.free_valid = 1'b0;
+  assign route_commit.free = '0;
+  assign route_commit.req_valid = 1'b0;
+  assign route_commit.req_table = TableNone;
+  assign route_commit.req_unlinks = 1'b0;
+  assign route_commit.req_last = 1'b1;
+  assign route_commit.req_completion = '0;
+  assign ecmp_commit.free_valid = 1'b0;
+  assign ecmp_commit.free = '0;
+  assign ecmp_commit.req_valid = 1'b0;
+  assign ecmp_commit.req_table = TableNone;
+  assign ecmp_commit.req_unlinks = 1'b0;
+  assign ecmp_commit.req_last = 1'b1;
+  assign ecmp_commit.req_completion = '0;
+  assign acl_commit.free_valid = 1'b0;
+  assign acl_commit.free = '0;
+  assign acl_commit.req_valid = 1'b0;
+  assign acl_commit.req_table = TableNone;
+  assign acl_commit.req_unlinks = 1'b0;
+  assign acl_commit.req_last = 1'b1;
+  assign acl_commit.req_completion = '0;
+  assign free_ready = 1'b1;
+  assign epoch_can_advance = 1'b1;
+  assign frees_pending = 1'b0;
+  assign deferred_level = '0;
+  assign free_count = '0;
+  assign alloc_lost = '0;
+  assign ecc_inject_done = ecc_inject_valid;
+  assign ecc_inject_skipped = ecc_inject_valid;
   assign range_write_valid = 1'b0;
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;
   assign range_write_entry = '0;
-  assign commit_token.request = 1'b0;
-  assign commit_token.token = '0;
   assign root_maint.req_valid = 1'b0;
   assign root_maint.req_op = MaintRead;
   assign root_maint.req_addr = '0;
@@ -278,25 +454,5 @@ module apl_top
   assign next_hop_maint.req_addr = '0;
   assign next_hop_maint.req_data = '0;
   assign next_hop_maint.req_tag = '0;
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = '0;
-  assign s_axi_bresp = '0;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = '0;
-  assign s_axi_rdata = '0;
-  assign s_axi_rresp = '0;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
-  assign s_axil_awready = 1'b0;
-  assign s_axil_wready = 1'b0;
-  assign s_axil_bresp = '0;
-  assign s_axil_bvalid = 1'b0;
-  assign s_axil_arready = 1'b0;
-  assign s_axil_rdata = '0;
-  assign s_axil_rresp = '0;
-  assign s_axil_rvalid = 1'b0;
-  assign irq = 1'b0;
 
 endmodule

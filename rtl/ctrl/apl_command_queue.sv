@@ -1,0 +1,65 @@
+// Command queue
+
+module apl_command_queue
+  import apl_pkg::*;
+#(
+    localparam int CountWidth = $clog2(CommandQueueDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Push from the command window
+    input  logic                       push_valid,
+    output logic                       push_ready,
+    input  logic [DescriptorWidth-1:0] push_descriptor,
+
+    // Oldest descriptor, to the dispatcher
+    output logic                       head_valid,
+    input  logic                       head_ready,
+    output logic [DescriptorWidth-1:0] head_descriptor,
+
+    // Register view
+    output logic [CountWidth-1:0] count,
+    output logic [CountWidth-1:0] space,
+    output logic [  SeqWidth-1:0] next_seq
+);
+
+  localparam int unsigned SeqLsb = 16;
+
+  logic push;
+  logic [DescriptorWidth-1:0] stamped;
+
+  assign push = push_valid && push_ready;
+
+  // Stamp the sequence number over the software value
+  always_comb begin
+    stamped = push_descriptor;
+    stamped[SeqLsb+:SeqWidth] = next_seq;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_seq <= '0;
+    end else if (push) begin
+      next_seq <= next_seq + SeqWidth'(1);
+    end
+  end
+
+  apl_fifo #(
+      .WIDTH(DescriptorWidth),
+      .DEPTH(CommandQueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid),
+      .in_ready (push_ready),
+      .in_data  (stamped),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head_descriptor),
+      .count    (count)
+  );
+
+  assign space = CountWidth'(CommandQueueDepth) - count;
+
+endmodule
