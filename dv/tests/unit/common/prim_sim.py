@@ -52,6 +52,8 @@ def run(toplevel, sources, test_module, name, parameters=None, testcase=None, ex
         ],
         always=True,
     )
+    if os.environ.get("APL_SIM_BUILD_ONLY"):
+        return
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,

@@ -27,6 +27,8 @@ from walk_bench import (  # noqa: E402
     walk_result_struct,
 )
 
+MAINT_READ = 0
+MAINT_WRITE = 1
 MAINT_STAGE = 2
 WALK_TABLES = trie.TABLE_NODE1 + trie.STAGES
 TABLE_ADDR_WIDTH = 20
@@ -186,7 +188,7 @@ class WalkBench:
         if self.maint is not None and not self.maint["granted"]:
             table = self.maint["table"]
             valid = 1 << table
-            op = MAINT_STAGE << (2 * table)
+            op = self.maint.get("op", MAINT_STAGE) << (2 * table)
             addr = self.maint["address"] << (TABLE_ADDR_WIDTH * table)
             data = self.maint["data"] << (self.data_width * table)
         dut = self.dut
@@ -452,6 +454,44 @@ async def test_commit_under_traffic(dut):
     bench.check_reads()
     bench.report("commits under traffic")
     bench.log.info("commits by table %s", dict(commits))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_maint_round_trip(dut):
+    bench = WalkBench(dut, random.Random(35))
+    start_clock(dut)
+    await fresh_tables(bench)
+    bench.token_rate = 0
+    await bench.drain()
+    checked = 0
+
+    async def request(table, address, word, op):
+        bench.maint = dict(table=table, address=address, data=word, op=op, granted=False)
+        while not bench.maint["granted"]:
+            await bench.step(offer=False)
+        grant_cycle = bench.cycle
+        bench.maint = None
+        while bench.cycle < grant_cycle + 2:
+            await bench.step(offer=False)
+        assert (int(dut.maint_rsp_valid.value) >> table) & 1, f"table {table}: no response"
+        data = int(dut.maint_rsp_data.value) >> (bench.data_width * table)
+        return data & ((1 << bench.geometry.width(table)) - 1)
+
+    # Write a word to every bank with no lookup running, read it back and restore the image
+    for table in range(WALK_TABLES):
+        address = bench.rng.randrange(bench.geometry.depth(table))
+        word = bench.rng.getrandbits(bench.geometry.width(table)) | 1
+        await request(table, address, word, MAINT_WRITE)
+        data = await request(table, address, 0, MAINT_READ)
+        assert data == word, f"table {table}: read {data:#x} at {address}, wrote {word:#x}"
+        await request(table, address, bench.image.words[table].get(address, 0), MAINT_WRITE)
+        checked += 1
+
+    await bench.run(500)
+    await bench.drain()
+    bench.check_reads()
+    bench.log.info("maintenance round trips checked on %d tables", checked)
+    assert checked == WALK_TABLES
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
