@@ -1,6 +1,7 @@
 common/apl_pkg.sv
 walk/apl_walk_pkg.sv
 result/apl_result_pkg.sv
+ecmp/apl_ecmp_pkg.sv
 common/apl_lookup_if.sv
 common/apl_maint_if.sv
 common/apl_entry_if.sv
@@ -13,6 +14,7 @@ common/apl_commit_if.sv
 common/apl_command_if.sv
 common/apl_order_if.sv
 common/apl_alloc_if.sv
+common/apl_inject_if.sv
 common/apl_secded_enc.sv
 common/apl_secded_dec.sv
 common/apl_ram_sp.sv
@@ -23,6 +25,7 @@ common/apl_popcount.sv
 common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
 common/apl_table_bank.sv
+common/apl_inject_fanout.sv
 front/apl_intake.sv
 front/apl_epoch_counter.sv
 front/apl_range_matcher.sv
@@ -38,6 +41,10 @@ result/apl_ecmp_read.sv
 result/apl_next_hop_read.sv
 result/apl_merge.sv
 result/apl_result_stage.sv
+ecmp/apl_ecmp_command.sv
+ecmp/apl_ecmp_members.sv
+ecmp/apl_ecmp_map.sv
+ecmp/apl_ecmp_manager.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv
 ctrl/apl_axi_command.sv

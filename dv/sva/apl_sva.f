@@ -11,9 +11,12 @@ apl_axil_chk.sv
 apl_control_chk.sv
 apl_dispatcher_chk.sv
 apl_error_log_chk.sv
+apl_ecmp_chk.sv
+apl_ecmp_members_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
 apl_result_binds.sv
 apl_walk_binds.sv
 apl_ctrl_binds.sv
+apl_ecmp_binds.sv

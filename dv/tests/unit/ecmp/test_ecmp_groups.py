@@ -1,0 +1,387 @@
+"""ECMP manager tests: group and member commands against the resilient bucket map"""
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[3]
+sys.path[:0] = [str(HERE), str(REPO / "dv"), str(REPO / "dv" / "model")]
+
+import apl_model as model  # noqa: E402
+import apl_sim  # noqa: E402
+from ecmp_bench import (  # noqa: E402
+    ECC_CORRECTED,
+    ECC_UNCORRECTABLE,
+    GRANT_FULL,
+    TABLE_BUCKET,
+    TABLE_GROUP,
+    EcmpBench,
+)
+from ecmp_sources import SOURCES  # noqa: E402
+
+Command = model.Command
+
+
+def create(group, members, wide=0):
+    return Command(model.OP_GROUP_CREATE, {"group": group, "wide": wide, "members": list(members)})
+
+
+def delete(group):
+    return Command(model.OP_GROUP_DELETE, {"group": group})
+
+
+def add(group, member):
+    return Command(model.OP_MEMBER_ADD, {"group": group, "member": member})
+
+
+def remove(group, member):
+    return Command(model.OP_MEMBER_REMOVE, {"group": group, "member": member})
+
+
+def swap(group, old, new):
+    return Command(model.OP_MEMBER_SWAP, {"group": group, "old_member": old, "new_member": new})
+
+
+async def run_checked(bench, command):
+    """Run one command and check its status, every bucket map and every block owner"""
+    pending = await bench.execute(command)
+    status = bench.expected_group_status(pending)
+    bench.check(pending, status)
+    bench.check_tables(indices=[])
+    return pending
+
+
+def moved_buckets(before, after):
+    return [bucket for bucket in range(len(before)) if before[bucket] != after[bucket]]
+
+
+async def delete_all(bench):
+    """Delete every group, wait for the deferred frees and check the free counts"""
+    for index in sorted(bench.model.tables().groups):
+        await run_checked(bench, delete(index))
+    await bench.drain()
+    bench.check_tables(indices=[])
+    bench.check_free_counts()
+
+
+def bad_commands(bench, rng):
+    """Commands with a field out of range or two equal members"""
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+    group = rng.randrange(geo.groups)
+    commands = [
+        create(rng.randrange(geo.groups, 1 << 16), [1]),
+        create(group, []),
+        create(group, rng.sample(range(depth), 49)),
+        create(group, [5, 6, 5]),
+        delete(rng.randrange(geo.groups, 1 << 16)),
+        add(rng.randrange(geo.groups, 1 << 16), 1),
+    ]
+    if geo.max_buckets == 64:
+        commands.append(create(group, [1, 2], wide=1))
+    if depth < 1 << 16:
+        far = rng.randrange(depth, 1 << 16)
+        commands += [create(group, [1, far]), add(group, far), remove(group, far)]
+        commands.append(swap(group, 1, far))
+    return commands
+
+
+def random_command(bench, rng, wide_groups):
+    """A group command biased towards ones that succeed"""
+    geo = bench.geometry
+    groups = bench.model.tables().groups
+    live = sorted(groups)
+    depth = geo.next_hop_depth
+    choice = rng.random()
+    if choice < 0.04:
+        return rng.choice(bad_commands(bench, rng))
+    if choice < 0.2 or not live:
+        index = rng.randrange(geo.groups)
+        wide = int(wide_groups and rng.random() < 0.5)
+        count = rng.choice([1, 2, 3, rng.randint(1, 48)])
+        return create(index, rng.sample(range(depth), count), wide)
+    index = rng.choice(live) if rng.random() < 0.95 else rng.randrange(geo.groups)
+    group = groups.get(index)
+    members = group.members() if group else [0]
+    if choice < 0.28:
+        return delete(index)
+    if choice < 0.58:
+        member = rng.randrange(depth) if rng.random() < 0.9 else rng.choice(members)
+        return add(index, member)
+    if choice < 0.86:
+        member = rng.choice(members) if rng.random() < 0.9 else rng.randrange(depth)
+        return remove(index, member)
+    old = rng.choice(members) if rng.random() < 0.9 else rng.randrange(depth)
+    new = rng.randrange(depth) if rng.random() < 0.9 else rng.choice(members)
+    return swap(index, old, new)
+
+
+def absent_member(bench, rng, index):
+    """A next-hop index that group index does not hold"""
+    buckets = bench.model.tables().groups[index].buckets
+    while True:
+        member = rng.randrange(bench.geometry.next_hop_depth)
+        if member not in buckets:
+            return member
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_group_directed(dut):
+    """Every status of every group command, and the moves of one add, remove and swap"""
+    bench = await EcmpBench.start(dut, seed=201, cycle_limit=300_000)
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+
+    bench.log.info("create: field checks, then EXISTS")
+    await run_checked(bench, create(0, [10, 11, 12, 13]))
+    for command in bad_commands(bench, bench.rng):
+        await run_checked(bench, command)
+    await run_checked(bench, create(3, list(range(47)) + [46]))
+    await run_checked(bench, create(0, [20]))
+    await run_checked(bench, create(5, list(range(100, 148))))
+
+    bench.log.info("member add: moves only the new member's buckets")
+    before = bench.group_buckets(0)
+    await run_checked(bench, add(0, 14))
+    after = bench.group_buckets(0)
+    assert all(after[bucket] == 14 for bucket in moved_buckets(before, after))
+    assert after.count(14) == 64 // 5
+    await run_checked(bench, add(0, 14))
+    await run_checked(bench, add(7, 3))
+
+    bench.log.info("member remove: only the removed member's buckets move")
+    before = bench.group_buckets(0)
+    await run_checked(bench, remove(0, 11))
+    after = bench.group_buckets(0)
+    assert moved_buckets(before, after) == [b for b in range(64) if before[b] == 11]
+    await run_checked(bench, remove(0, 11))
+    await run_checked(bench, create(9, [42]))
+    await run_checked(bench, remove(9, 42))
+    await run_checked(bench, remove(9, 43))
+    await run_checked(bench, remove(8, 42))
+
+    bench.log.info("member swap")
+    before = bench.group_buckets(0)
+    await run_checked(bench, swap(0, 12, 99))
+    after = bench.group_buckets(0)
+    assert moved_buckets(before, after) == [b for b in range(64) if before[b] == 12]
+    await run_checked(bench, swap(0, 12, 98))
+    await run_checked(bench, swap(0, 13, 99))
+    await run_checked(bench, swap(0, 13, 13))
+    await run_checked(bench, swap(8, 1, 2))
+
+    bench.log.info("member add to a group with a member in every bucket")
+    await run_checked(bench, create(4, list(range(200, 248))))
+    for member in range(248, 248 + 16):
+        await run_checked(bench, add(4, member % depth))
+    pending = await run_checked(bench, add(4, 150))
+    assert pending.completion.status == model.STATUS_TABLE_FULL
+
+    bench.log.info("delete")
+    await run_checked(bench, delete(0))
+    await run_checked(bench, delete(0))
+    await run_checked(bench, delete(geo.groups))
+    await run_checked(bench, add(0, 1))
+    await run_checked(bench, swap(0, 1, 2))
+    await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_group_random(dut):
+    """A random mix of group commands, checked against the model after every command"""
+    bench = await EcmpBench.start(dut, seed=202, cycle_limit=2_000_000)
+    rng = bench.rng
+    wide_groups = bench.geometry.max_buckets == 256
+    commands = 320 if not wide_groups else 160
+    for number in range(commands):
+        command = random_command(bench, rng, wide_groups)
+        await run_checked(bench, command)
+        if number % 40 == 39:
+            live = len(bench.model.tables().groups)
+            bench.log.info(f"{number + 1} commands checked, {live} groups, cycle {bench.cycle}")
+    await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_group_uneven(dut):
+    """Adds and removes on bucket maps with uneven counts, as after an audit write"""
+    bench = await EcmpBench.start(dut, seed=203, cycle_limit=1_000_000)
+    rng = bench.rng
+    geo = bench.geometry
+    sizes = [64, 256] if geo.max_buckets == 256 else [64]
+    for _ in range(12):
+        size = rng.choice(sizes)
+        index = rng.randrange(geo.groups)
+        if index in bench.model.tables().groups:
+            await run_checked(bench, delete(index))
+        pool = rng.sample(range(geo.next_hop_depth), rng.randint(2, 12))
+        weights = [rng.random() ** 3 + 0.01 for _ in pool]
+        buckets = rng.choices(pool, weights, k=size)
+        bench.preload_group(index, buckets)
+        counts = sorted(bench.model.tables().groups[index].counts().values())
+        bench.log.info(f"group {index}: {size} buckets, counts {counts}")
+        for _ in range(6):
+            group = bench.model.tables().groups[index]
+            if rng.random() < 0.5 and len(group.members()) > 1:
+                await run_checked(bench, remove(index, rng.choice(group.members())))
+            else:
+                await run_checked(bench, add(index, rng.randrange(geo.next_hop_depth)))
+    await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_group_pool_full(dut):
+    """TABLE_FULL from the pool, waits for pending frees, and removes that take the reserve"""
+    bench = await EcmpBench.start(dut, seed=204, cycle_limit=1_000_000, pool_blocks=3)
+    rng = bench.rng
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+
+    # Two class-5 blocks hold eight narrow groups, and the third is the reserve
+    bench.log.info("fill the pool up to its reserve")
+    for index in range(8):
+        await run_checked(bench, create(index, rng.sample(range(depth), rng.randint(2, 6))))
+    await bench.drain()
+    pending = await run_checked(bench, create(8, [1, 2]))
+    assert pending.completion.status == model.STATUS_TABLE_FULL
+    pending = await run_checked(bench, add(3, rng.randrange(depth)))
+    assert pending.completion.status in (model.STATUS_TABLE_FULL, model.STATUS_EXISTS)
+
+    bench.log.info("remove takes the reserve and gives it back")
+    for index in range(8):
+        group = bench.model.tables().groups[index]
+        before = list(bench.allocator.free[5])
+        pending = await run_checked(bench, remove(index, group.members()[0]))
+        used = [grant for grant in pending.grants if grant[3]]
+        commits = [commit for commit in pending.commits if commit[1] != 63]
+        bench.log.info(
+            f"remove from group {index}: {len(commits)} commits, reserve used {bool(used)}, "
+            f"{pending.done - pending.accepted} cycles"
+        )
+        if used:
+            assert len(commits) == 2 and [commit[3] for commit in commits] == [0, 1]
+            assert pending.releases, "reserve block not given back"
+        await bench.drain()
+        assert sorted(bench.allocator.free[5]) == sorted(before), "reserve not restored"
+
+    bench.log.info("a create waits for pending frees instead of failing")
+    await run_checked(bench, delete(0))
+    pending = await run_checked(bench, create(9, [4, 5, 6]))
+    assert pending.completion.status == model.STATUS_OK
+    assert not any(grant[0] == GRANT_FULL for grant in pending.grants)
+    await delete_all(bench)
+
+    if geo.max_buckets == 256:
+        bench.log.info("wide groups: a remove takes the whole reserve block")
+        for index in range(2):
+            await run_checked(bench, create(index, rng.sample(range(depth), 5), wide=1))
+        await bench.drain()
+        pending = await run_checked(bench, create(2, [1, 2], wide=1))
+        assert pending.completion.status == model.STATUS_TABLE_FULL
+        pending = await run_checked(bench, swap(0, bench.model.tables().groups[0].members()[0], 9))
+        assert pending.completion.status == model.STATUS_TABLE_FULL
+        for index in range(2):
+            group = bench.model.tables().groups[index]
+            pending = await run_checked(bench, remove(index, group.members()[-1]))
+            assert [grant[3] for grant in pending.grants] == [True], "reserve not taken"
+            assert len(pending.releases) == 1, "reserve not given back"
+            await bench.drain()
+            assert len(bench.allocator.free[5]) == 1, "reserve not restored"
+        await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_group_cycles(dut):
+    """Cycles per command when every bank cycle is free, against the stated bounds"""
+    bench = await EcmpBench.start(dut, seed=206, cycle_limit=1_000_000)
+    bench.free_rate = 1.0
+    rng = bench.rng
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+    for wide in [0, 1] if geo.max_buckets == 256 else [0]:
+        buckets = 256 if wide else 64
+        bench.log.info(f"{buckets}-bucket groups with every bank cycle free")
+        for members in (1, 2, 8, 48):
+            await run_checked(bench, create(0, rng.sample(range(depth), members), wide))
+            for _ in range(3):
+                group = bench.model.tables().groups[0]
+                old = rng.choice(group.members())
+                await run_checked(bench, swap(0, old, absent_member(bench, rng, 0)))
+                await run_checked(bench, add(0, absent_member(bench, rng, 0)))
+                group = bench.model.tables().groups[0]
+                await run_checked(bench, remove(0, rng.choice(group.members())))
+            await run_checked(bench, delete(0))
+
+        # Check the engine's own cycles against the bounds: one count step per bucket, at most
+        # one pick or level step per bucket, one write step per bucket, and a fixed part for the
+        # descriptor read, the allocation, the last writes and the stage
+        fixed = 40
+        bounds = {
+            "create": 48 + buckets + fixed,
+            "delete": fixed,
+            "member swap": 2 * buckets + fixed,
+            "member add": 3 * buckets + fixed,
+            "member remove": 3 * buckets + fixed,
+        }
+        for (name, status), samples in bench.cycles.items():
+            if status == model.STATUS_OK and name in bounds:
+                worst = max(sample[0] for sample in samples)
+                bound = bounds[name]
+                bench.log.info(f"{name}: {worst} cycles to the commit request, bound {bound}")
+                assert worst <= bound, f"{name} took {worst} cycles"
+        bench.report()
+        bench.cycles = {}
+    await delete_all(bench)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_group_ecc(dut):
+    """Uncorrectable descriptors and bucket words give ECC_ERROR, corrected ones are used"""
+    bench = await EcmpBench.start(dut, seed=205, cycle_limit=500_000)
+    rng = bench.rng
+    depth = bench.geometry.next_hop_depth
+    await run_checked(bench, create(1, [1, 2, 3]))
+    await run_checked(bench, create(2, [4, 5, 6]))
+    base = bench.group_word(2)["base"]
+
+    for ecc in (ECC_CORRECTED, ECC_UNCORRECTABLE):
+        bench.log.info(f"descriptor with ecc {ecc}")
+        bench.corrupt(TABLE_GROUP, 1, ecc)
+        for command in (create(1, [9]), add(1, 9), remove(1, 1), swap(1, 1, 9), delete(1)):
+            await run_checked(bench, command)
+            if ecc == ECC_CORRECTED and bench.model.tables().groups.get(1) is None:
+                await run_checked(bench, create(1, [1, 2, 3]))
+                bench.corrupt(TABLE_GROUP, 1, ecc)
+        bench.banks[TABLE_GROUP].broken.pop(1, None)
+
+    bench.log.info("bucket word uncorrectable")
+    base = bench.group_word(2)["base"]
+    bench.corrupt(TABLE_BUCKET, base + rng.randrange(8), ECC_UNCORRECTABLE)
+    for command in (add(2, 9), remove(2, 4), swap(2, 5, 10), add(2, depth - 1), create(2, [1])):
+        await run_checked(bench, command)
+    bench.log.info("a delete does not read the buckets")
+    await run_checked(bench, delete(2))
+    for address in list(bench.banks[TABLE_BUCKET].broken):
+        bench.banks[TABLE_BUCKET].broken.pop(address)
+    await delete_all(bench)
+    bench.report()
+
+
+@pytest.mark.parametrize("build", ["small", "scale16"])
+def test_ecmp_groups(build, monkeypatch):
+    monkeypatch.setenv("APL_BUILD", build)
+    apl_sim.run(
+        "apl_ecmp_tb",
+        "test_ecmp_groups",
+        build=build,
+        sources=SOURCES,
+        seed=42,
+        name=f"ecmp_groups_{build}",
+    )
