@@ -240,14 +240,25 @@ module apl_registers
   logic single_seen;
   logic double_seen;
   logic drop_seen;
+  logic open;
 
   // Close every handshake while in reset
-  assign s_axil_awready = !aw_full && rst_n;
-  assign s_axil_wready = !w_full && rst_n;
-  assign s_axil_bvalid = b_valid && rst_n;
+  // The open flag keeps a reset cycle closed even when rst_n rises within it, and rst_n closes
+  // the cycle whose ending edge resets the block.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+    end else begin
+      open <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = !aw_full && open && rst_n;
+  assign s_axil_wready = !w_full && open && rst_n;
+  assign s_axil_bvalid = b_valid && open && rst_n;
   assign s_axil_bresp = 2'b00;
-  assign s_axil_arready = !ar_full && !r_valid && rst_n;
-  assign s_axil_rvalid = r_valid && rst_n;
+  assign s_axil_arready = !ar_full && !r_valid && open && rst_n;
+  assign s_axil_rvalid = r_valid && open && rst_n;
   assign s_axil_rresp = 2'b00;
 
   // Hold address and data until both have arrived
