@@ -794,7 +794,10 @@ per read: clean, corrected (some lane had a single-bit error) or uncorrectable (
 double-bit error).
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
-write), the maintenance port, and the scrubber. ``maint.req_ready`` is low in a cycle whose slot is
+write), the maintenance port, an error injection, and the scrubber. The injection keeps the
+scrubber off the port until it is done, and its write-back cancels a scrub write-back of the same
+word. Each unit fans the injection request out to its banks by table id, and the fan-out at the top
+level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a cycle whose slot is
 used and until init is done. Maintenance responses return in request order ``BankReadLatency`` (2)
 cycles after the grant. Reads return corrected data and the status, and writes and stages return
 an acknowledgement.

@@ -1331,7 +1331,9 @@ table (or allocator bitmap word, with ALLOCATOR set). The bank reads the stored 
 cycle and writes it back with data bit 0 (one bit) or data bits 0 and 1 (two bits) of the lane
 inverted. GO reads 1 until the injection is done. SKIPPED is set when the injection was dropped
 because the word was written in between, and cleared by the next GO. Flop tables and a bits value
-of 0 or 3 inject nothing.
+of 0 or 3 inject nothing. An injection into a table that the build does not contain, at an address
+at or above the depth of the table, or at a lane the word does not have changes nothing and
+completes at once with SKIPPED set. A lookup accepted after GO reads 0 sees the injected error.
 
 Free counts
 ~~~~~~~~~~~
@@ -1418,7 +1420,12 @@ Requests that meet
    * - Audit repair and an update that rewrote the word
      - The repair finds the word correctable and completes with NOT_REPAIRED, changing nothing
    * - Error injection and a write to the same word
-     - The injection is dropped and SKIPPED is set
+     - A commit or maintenance write between the injection's read and its write-back wins, the
+       injection is dropped and SKIPPED is set. A write before the read is kept, and the
+       injection lands on the new word
+   * - Error injection and scrub
+     - The scrubber waits until the injection is done and drops a pending write-back of that
+       word. The next scrub read reports the injected error and corrects a single-bit one
    * - Register write (miss or default ACL action) and lookup
      - Order is free for lookups in flight, as stated above
    * - Command push and completion read on the AXI4 port

@@ -5,23 +5,34 @@ module apl_table_bank_chk
 #(
     parameter apl_table_t TABLE_ID = TableNone
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              slot_read,
-    input logic                              slot_commit,
-    input logic                              req_valid,
-    input logic                              req_ready,
-    input apl_maint_op_e                     req_op,
-    input logic          [MaintTagWidth-1:0] req_tag,
-    input logic                              rsp_valid,
-    input apl_maint_op_e                     rsp_op,
-    input logic          [MaintTagWidth-1:0] rsp_tag,
-    input logic                              staged,
-    input logic                              commit_done,
-    input logic                              init_done,
-    input logic                              init_write,
-    input logic                              scrub_read,
-    input logic                              scrub_write
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               slot_read,
+    input logic                               slot_commit,
+    input logic                               req_valid,
+    input logic                               req_ready,
+    input apl_maint_op_e                      req_op,
+    input logic          [ MaintTagWidth-1:0] req_tag,
+    input logic                               rsp_valid,
+    input apl_maint_op_e                      rsp_op,
+    input logic          [ MaintTagWidth-1:0] rsp_tag,
+    input logic                               staged,
+    input logic                               commit_done,
+    input logic                               init_done,
+    input logic                               init_write,
+    input logic                               scrub_read,
+    input logic                               scrub_write,
+    input logic                               inject_valid,
+    input logic          [               1:0] inject_flip_count,
+    input logic          [               4:0] inject_lane,
+    input apl_table_t                         inject_table,
+    input logic                               inject_allocator,
+    input logic          [TableAddrWidth-1:0] inject_addr,
+    input logic                               inject_owned,
+    input logic                               inject_done,
+    input logic                               inject_skipped,
+    input logic                               inject_read,
+    input logic                               inject_write
 );
 
   logic                                                   slot_used;
@@ -30,10 +41,20 @@ module apl_table_bank_chk
   logic          [BankReadLatency-1:0]                    grant_delay;
   logic          [BankReadLatency-1:0][MaintTagWidth-1:0] tag_delay;
   apl_maint_op_e [BankReadLatency-1:0]                    op_delay;
+  logic          [                1:0]                    inject_access;
+  logic                                                   inject_open;
+  logic                                                   wrote_q;
+  logic          [                1:0]                    flip_count_q;
+  logic          [                4:0]                    lane_q;
+  apl_table_t                                             table_q;
+  logic                                                   allocator_q;
+  logic          [ TableAddrWidth-1:0]                    addr_q;
 
-  assign slot_used    = slot_read || slot_commit;
-  assign grant        = req_valid && req_ready;
-  assign sweep_access = {init_write, scrub_read, scrub_write};
+  assign slot_used     = slot_read || slot_commit;
+  assign grant         = req_valid && req_ready;
+  assign sweep_access  = {init_write, scrub_read, scrub_write};
+  assign inject_access = {inject_read, inject_write};
+  assign inject_open   = inject_valid && inject_owned && !inject_done;
 
   // Keep the slot exclusive
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_read && slot_commit))
@@ -90,5 +111,54 @@ module apl_table_bank_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
   else $error("bank %0d: init_done dropped", TABLE_ID);
+
+  // Keep injection out of used cycles and away from the sweep
+  assert property (@(posedge clk) disable iff (!rst_n) |inject_access |-> !slot_used && !grant)
+  else $error("bank %0d: injection access in a used cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sweep_access, inject_access}))
+  else $error("bank %0d: injection and sweep access in one cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) |inject_access |-> init_done)
+  else $error("bank %0d: injection access before init is done", TABLE_ID);
+
+  // Hold the request to this bank until done
+  always_ff @(posedge clk) begin
+    flip_count_q <= inject_flip_count;
+    lane_q       <= inject_lane;
+    table_q      <= inject_table;
+    allocator_q  <= inject_allocator;
+    addr_q       <= inject_addr;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) inject_open |=> inject_valid)
+  else $error("bank %0d: injection request dropped before done", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_open |=> inject_flip_count == flip_count_q && inject_lane == lane_q &&
+      inject_table == table_q && inject_allocator == allocator_q && inject_addr == addr_q)
+  else $error("bank %0d: injection request changed before done", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) inject_done |=> !inject_valid)
+  else $error("bank %0d: injection request still valid after done", TABLE_ID);
+
+  // Answer once, and skip only in the done cycle
+  assert property (@(posedge clk) disable iff (!rst_n) inject_done |-> inject_valid)
+  else $error("bank %0d: injection done without a request", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) inject_skipped |-> inject_done)
+  else $error("bank %0d: injection skipped outside the done cycle", TABLE_ID);
+
+  // Report done right after the write-back, or skipped without one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrote_q <= 1'b0;
+    end else begin
+      wrote_q <= inject_write;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wrote_q == (inject_done && !inject_skipped))
+  else $error("bank %0d: injection done does not follow its write-back", TABLE_ID);
 
 endmodule

@@ -3,21 +3,19 @@
 module apl_table_bank
   import apl_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // The bound checker names the bank by TABLE_ID in its messages.
     parameter apl_table_t TABLE_ID = TableNone,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned DEPTH = 64,
     parameter int unsigned DATA_W = 64,
     parameter int unsigned LANE_W = 128
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-           apl_lookup_if.bank                          slot,
-           apl_maint_if.bank                           maint,
-    input  logic              [ScrubIntervalWidth-1:0] scrub_interval,
-    output logic                                       init_done,
-    output apl_bank_error_t                            error
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+           apl_lookup_if.bank                            slot,
+           apl_maint_if.bank                             maint,
+           apl_inject_if.target                          inject,
+    input  logic                [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic                                         init_done,
+    output apl_bank_error_t                              error
 );
 
   localparam int unsigned BankAddrWidth = width_of(DEPTH);
@@ -44,12 +42,22 @@ module apl_table_bank
 
   localparam int unsigned CodeWidth = code_base(Lanes);
 
+  typedef enum logic [2:0] {
+    InjectIdle,
+    InjectRead,
+    InjectCapture,
+    InjectWrite,
+    InjectDone
+  } inject_state_e;
+
   logic                                  slot_used;
   logic                                  maint_grant;
   logic                                  maint_read;
   logic                                  maint_write;
   logic                                  maint_stage;
   logic                                  port_free;
+  logic                                  sweep_free;
+  logic                                  table_write;
   logic                                  init_write;
   logic                                  scrub_read;
   logic                                  scrub_write;
@@ -59,6 +67,20 @@ module apl_table_bank
   logic                                  staged;
   logic              [BankAddrWidth-1:0] staged_addr;
   logic              [    CodeWidth-1:0] staged_code;
+
+  inject_state_e                         inject_state;
+  logic                                  inject_claim;
+  logic                                  inject_start;
+  logic                                  inject_busy;
+  logic                                  inject_read;
+  logic                                  inject_write;
+  logic                                  inject_data_select;
+  logic                                  inject_cancelled;
+  logic              [BankAddrWidth-1:0] inject_addr;
+  logic              [        Lanes-1:0] flip_lane;
+  logic                                  flip_pair;
+  logic              [    CodeWidth-1:0] flip_mask;
+  logic              [    CodeWidth-1:0] inject_code;
 
   logic              [       DATA_W-1:0] write_data;
   logic              [    CodeWidth-1:0] write_code;
@@ -103,6 +125,10 @@ module apl_table_bank
     $error("apl_table_bank needs DEPTH from 2 to 2**TableAddrWidth, got %0d", DEPTH);
   end
 
+  if (lane_width(Lanes - 1) < 2) begin : gen_lane_check
+    $error("apl_table_bank needs two data bits per lane for injection, got DATA_W %0d", DATA_W);
+  end
+
   // Arbitrate the port
   assign slot_used       = slot.read || slot.commit;
   assign maint.req_ready = rst_n && init_done && !slot_used;
@@ -111,6 +137,10 @@ module apl_table_bank
   assign maint_write     = maint_grant && maint.req_op == MaintWrite;
   assign maint_stage     = maint_grant && maint.req_op == MaintStage;
   assign port_free       = !slot_used && !maint_grant;
+  assign table_write     = slot.commit || maint_write;
+
+  // Give free cycles to an injection ahead of the sweep
+  assign sweep_free      = port_free && !inject_busy;
 
   apl_bank_scrubber #(
       .DEPTH (DEPTH),
@@ -119,9 +149,9 @@ module apl_table_bank
       .clk             (clk),
       .rst_n           (rst_n),
       .scrub_interval  (scrub_interval),
-      .port_free       (port_free),
-      .write_valid     (slot.commit || maint_write),
-      .write_addr      (slot.commit ? staged_addr : maint.req_addr),
+      .port_free       (sweep_free),
+      .write_valid     (table_write || inject_write),
+      .write_addr      (side_addr),
       .result_valid    (scrub_result),
       .result_corrected(scrub_corrected),
       .result_data     (read_data),
@@ -189,21 +219,27 @@ module apl_table_bank
   assign maint.commit_done = slot.commit;
 
   // Keep the late lookup address on the last mux level
-  assign ram_enable = slot_used || maint_read || maint_write || init_write || scrub_read || scrub_write;
-  assign ram_write = slot.commit || maint_write || init_write || scrub_write;
+  assign ram_enable = slot_used || maint_read || maint_write || init_write || scrub_read
+      || scrub_write || inject_read || inject_write;
+  assign ram_write = slot.commit || maint_write || init_write || scrub_write || inject_write;
 
   always_comb begin
     if (slot.commit) begin
       side_addr = staged_addr;
     end else if (maint_grant) begin
       side_addr = maint.req_addr;
+    end else if (inject_busy) begin
+      side_addr = inject_addr;
     end else begin
       side_addr = sweep_addr;
     end
   end
 
-  assign ram_addr  = slot.read ? slot.addr : side_addr;
-  assign ram_wdata = slot.commit ? staged_code : write_code;
+  // Steer write data without the late slot read, because a lookup cycle writes nothing
+  assign inject_data_select = inject_state == InjectWrite && !maint.req_valid;
+
+  assign ram_addr = slot.read ? slot.addr : side_addr;
+  assign ram_wdata = slot.commit ? staged_code : (inject_data_select ? inject_code : write_code);
 
   apl_ram_sp #(
       .DEPTH(DEPTH),
@@ -216,6 +252,65 @@ module apl_table_bank
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
+
+  // Claim an injection aimed at this bank
+  assign inject_claim = inject.table_id == TABLE_ID && !inject.allocator
+      && 32'(inject.addr) < DEPTH && 32'(inject.lane) < Lanes;
+  assign inject_start = inject.valid && inject_claim && init_done && inject_state == InjectIdle;
+  assign inject_busy = inject_state != InjectIdle;
+  assign inject_read = inject_state == InjectRead && port_free;
+  assign inject_write = inject_state == InjectWrite && !inject_cancelled && port_free;
+
+  // Read the word, then write it back with the flips
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_state <= InjectIdle;
+    end else begin
+      unique case (inject_state)
+        InjectIdle: if (inject_start) inject_state <= InjectRead;
+        InjectRead: if (inject_read) inject_state <= InjectCapture;
+        InjectCapture: inject_state <= InjectWrite;
+        InjectWrite: if (inject_cancelled || port_free) inject_state <= InjectDone;
+        InjectDone: inject_state <= InjectIdle;
+      endcase
+    end
+  end
+
+  // Drop the injection after an update write to the word, because the copy it holds is stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_cancelled <= 1'b0;
+    end else if (inject_read) begin
+      inject_cancelled <= 1'b0;
+    end else if (table_write && side_addr == inject_addr) begin
+      inject_cancelled <= 1'b1;
+    end
+  end
+
+  // Flip the stored code word
+  // A lane's code word keeps its data bits lowest, so its two lowest bits are data bits 0 and 1.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_flip
+    localparam int unsigned Width = lane_width(lane);
+    localparam int unsigned CodeBase = code_base(lane);
+    localparam int unsigned LaneCodeWidth = Width + secded_check_bits(Width);
+
+    assign flip_mask[CodeBase+:LaneCodeWidth] = {
+      {(LaneCodeWidth - 2) {1'b0}}, flip_lane[lane] && flip_pair, flip_lane[lane]
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    if (inject_start) begin
+      inject_addr <= BankAddrWidth'(inject.addr);
+      flip_lane   <= Lanes'(1) << inject.lane;
+      flip_pair   <= inject.flip_count == 2'd2;
+    end
+    if (inject_state == InjectCapture) inject_code <= ram_rdata ^ flip_mask;
+  end
+
+  assign inject.owned   = inject_claim;
+  assign inject.done    = inject_state == InjectDone;
+  assign inject.skipped = inject_state == InjectDone && inject_cancelled;
 
   // Track the access in flight
   always_ff @(posedge clk) begin

@@ -18,19 +18,20 @@ module apl_result_stage
     apl_credit_if.source       credit,
 
     // Table maintenance
-           apl_maint_if.bank                          result_maint,
-           apl_maint_if.bank                          group_maint,
-           apl_maint_if.bank                          bucket_maint,
-           apl_maint_if.bank                          next_hop_maint,
-    input  logic             [ScrubIntervalWidth-1:0] scrub_interval,
-    output logic                                      result_init_done,
-    output logic                                      group_init_done,
-    output logic                                      bucket_init_done,
-    output logic                                      next_hop_init_done,
-    output apl_bank_error_t                           result_error,
-    output apl_bank_error_t                           group_error,
-    output apl_bank_error_t                           bucket_error,
-    output apl_bank_error_t                           next_hop_error,
+           apl_maint_if.bank                             result_maint,
+           apl_maint_if.bank                             group_maint,
+           apl_maint_if.bank                             bucket_maint,
+           apl_maint_if.bank                             next_hop_maint,
+           apl_inject_if.target                          inject,
+    input  logic                [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic                                         result_init_done,
+    output logic                                         group_init_done,
+    output logic                                         bucket_init_done,
+    output logic                                         next_hop_init_done,
+    output apl_bank_error_t                              result_error,
+    output apl_bank_error_t                              group_error,
+    output apl_bank_error_t                              bucket_error,
+    output apl_bank_error_t                              next_hop_error,
 
     // Result stream
     output logic                   m_axis_res_tvalid,
@@ -39,6 +40,13 @@ module apl_result_stage
 );
 
   localparam int unsigned FifoCountWidth = $clog2(OutputFifoDepth + 1);
+
+  // Injection ports of the banks
+  localparam int unsigned InjectResult = 0;
+  localparam int unsigned InjectGroup = 1;
+  localparam int unsigned InjectBucket = 2;
+  localparam int unsigned InjectNextHop = 3;
+  localparam int unsigned InjectTargets = 4;
 
   apl_lookup_if #(
       .ADDR_W(ResultPtrWidth),
@@ -71,6 +79,8 @@ module apl_result_stage
   logic                                  fifo_in_ready;
   logic             [FifoCountWidth-1:0] fifo_count;
   // verilator lint_on UNUSEDSIGNAL
+
+  apl_inject_if bank_inject[InjectTargets] ();
 
   // Read the route word
   apl_route_read u_route_read (
@@ -114,6 +124,14 @@ module apl_result_stage
       .result      (result)
   );
 
+  // Fan injection out to the tables
+  apl_inject_fanout #(
+      .TARGETS(InjectTargets)
+  ) u_inject_fanout (
+      .upstream  (inject),
+      .downstream(bank_inject)
+  );
+
   // Tables
   apl_table_bank #(
       .TABLE_ID(TableResult),
@@ -124,6 +142,7 @@ module apl_result_stage
       .rst_n         (rst_n),
       .slot          (result_slot),
       .maint         (result_maint),
+      .inject        (bank_inject[InjectResult]),
       .scrub_interval(scrub_interval),
       .init_done     (result_init_done),
       .error         (result_error)
@@ -138,6 +157,7 @@ module apl_result_stage
       .rst_n         (rst_n),
       .slot          (group_slot),
       .maint         (group_maint),
+      .inject        (bank_inject[InjectGroup]),
       .scrub_interval(scrub_interval),
       .init_done     (group_init_done),
       .error         (group_error)
@@ -152,6 +172,7 @@ module apl_result_stage
       .rst_n         (rst_n),
       .slot          (bucket_slot),
       .maint         (bucket_maint),
+      .inject        (bank_inject[InjectBucket]),
       .scrub_interval(scrub_interval),
       .init_done     (bucket_init_done),
       .error         (bucket_error)
@@ -166,6 +187,7 @@ module apl_result_stage
       .rst_n         (rst_n),
       .slot          (next_hop_slot),
       .maint         (next_hop_maint),
+      .inject        (bank_inject[InjectNextHop]),
       .scrub_interval(scrub_interval),
       .init_done     (next_hop_init_done),
       .error         (next_hop_error)

@@ -83,6 +83,9 @@ module apl_top
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
   localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1);
+  localparam int unsigned InjectWalk = 0;
+  localparam int unsigned InjectResult = 1;
+  localparam int unsigned InjectUnits = 2;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -91,6 +94,8 @@ module apl_top
   apl_credit_if credit ();
   apl_epoch_if epoch ();
   apl_token_if commit_token ();
+  apl_inject_if ecc_inject ();
+  apl_inject_if unit_inject[InjectUnits] ();
 
   // Engine interfaces
   apl_command_if route_command ();
@@ -187,9 +192,15 @@ module apl_top
   apl_action_e miss_action;
   logic [NextHopDataWidth-1:0] miss_data;
 
-  // Gather init status
-  assign init_done = &walk_init_done && result_init_done && group_init_done && bucket_init_done
-      && next_hop_init_done;
+  // Gather init status in a register, after the wide AND across the banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
+          && next_hop_init_done;
+    end
+  end
 
   // Request front end
   apl_front_end u_front_end (
@@ -222,6 +233,7 @@ module apl_top
       .short_a_maint (short_a_maint),
       .short_b_maint (short_b_maint),
       .node_maint    (node_maint),
+      .inject        (unit_inject[InjectWalk]),
       .scrub_interval(scrub_interval),
       .init_done     (walk_init_done),
       .error         (walk_error)
@@ -241,6 +253,7 @@ module apl_top
       .group_maint       (group_maint),
       .bucket_maint      (bucket_maint),
       .next_hop_maint    (next_hop_maint),
+      .inject            (unit_inject[InjectResult]),
       .scrub_interval    (scrub_interval),
       .result_init_done  (result_init_done),
       .group_init_done   (group_init_done),
@@ -359,6 +372,24 @@ module apl_top
       .ecc_inject_skipped  (ecc_inject_skipped)
   );
 
+  // Fan error injection out to the units
+  assign ecc_inject.valid = ecc_inject_valid;
+  assign ecc_inject.flip_count = ecc_inject_bits;
+  assign ecc_inject.lane = ecc_inject_lane;
+  assign ecc_inject.table_id = ecc_inject_target;
+  assign ecc_inject.allocator = ecc_inject_allocator;
+  assign ecc_inject.addr = ecc_inject_addr;
+  assign ecc_inject_done = ecc_inject.done;
+  assign ecc_inject_skipped = ecc_inject.skipped;
+
+  apl_inject_fanout #(
+      .TARGETS       (InjectUnits),
+      .ANSWER_UNOWNED(1'b1)
+  ) u_inject_fanout (
+      .upstream  (ecc_inject),
+      .downstream(unit_inject)
+  );
+
   // Gather bank errors in ascending table id, the logging order
   for (genvar table_index = 0; table_index < WalkTables; table_index++) begin : gen_walk_error
     assign error_event[table_index] = walk_error[table_index];
@@ -406,8 +437,6 @@ module apl_top
   assign deferred_level = '0;
   assign free_count = '0;
   assign alloc_lost = '0;
-  assign ecc_inject_done = ecc_inject_valid;
-  assign ecc_inject_skipped = ecc_inject_valid;
   assign range_write_valid = 1'b0;
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;

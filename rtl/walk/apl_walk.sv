@@ -15,6 +15,8 @@ module apl_walk
     apl_maint_if.bank short_b_maint,
     apl_maint_if.bank node_maint   [1:Stages],
 
+    apl_inject_if.target inject,
+
     input  logic            [ScrubIntervalWidth-1:0] scrub_interval,
     output logic            [        WalkTables-1:0] init_done,
     output apl_bank_error_t [        WalkTables-1:0] error
@@ -40,6 +42,16 @@ module apl_walk
   logic              [NodePtrWidth-1:0] node_addr   [Stages+1];
   apl_walk_result_t                     walk_result;
 
+  // Error injection, one port per bank in table id order
+  apl_inject_if bank_inject[WalkTables] ();
+
+  apl_inject_fanout #(
+      .TARGETS(WalkTables)
+  ) u_inject_fanout (
+      .upstream  (inject),
+      .downstream(bank_inject)
+  );
+
   // Root stage and its banks
   apl_root_stage u_root_stage (
       .clk         (clk),
@@ -62,6 +74,7 @@ module apl_walk
       .rst_n         (rst_n),
       .slot          (root_slot),
       .maint         (root_maint),
+      .inject        (bank_inject[int'(TableRoot)]),
       .scrub_interval(scrub_interval),
       .init_done     (init_done[int'(TableRoot)]),
       .error         (error[int'(TableRoot)])
@@ -76,6 +89,7 @@ module apl_walk
       .rst_n         (rst_n),
       .slot          (short_a_slot),
       .maint         (short_a_maint),
+      .inject        (bank_inject[int'(TableShortA)]),
       .scrub_interval(scrub_interval),
       .init_done     (init_done[int'(TableShortA)]),
       .error         (error[int'(TableShortA)])
@@ -90,6 +104,7 @@ module apl_walk
       .rst_n         (rst_n),
       .slot          (short_b_slot),
       .maint         (short_b_maint),
+      .inject        (bank_inject[int'(TableShortB)]),
       .scrub_interval(scrub_interval),
       .init_done     (init_done[int'(TableShortB)]),
       .error         (error[int'(TableShortB)])
@@ -149,6 +164,7 @@ module apl_walk
         .rst_n         (rst_n),
         .slot          (slot),
         .maint         (maint),
+        .inject        (bank_inject[int'(TableId)]),
         .scrub_interval(scrub_interval),
         .init_done     (init_done[int'(TableId)]),
         .error         (error[int'(TableId)])

@@ -29,6 +29,15 @@ module apl_table_bank_harness
     output logic [                   1:0] maint_rsp_ecc,
     output logic                          maint_staged,
     output logic                          maint_commit_done,
+    input  logic                          inject_valid,
+    input  logic [                   1:0] inject_flip_count,
+    input  logic [                   4:0] inject_lane,
+    input  logic [      TableIdWidth-1:0] inject_table,
+    input  logic                          inject_allocator,
+    input  logic [    TableAddrWidth-1:0] inject_addr,
+    output logic                          inject_owned,
+    output logic                          inject_done,
+    output logic                          inject_skipped,
     input  logic [ScrubIntervalWidth-1:0] scrub_interval,
     output logic                          init_done,
     output logic                          error_valid,
@@ -48,6 +57,9 @@ module apl_table_bank_harness
       .ADDR_W(BankAddrWidth),
       .DATA_W(DATA_W)
   ) maint ();
+
+  apl_inject_if inject ();
+  apl_inject_if bank_inject[1] ();
 
   // Flatten the lookup slot
   assign slot.read         = slot_read;
@@ -72,11 +84,30 @@ module apl_table_bank_harness
   assign maint_staged      = maint.staged;
   assign maint_commit_done = maint.commit_done;
 
+  // Flatten the injection request, answered at once when the bank does not own it
+  assign inject.valid      = inject_valid;
+  assign inject.flip_count = inject_flip_count;
+  assign inject.lane       = inject_lane;
+  assign inject.table_id   = inject_table;
+  assign inject.allocator  = inject_allocator;
+  assign inject.addr       = inject_addr;
+  assign inject_owned      = inject.owned;
+  assign inject_done       = inject.done;
+  assign inject_skipped    = inject.skipped;
+
+  apl_inject_fanout #(
+      .TARGETS       (1),
+      .ANSWER_UNOWNED(1'b1)
+  ) u_inject_fanout (
+      .upstream  (inject),
+      .downstream(bank_inject)
+  );
+
   // Flatten the error event
-  assign error_valid       = error.valid;
-  assign error_double      = error.double_error;
-  assign error_source      = error.source;
-  assign error_addr        = error.addr;
+  assign error_valid  = error.valid;
+  assign error_double = error.double_error;
+  assign error_source = error.source;
+  assign error_addr   = error.addr;
 
   apl_table_bank #(
       .TABLE_ID(TableNode1),
@@ -88,6 +119,7 @@ module apl_table_bank_harness
       .rst_n         (rst_n),
       .slot          (slot),
       .maint         (maint),
+      .inject        (bank_inject[0]),
       .scrub_interval(scrub_interval),
       .init_done     (init_done),
       .error         (error)

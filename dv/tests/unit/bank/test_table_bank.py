@@ -2,14 +2,19 @@
 
 import os
 import random
-from collections import deque
+import sys
+from collections import Counter, deque
+from pathlib import Path
 
-import cocotb
-import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+sys.path[:0] = [str(Path(__file__).resolve().parents[3] / "model")]
 
-import apl_sim
+import cocotb  # noqa: E402
+import pytest  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
+
+import apl_sim  # noqa: E402
+import secded  # noqa: E402
 
 CONFIGS = {
     "flop": {"DEPTH": 48, "DATA_W": 66, "LANE_W": 128},
@@ -23,6 +28,8 @@ ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
 SOURCE_LOOKUP, SOURCE_MAINT, SOURCE_SCRUB = 0, 1, 2
 BANK_READ_LATENCY = 2
 CLOCK_NS = 2.778
+TABLE_NODE1, TABLE_HOST_WAY0 = 3, 18
+INJECT_WAIT_LIMIT = 2000
 
 
 def secded_check_bits(data_width):
@@ -102,6 +109,7 @@ class BankBench:
         self.depth = config["DEPTH"]
         self.data_width = config["DATA_W"]
         self.lanes = lane_layout(config["DATA_W"], config["LANE_W"])
+        self.lane_widths = secded.lane_widths(config["DATA_W"], config["LANE_W"])
         self.code_width = self.lanes[-1].stop
         self.random = random.Random(seed)
         self.cycle_limit = cycle_limit
@@ -113,6 +121,9 @@ class BankBench:
         self.backdoor_actions = []
         self.maint_queue = deque()
         self.next_tag = 0
+        self.injection = None
+        self.inject_results = []
+        self.last_inject_done = -1
         self._clear_model()
 
         # Figures
@@ -120,6 +131,7 @@ class BankBench:
         self.grants = 0
         self.free_cycles = 0
         self.scrub_events = []
+        self.error_sources = Counter()
 
     def _clear_model(self):
         self.words = {}
@@ -129,6 +141,7 @@ class BankBench:
         self.expected_response = {}
         self.expected_error = {}
         self.completed = {}
+        self.response_data = {}
 
     # Model
 
@@ -145,6 +158,25 @@ class BankBench:
         self.words[addr] = data
         self.faults.pop(addr, None)
 
+    def _flip_model(self, addr, bits):
+        self.faults[addr] = self.faults.get(addr, set()) ^ set(bits)
+
+    def stored_word(self, addr):
+        """Code word the model expects in the RAM: each lane encoded, then the faults applied"""
+        data = self.words.get(addr, 0)
+        code = 0
+        data_base = 0
+        for width, lane in zip(self.lane_widths, self.lanes):
+            lane_data = (data >> data_base) & ((1 << width) - 1)
+            code |= secded.encode(lane_data, width) << lane.start
+            data_base += width
+        for bit in self.faults.get(addr, ()):
+            code ^= 1 << bit
+        return code
+
+    def data_base(self, lane):
+        return sum(self.lane_widths[:lane])
+
     def _expect_error(self, cycle, source, addr, status):
         if status != ECC_CLEAN:
             self.expected_error[cycle] = (source, addr, status == ECC_UNCORRECTABLE)
@@ -159,6 +191,22 @@ class BankBench:
 
     def flip(self, addr, bits):
         self.backdoor_actions.append((addr, list(bits)))
+
+    def inject(self, addr, lane, count, table=TABLE_NODE1, allocator=False, expect_skip=False):
+        """Hold an injection request from the next cycle until it is done"""
+        assert self.injection is None, "test issued a second injection before the first was done"
+        owned = (table == TABLE_NODE1 and not allocator and addr < self.depth
+                 and lane < len(self.lanes))
+        self.injection = {
+            "addr": addr,
+            "lane": lane,
+            "count": count,
+            "table": table,
+            "allocator": allocator,
+            "owned": owned,
+            "expect_skip": expect_skip,
+            "start": None,
+        }
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
@@ -196,6 +244,7 @@ class BankBench:
         self.in_reset = True
         self._clear_model()
         self.maint_queue.clear()
+        self.injection = None
 
     def _drive_idle(self):
         dut = self.dut
@@ -207,6 +256,12 @@ class BankBench:
         dut.maint_req_addr.value = 0
         dut.maint_req_data.value = 0
         dut.maint_req_tag.value = 0
+        dut.inject_valid.value = 0
+        dut.inject_flip_count.value = 0
+        dut.inject_lane.value = 0
+        dut.inject_table.value = 0
+        dut.inject_allocator.value = 0
+        dut.inject_addr.value = 0
         dut.scrub_interval.value = self.scrub_interval
 
     async def step(self, read=None, commit=False):
@@ -229,6 +284,18 @@ class BankBench:
             dut.maint_req_addr.value = addr
             dut.maint_req_data.value = data
             dut.maint_req_tag.value = tag
+
+        # Drive a pending injection, with valid low in the cycle after the last one was done
+        injection = self.injection if self.cycle > self.last_inject_done + 1 else None
+        dut.inject_valid.value = int(injection is not None)
+        if injection is not None:
+            if injection["start"] is None:
+                injection["start"] = self.cycle
+            dut.inject_flip_count.value = injection["count"]
+            dut.inject_lane.value = injection["lane"]
+            dut.inject_table.value = injection["table"]
+            dut.inject_allocator.value = int(injection["allocator"])
+            dut.inject_addr.value = injection["addr"]
         dut.scrub_interval.value = self.scrub_interval
 
         # Corrupt stored words
@@ -263,6 +330,7 @@ class BankBench:
         self._check_slot(cycle)
         self._check_response(cycle)
         self._check_error(cycle)
+        self._check_inject(cycle)
 
         # Apply this cycle's accesses to the model
         if init_done and not slot_used:
@@ -330,6 +398,7 @@ class BankBench:
         assert int(dut.maint_rsp_op.value) == op, f"cycle {cycle}: response op"
         assert int(dut.maint_rsp_tag.value) == tag, f"cycle {cycle}: response tag"
         if op == MAINT_READ:
+            self.response_data[tag] = int(dut.maint_rsp_data.value)
             ecc = int(dut.maint_rsp_ecc.value)
             assert ecc == status, f"cycle {cycle}: maintenance read ecc {ecc}, expected {status}"
             if status != ECC_UNCORRECTABLE:
@@ -350,6 +419,7 @@ class BankBench:
             int(dut.error_addr.value),
             bool(int(dut.error_double.value)),
         )
+        self.error_sources[event[0]] += 1
         if event[0] != SOURCE_SCRUB:
             assert event == expected, f"cycle {cycle}: error event {event}, expected {expected}"
             return
@@ -359,6 +429,40 @@ class BankBench:
         assert status != ECC_CLEAN, f"cycle {cycle}: scrub reported clean word {addr}"
         assert double == (status == ECC_UNCORRECTABLE), f"cycle {cycle}: scrub event type at {addr}"
         self.scrub_events.append((cycle, addr, double))
+
+    def _check_inject(self, cycle):
+        dut = self.dut
+        done = int(dut.inject_done.value)
+        skipped = int(dut.inject_skipped.value)
+        request = self.injection
+        if request is None or request["start"] is None:
+            assert not done and not skipped, f"cycle {cycle}: injection answer without a request"
+            return
+        owned = int(dut.inject_owned.value)
+        assert owned == int(request["owned"]), (
+            f"cycle {cycle}: injection owned {owned}, model {request['owned']}"
+        )
+        waited = cycle - request["start"]
+        if not done:
+            assert request["owned"], f"cycle {cycle}: unowned injection not answered at once"
+            limit = INJECT_WAIT_LIMIT + self.depth
+            assert waited < limit, f"watchdog: injection not done in {limit} cycles"
+            return
+        if not request["owned"]:
+            assert skipped and waited == 0, f"cycle {cycle}: unowned injection not skipped at once"
+        else:
+            assert skipped == int(request["expect_skip"]), (
+                f"cycle {cycle}: injection at {request['addr']} skipped {skipped}, "
+                f"expected {int(request['expect_skip'])}"
+            )
+
+            # Invert the lowest data bits of the lane, the lowest bits of its code word
+            if not skipped:
+                base = self.lanes[request["lane"]].start
+                self._flip_model(request["addr"], range(base, base + request["count"]))
+        self.inject_results.append((cycle, waited, bool(skipped)))
+        self.injection = None
+        self.last_inject_done = cycle
 
     # Sequences
 
@@ -406,6 +510,19 @@ class BankBench:
                     return cycle, double
             seen = len(self.scrub_events)
         raise AssertionError(f"no scrub event at {addr} within {limit} cycles")
+
+    async def finish_injection(self):
+        """Step idle until the injection is done and return (cycle, cycles waited, skipped)"""
+        while self.injection is not None:
+            await self.step()
+        return self.inject_results[-1]
+
+    def check_stored(self, addr):
+        raw = self.backdoor.peek(addr, self.code_width)
+        expected = self.stored_word(addr)
+        assert raw == expected, (
+            f"word {addr} holds {raw:#x}, model {expected:#x} (differ in {raw ^ expected:#x})"
+        )
 
     def random_data(self):
         return self.random.getrandbits(self.data_width)
@@ -711,6 +828,259 @@ async def test_scrub_rate(dut):
     for addr in range(bench.depth):
         await bench.step(read=addr)
     await bench.drain()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_inject(dut):
+    """Single- and double-bit injections seen by lookups, maintenance reads and error events"""
+    bench = await start_bench(dut, seed=71, cycle_limit=60000)
+
+    # Request an injection from the first cycle after reset, served once init is done
+    addr = bench.depth - 1
+    bench.inject(addr, len(bench.lanes) - 1, 1)
+    await bench.wait_init()
+    cycle, waited, _ = await bench.finish_injection()
+    assert cycle - bench.reset_end > bench.depth, f"injection done in cycle {cycle} during init"
+    bench.check_stored(addr)
+    await bench.lookup(addr)
+    bench.log.info("inject: request held from reset done %d cycles later, after init", waited)
+
+    # Every lane, one and two bits, at random and edge addresses
+    trials = 0
+    for lane in range(len(bench.lanes)):
+        for count in (1, 2):
+            for addr in (0, bench.depth - 1, bench.random.randrange(bench.depth)):
+                data = bench.random_data()
+                await bench.write(addr, data)
+                bench.inject(addr, lane, count)
+                _, waited, _ = await bench.finish_injection()
+                bench.check_stored(addr)
+                await bench.lookup(addr)
+                tag = bench.request(MAINT_READ, addr)
+                await bench.drain()
+
+                # An uncorrectable lane reads back as stored, with its data bits 0 and 1 inverted
+                if count == 2:
+                    expected = data ^ (3 << bench.data_base(lane))
+                    actual = bench.response_data[tag]
+                    assert actual == expected, (
+                        f"read {actual:#x} after a double injection, expected {expected:#x}"
+                    )
+                trials += 1
+        bench.log.info("inject: lane %d, one and two bits at 3 addresses, last done in %d cycles",
+                       lane, waited)
+
+    # Two injections in one word: two lanes stay correctable, one lane twice is clean again
+    addr = bench.random.randrange(bench.depth)
+    await bench.write(addr, bench.random_data())
+    for lane in (0, len(bench.lanes) - 1, len(bench.lanes) - 1):
+        bench.inject(addr, lane, 1)
+        await bench.finish_injection()
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+    bench.log.info("inject: repeated injections in one word match the model")
+
+    # Requests no bank owns complete at once as skipped and change nothing
+    unowned = [
+        (TABLE_HOST_WAY0, False, 0, 0, "another table"),
+        (TABLE_NODE1, True, 0, 0, "an allocator"),
+        (TABLE_NODE1, False, bench.depth, 0, "an address past the depth"),
+        (TABLE_NODE1, False, 0, len(bench.lanes), "a lane past the last"),
+    ]
+    for table, allocator, addr, lane, what in unowned:
+        bench.inject(addr, lane, 2, table=table, allocator=allocator)
+        await bench.step()
+        assert bench.injection is None, f"injection into {what} still pending"
+        await bench.idle(6)
+        bench.check_stored(addr % bench.depth)
+        bench.log.info("inject: %s skipped in the request cycle", what)
+
+    lookups = bench.error_sources[SOURCE_LOOKUP]
+    maint = bench.error_sources[SOURCE_MAINT]
+    bench.log.info("inject: %d injections, %d lookup and %d maintenance error events", trials + 4,
+                   lookups, maint)
+    assert lookups >= trials and maint >= trials, "error sideband missed injected errors"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_inject_race(dut):
+    """A write or commit between the injection's read and write-back wins and skips it"""
+    bench = await start_bench(dut, seed=79, cycle_limit=40000)
+    await bench.wait_init()
+    variants = [
+        ("maintenance write after the read", True),
+        ("maintenance write while the write-back waits", True),
+        ("commit after the read", True),
+        ("write to another word after the read", False),
+        ("write before the read", False),
+    ]
+    for trial in range(2 * len(variants)):
+        variant = trial % len(variants)
+        what, skip = variants[variant]
+        addr = bench.random.randrange(bench.depth)
+        other = (addr + 1 + bench.random.randrange(bench.depth - 1)) % bench.depth
+        lane = bench.random.randrange(len(bench.lanes))
+        count = bench.random.choice((1, 2))
+        fresh = bench.random_data()
+        await bench.write(addr, bench.random_data())
+        if variant == 2:
+            bench.request(MAINT_STAGE, addr, fresh)
+            await bench.drain()
+        bench.inject(addr, lane, count, expect_skip=skip)
+
+        # Hold the read off behind lookups, so the write goes first
+        if variant == 4:
+            bench.request(MAINT_WRITE, addr, fresh)
+            for _ in range(3):
+                await bench.step(read=other)
+
+        # Find the injection's read, then write behind it
+        while variant != 4 and not int(dut.u_bank.inject_read.value):
+            await bench.step()
+        if variant == 0:
+            bench.request(MAINT_WRITE, addr, fresh)
+        elif variant == 1:
+            for _ in range(3):
+                await bench.step(read=other)
+            bench.request(MAINT_WRITE, addr, fresh)
+        elif variant == 2:
+            await bench.step(commit=True)
+        elif variant == 3:
+            bench.request(MAINT_WRITE, other, fresh)
+        _, waited, skipped = await bench.finish_injection()
+        await bench.drain()
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+        await bench.maint_read(addr)
+        outcome = "skipped" if skipped else "applied"
+        bench.log.info("inject race: %s, %s after %d cycles", what, outcome, waited)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_inject_scrub(dut):
+    """Scrubbing finds injected errors, and a pending scrub write-back never undoes an injection"""
+    bench = await start_bench(dut, seed=89, cycle_limit=200000)
+    await bench.wait_init()
+    bench.scrub_interval = 1
+    limit = 4 * bench.depth + 100
+
+    # A single-bit injection is reported and corrected in place
+    addr = bench.near_sweep(8)
+    await bench.write(addr, bench.random_data())
+    bench.inject(addr, bench.random.randrange(len(bench.lanes)), 1)
+    await bench.finish_injection()
+    cycle, double = await bench.wait_scrub(addr, limit)
+    assert not double
+    await bench.idle(4)
+    bench.faults.pop(addr)
+    bench.check_stored(addr)
+    await bench.lookup(addr)
+    bench.log.info("inject scrub: single at %d reported in cycle %d and corrected", addr, cycle)
+
+    # A double-bit injection is reported on every pass and left alone
+    addr = bench.near_sweep(8)
+    await bench.write(addr, bench.random_data())
+    bench.inject(addr, bench.random.randrange(len(bench.lanes)), 2)
+    await bench.finish_injection()
+    first, double = await bench.wait_scrub(addr, limit)
+    assert double
+    second, double = await bench.wait_scrub(addr, limit)
+    assert double
+    bench.check_stored(addr)
+    bench.log.info("inject scrub: double at %d reported in cycles %d and %d, left alone", addr,
+                   first, second)
+    await bench.write(addr, 0)
+
+    # Inject while the scrubber holds a corrected copy of the word
+    for trial in range(4):
+        addr = bench.near_sweep(8)
+        await bench.write(addr, bench.random_data())
+        lane = bench.random.randrange(len(bench.lanes))
+        bit = bench.random.choice(list(bench.lanes[lane])[2:])
+        bench.flip(addr, [bit])
+        other = (addr + 1) % bench.depth
+        await bench.wait_scrub(addr, limit)
+        bench.inject(addr, lane, 1)
+        for _ in range(4):
+            await bench.step(read=other)
+        await bench.finish_injection()
+        await bench.idle(6)
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+        bench.log.info("inject scrub: write-back at %d dropped, kept bit %d and the injection",
+                       addr, bit)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_inject_traffic(dut):
+    """Injections under lookups on 83% of cycles and maintenance traffic never take a lookup slot"""
+    bench = await start_bench(dut, seed=97, cycle_limit=60000)
+    await bench.wait_init()
+    cycles = 8000
+    stage_pending = False
+    for index in range(cycles):
+        busy = {bench.injection["addr"]} if bench.injection is not None else set()
+
+        # Offer maintenance traffic away from the word being injected
+        if not bench.maint_queue and bench.random.random() < 0.3:
+            op = bench.random.choice([MAINT_READ, MAINT_WRITE, MAINT_STAGE])
+            if op == MAINT_STAGE and (stage_pending or bench.staged is not None):
+                op = MAINT_WRITE
+            addr = bench.random.randrange(bench.depth)
+            if op == MAINT_READ or addr not in busy:
+                bench.request(op, addr, bench.random_data() if op != MAINT_READ else 0)
+                stage_pending = stage_pending or op == MAINT_STAGE
+
+        # Start an injection at a word no queued write or staged word touches
+        if bench.injection is None and bench.random.random() < 0.05:
+            taken = {addr for op, addr, _, _ in bench.maint_queue if op != MAINT_READ}
+            if bench.staged is not None:
+                taken.add(bench.staged[0])
+            addr = bench.random.randrange(bench.depth)
+            if addr not in taken:
+                bench.inject(addr, bench.random.randrange(len(bench.lanes)),
+                             bench.random.choice((1, 2)))
+
+        # Fill the slot, with the odd commit
+        read = None
+        commit = False
+        if bench.random.random() < 0.83:
+            if bench.staged is not None and bench.random.random() < 0.05:
+                commit = True
+                stage_pending = False
+            else:
+                read = bench.random.randrange(bench.depth)
+        await bench.step(read=read, commit=commit)
+        if index % 2000 == 1999:
+            bench.log.info("inject traffic: %d cycles, %d lookups, %d injections", index + 1,
+                           bench.lookups, len(bench.inject_results))
+    if bench.injection is not None:
+        await bench.finish_injection()
+    await bench.drain()
+
+    # Every word still matches the model
+    for addr in range(bench.depth):
+        await bench.step(read=addr)
+    await bench.drain()
+    waits = [waited for _, waited, _ in bench.inject_results]
+    assert not any(skipped for _, _, skipped in bench.inject_results), "injection skipped"
+    assert len(waits) > 100, f"only {len(waits)} injections done"
+    bench.log.info("inject traffic: %d injections, %.1f cycles on average, %d at most", len(waits),
+                   sum(waits) / len(waits), max(waits))
+
+    # Reset with an injection in flight, then inject from the first cycle after init
+    addr = bench.random.randrange(bench.depth)
+    bench.inject(addr, 0, 2)
+    await bench.step(read=(addr + 1) % bench.depth)
+    await bench.step()
+    await bench.reset(cycles=1)
+    await bench.wait_init()
+    bench.check_stored(addr)
+    bench.inject(addr, 0, 1)
+    await bench.finish_injection()
+    bench.check_stored(addr)
+    await bench.lookup(addr)
+    bench.log.info("inject traffic: reset dropped the injection in flight, the next one landed")
 
 
 @pytest.mark.parametrize("config", list(CONFIGS))

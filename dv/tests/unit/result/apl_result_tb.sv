@@ -132,6 +132,8 @@ module apl_result_tb
       .DATA_W(NextHopWordWidth)
   ) next_hop_maint ();
 
+  apl_inject_if inject ();
+
   // Assemble the walk and side results
   assign route.walk = '{
           valid: walk_valid,
@@ -224,6 +226,14 @@ module apl_result_tb
   assign next_hop_staged = next_hop_maint.staged;
   assign next_hop_commit_done = next_hop_maint.commit_done;
 
+  // Leave error injection idle
+  assign inject.valid = 1'b0;
+  assign inject.flip_count = '0;
+  assign inject.lane = '0;
+  assign inject.table_id = TableNone;
+  assign inject.allocator = 1'b0;
+  assign inject.addr = '0;
+
   // Observe retirement and credits
   assign retire = epoch.retire;
   assign retire_epoch = epoch.retire_epoch;
@@ -242,6 +252,7 @@ module apl_result_tb
       .group_maint       (group_maint),
       .bucket_maint      (bucket_maint),
       .next_hop_maint    (next_hop_maint),
+      .inject            (inject),
       .scrub_interval    (scrub_interval),
       .result_init_done  (result_init_done),
       .group_init_done   (group_init_done),

@@ -55,6 +55,8 @@ module apl_walk_tb
       .DATA_W(NodeWordWidth)
   ) node_maint[1:Stages] ();
 
+  apl_inject_if inject ();
+
   assign entry.lookup = lookup;
   assign entry.token = token;
   assign walk = route.walk;
@@ -69,10 +71,19 @@ module apl_walk_tb
       .short_a_maint (short_a_maint),
       .short_b_maint (short_b_maint),
       .node_maint    (node_maint),
+      .inject        (inject),
       .scrub_interval(scrub_interval),
       .init_done     (init_done),
       .error         (error)
   );
+
+  // Leave error injection idle
+  assign inject.valid = 1'b0;
+  assign inject.flip_count = '0;
+  assign inject.lane = '0;
+  assign inject.table_id = TableNone;
+  assign inject.allocator = 1'b0;
+  assign inject.addr = '0;
 
   // Flatten the maintenance ports by table id
   `define APL_WALK_TB_MAINT(port, id, addr_w, data_w) \

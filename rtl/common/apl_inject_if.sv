@@ -1,0 +1,46 @@
+// ECC error injection
+
+interface apl_inject_if;
+
+  import apl_pkg::*;
+
+  localparam int unsigned FlipCountWidth = 2;
+  localparam int unsigned LaneSelectWidth = 5;
+
+  // Request, held until done and low in the cycle after done
+  logic                             valid;
+  logic       [ FlipCountWidth-1:0] flip_count;
+  logic       [LaneSelectWidth-1:0] lane;
+  apl_table_t                       table_id;
+  logic                             allocator;
+  logic       [ TableAddrWidth-1:0] addr;
+
+  // Answer, with owned decoded from the request fields and done one cycle long
+  logic                             owned;
+  logic                             done;
+  logic                             skipped;
+
+  modport source(
+      output valid,
+      output flip_count,
+      output lane,
+      output table_id,
+      output allocator,
+      output addr,
+      input owned,
+      input done,
+      input skipped
+  );
+  modport target(
+      input valid,
+      input flip_count,
+      input lane,
+      input table_id,
+      input allocator,
+      input addr,
+      output owned,
+      output done,
+      output skipped
+  );
+
+endinterface
