@@ -26,6 +26,10 @@ common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
 common/apl_table_bank.sv
 common/apl_inject_fanout.sv
+update/apl_buddy_bitmap.sv
+update/apl_buddy_allocator.sv
+update/apl_epoch_unit.sv
+update/apl_alloc_set.sv
 front/apl_intake.sv
 front/apl_epoch_counter.sv
 front/apl_range_matcher.sv

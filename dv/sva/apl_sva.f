@@ -13,6 +13,8 @@ apl_dispatcher_chk.sv
 apl_error_log_chk.sv
 apl_ecmp_chk.sv
 apl_ecmp_members_chk.sv
+apl_alloc_chk.sv
+apl_epoch_unit_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -20,3 +22,4 @@ apl_result_binds.sv
 apl_walk_binds.sv
 apl_ctrl_binds.sv
 apl_ecmp_binds.sv
+apl_alloc_binds.sv

@@ -79,13 +79,15 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned ErrorEvents = WalkTables + 4;
+  localparam int unsigned BankEvents = WalkTables + 4;
+  localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
   localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1);
   localparam int unsigned InjectWalk = 0;
   localparam int unsigned InjectResult = 1;
-  localparam int unsigned InjectUnits = 2;
+  localparam int unsigned InjectAllocators = 2;
+  localparam int unsigned InjectUnits = 3;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -96,6 +98,11 @@ module apl_top
   apl_token_if commit_token ();
   apl_inject_if ecc_inject ();
   apl_inject_if unit_inject[InjectUnits] ();
+
+  // Allocator ports
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
+  apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
+  apl_alloc_if #(.ADDR_W(PoolPtrWidth)) bucket_alloc ();
 
   // Engine interfaces
   apl_command_if route_command ();
@@ -187,6 +194,10 @@ module apl_top
   logic [TableAddrWidth-1:0] ecc_inject_addr;
   logic ecc_inject_done;
   logic ecc_inject_skipped;
+  logic alloc_init_done;
+  apl_bank_error_t [RuleAllocator-1:0] alloc_error;
+  logic rule_release_valid;
+  logic [RuleIdWidth-1:0] rule_release_id;
 
   logic [ScrubIntervalWidth-1:0] scrub_interval;
   apl_action_e miss_action;
@@ -198,7 +209,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done;
+          && next_hop_init_done && alloc_init_done;
     end
   end
 
@@ -396,8 +407,8 @@ module apl_top
     assign error_table[table_index] = apl_table_t'(table_index);
   end
 
-  assign error_event[WalkTables] = result_error;
-  assign error_table[WalkTables] = TableResult;
+  assign error_event[WalkTables]   = result_error;
+  assign error_table[WalkTables]   = TableResult;
   assign error_event[WalkTables+1] = group_error;
   assign error_table[WalkTables+1] = TableGroup;
   assign error_event[WalkTables+2] = bucket_error;
@@ -405,10 +416,52 @@ module apl_top
   assign error_event[WalkTables+3] = next_hop_error;
   assign error_table[WalkTables+3] = TableNextHop;
 
+  // Allocator errors come last and name the allocator
+  for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
+    assign error_event[BankEvents+allocator] = alloc_error[allocator];
+    assign error_table[BankEvents+allocator] = apl_table_t'(allocator);
+  end
+
+  // Allocators and epoch reclamation
+  apl_alloc_set u_alloc_set (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .node_alloc        (node_alloc),
+      .result_alloc      (result_alloc),
+      .bucket_alloc      (bucket_alloc),
+      .epoch             (epoch),
+      .free_valid        (free_valid),
+      .free_ready        (free_ready),
+      .free              (free),
+      .free_epoch        (free_epoch),
+      .epoch_can_advance (epoch_can_advance),
+      .frees_pending     (frees_pending),
+      .deferred_level    (deferred_level),
+      .rule_release_valid(rule_release_valid),
+      .rule_release_ready(1'b1),
+      .rule_release_id   (rule_release_id),
+      .inject            (unit_inject[InjectAllocators]),
+      .init_done         (alloc_init_done),
+      .free_count        (free_count),
+      .alloc_lost        (alloc_lost),
+      .error             (alloc_error)
+  );
+
+  // ECMP group manager
+  apl_ecmp_manager u_ecmp_manager (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .command       (ecmp_command),
+      .commit        (ecmp_commit),
+      .group_maint   (group_maint),
+      .bucket_maint  (bucket_maint),
+      .next_hop_maint(next_hop_maint),
+      .alloc         (bucket_alloc)
+  );
+
   // INTERIM: tie-offs until the update engines and the epoch unit are integrated
-  assign engine_present = Engines'(1) << EngineDispatcher;
+  assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineEcmp);
   assign route_command.ready = 1'b0;
-  assign ecmp_command.ready = 1'b0;
   assign acl_command.ready = 1'b0;
   assign route_commit.free_valid = 1'b0;
   assign route_commit.free = '0;
@@ -417,13 +470,6 @@ module apl_top
   assign route_commit.req_unlinks = 1'b0;
   assign route_commit.req_last = 1'b1;
   assign route_commit.req_completion = '0;
-  assign ecmp_commit.free_valid = 1'b0;
-  assign ecmp_commit.free = '0;
-  assign ecmp_commit.req_valid = 1'b0;
-  assign ecmp_commit.req_table = TableNone;
-  assign ecmp_commit.req_unlinks = 1'b0;
-  assign ecmp_commit.req_last = 1'b1;
-  assign ecmp_commit.req_completion = '0;
   assign acl_commit.free_valid = 1'b0;
   assign acl_commit.free = '0;
   assign acl_commit.req_valid = 1'b0;
@@ -431,12 +477,20 @@ module apl_top
   assign acl_commit.req_unlinks = 1'b0;
   assign acl_commit.req_last = 1'b1;
   assign acl_commit.req_completion = '0;
-  assign free_ready = 1'b1;
-  assign epoch_can_advance = 1'b1;
-  assign frees_pending = 1'b0;
-  assign deferred_level = '0;
-  assign free_count = '0;
-  assign alloc_lost = '0;
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node_alloc_tie
+    assign node_alloc[stage].alloc_valid = 1'b0;
+    assign node_alloc[stage].alloc_size = '0;
+    assign node_alloc[stage].alloc_reserve = 1'b0;
+    assign node_alloc[stage].free_valid = 1'b0;
+    assign node_alloc[stage].free_addr = '0;
+    assign node_alloc[stage].free_size = '0;
+  end
+  assign result_alloc.alloc_valid = 1'b0;
+  assign result_alloc.alloc_size = '0;
+  assign result_alloc.alloc_reserve = 1'b0;
+  assign result_alloc.free_valid = 1'b0;
+  assign result_alloc.free_addr = '0;
+  assign result_alloc.free_size = '0;
   assign range_write_valid = 1'b0;
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;
@@ -468,20 +522,5 @@ module apl_top
   assign result_maint.req_addr = '0;
   assign result_maint.req_data = '0;
   assign result_maint.req_tag = '0;
-  assign group_maint.req_valid = 1'b0;
-  assign group_maint.req_op = MaintRead;
-  assign group_maint.req_addr = '0;
-  assign group_maint.req_data = '0;
-  assign group_maint.req_tag = '0;
-  assign bucket_maint.req_valid = 1'b0;
-  assign bucket_maint.req_op = MaintRead;
-  assign bucket_maint.req_addr = '0;
-  assign bucket_maint.req_data = '0;
-  assign bucket_maint.req_tag = '0;
-  assign next_hop_maint.req_valid = 1'b0;
-  assign next_hop_maint.req_op = MaintRead;
-  assign next_hop_maint.req_addr = '0;
-  assign next_hop_maint.req_data = '0;
-  assign next_hop_maint.req_tag = '0;
 
 endmodule

@@ -1,0 +1,309 @@
+"""Allocator set of one build: reset counts, the path from deferred free back to each allocator,
+Pending while a free is held, released rule IDs and injection steering"""
+
+import collections
+import os
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import alloc_sim
+from buddy_model import FULL, OK, PENDING
+
+STAGES = 14
+RESULT = 14
+POOL = 15
+RULE = 16
+CLIENTS = 16
+COUNT_BITS = 20
+
+# Table depths of each build, from the table of depths in the specification
+BUILDS = {
+    "small": dict(nodes=[64] * 14, result=512, groups=16),
+    "scale16": dict(
+        nodes=[1024, 1024, 2048, 2048, 8192, 4096] + [1024] * 8, result=16384, groups=256
+    ),
+    "default": dict(
+        nodes=[16384, 16384, 32768, 32768, 131072, 65536] + [16384] * 8, result=262144, groups=4096
+    ),
+}
+
+
+def geometry(build):
+    """(units, smallest class, largest class) of each allocator"""
+    sizes = BUILDS[build]
+    shapes = [(depth, 0, 4) for depth in sizes["nodes"]]
+    shapes.append((sizes["result"], 0, 5))
+    shapes.append(((sizes["groups"] + 8) * 32 >> 3, 3, 5))
+    return shapes
+
+
+class Bench:
+    def __init__(self, dut, build):
+        self.dut = dut
+        self.log = dut._log
+        self.build = build
+        self.shapes = geometry(build)
+        self.watchdog = alloc_sim.Watchdog(200_000)
+        self.cycle = 0
+        self.reset_low = True
+        self.in_reset = True
+        self.requests = {}
+        self.grants = {}
+        self.filing = collections.deque()
+        self.current = 0
+        self.busy = 0
+        self.rule_ready = 1
+        self.inject = None
+        self.injected = False
+        self.released_rules = []
+        self.events = []
+        self.lost = collections.Counter()
+        for signal in (
+            "alloc_valid", "alloc_size", "alloc_reserve", "client_free_valid", "client_free_addr",
+            "client_free_size", "current", "busy", "free_valid", "free_allocator", "free_addr",
+            "free_size", "free_epoch", "rule_release_ready", "inject_valid", "inject_bits",
+            "inject_target", "inject_addr",
+        ):
+            getattr(dut, signal).value = 0
+        dut.rst_n.value = 0
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.watchdog.tick()
+        if not self.in_reset:
+            self.observe()
+        self.drive()
+        await ReadOnly()
+        if not self.in_reset:
+            self.take()
+
+    def drive(self):
+        dut = self.dut
+        dut.rst_n.value = int(not self.reset_low)
+        valid = 0
+        sizes = 0
+        for client, size_class in self.requests.items():
+            valid |= 1 << client
+            sizes |= size_class << (3 * client)
+        dut.alloc_valid.value = valid
+        dut.alloc_size.value = sizes
+        dut.current.value = self.current
+        dut.busy.value = self.busy
+        if self.filing:
+            allocator, addr, size_class = self.filing[0]
+            dut.free_valid.value = 1
+            dut.free_allocator.value = allocator
+            dut.free_addr.value = addr
+            dut.free_size.value = size_class
+            dut.free_epoch.value = self.current
+        else:
+            dut.free_valid.value = 0
+        dut.rule_release_ready.value = self.rule_ready
+        dut.inject_valid.value = int(self.inject is not None)
+        if self.inject is not None:
+            target, size_class, word = self.inject
+            dut.inject_target.value = target
+            dut.inject_addr.value = (size_class << 17) | word
+            dut.inject_bits.value = 2
+
+    def observe(self):
+        dut = self.dut
+        grant_valid = int(dut.grant_valid.value)
+        status = int(dut.grant_status.value)
+        addr = int(dut.grant_addr.value)
+        for client in range(CLIENTS):
+            if grant_valid >> client & 1:
+                self.grants[client] = (
+                    (status >> (2 * client)) & 3,
+                    (addr >> (20 * client)) & 0xFFFFF,
+                    int(dut.grant_reserve.value) >> client & 1,
+                )
+        errors = int(dut.error_valid.value)
+        if errors:
+            self.events.append((errors, int(dut.error_double.value), int(dut.error_addr.value)))
+        lost = int(dut.alloc_lost.value)
+        for client in range(CLIENTS):
+            if lost >> client & 1:
+                self.lost[client] += 1
+        if self.injected:
+            self.inject = None
+            self.injected = False
+        if self.inject is not None and int(dut.inject_done.value):
+            assert int(dut.inject_owned.value) and not int(dut.inject_skipped.value)
+            self.injected = True
+
+    def take(self):
+        dut = self.dut
+        ready = int(dut.alloc_ready.value)
+        for client in list(self.requests):
+            if ready >> client & 1:
+                del self.requests[client]
+        if self.filing and int(dut.free_ready.value):
+            self.filing.popleft()
+        if int(dut.rule_release_valid.value) and self.rule_ready:
+            self.released_rules.append(int(dut.rule_release_id.value))
+
+    def counts(self, client):
+        value = int(self.dut.free_count.value) >> (client * 6 * COUNT_BITS)
+        mask = (1 << COUNT_BITS) - 1
+        return [(value >> (COUNT_BITS * size_class)) & mask for size_class in range(6)]
+
+    def reset_counts(self, client):
+        units, smallest, largest = self.shapes[client]
+        counts = [0] * 6
+        counts[largest] = units >> (largest - smallest)
+        return counts
+
+    async def reset(self):
+        self.reset_low = True
+        self.in_reset = True
+        for _ in range(3):
+            await self.step()
+        self.reset_low = False
+        await self.step()
+        self.in_reset = False
+        init = 0
+        while True:
+            await self.step()
+            if int(self.dut.init_done.value):
+                return init
+            init += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def allocate(self, requests):
+        """Ask several allocators at once, and return their grants by client"""
+        self.grants = {}
+        self.requests = dict(requests)
+        while len(self.grants) < len(requests):
+            await self.step()
+        return dict(self.grants)
+
+
+def start(dut):
+    alloc_sim.start_clock(dut)
+    return Bench(dut, os.environ["APL_BUILD"])
+
+
+@cocotb.test()
+async def reset_counts(dut):
+    """Init length and the free counts after reset, allocator by allocator"""
+    bench = start(dut)
+    init = await bench.reset()
+    longest = max(units for units, _, _ in bench.shapes) // 64
+    assert init == longest, f"init_done after {init} cycles, expected {longest}"
+    for client in range(CLIENTS):
+        assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
+    bench.log.info(f"{bench.build}: init_done in cycle {init}, reset counts of 16 allocators match")
+
+
+@cocotb.test()
+async def release_through_epochs(dut):
+    """Blocks filed under a busy epoch return to their own allocators once it drains"""
+    bench = start(dut)
+    await bench.reset()
+
+    # Take the lowest smallest block of every allocator
+    grants = await bench.allocate({client: bench.shapes[client][1] for client in range(CLIENTS)})
+    for client, (status, addr, _) in grants.items():
+        assert status == OK and addr == 0, f"allocator {client} granted {status} at {addr:#x}"
+
+    # File them and one rule ID under epoch 0 while a lookup of epoch 0 is in flight
+    bench.busy = 0b0001
+    bench.rule_ready = 0
+    for client in range(CLIENTS):
+        bench.filing.append((client, 0, bench.shapes[client][1]))
+    bench.filing.append((RULE, 77, 0))
+    while bench.filing:
+        await bench.step()
+    await bench.step()
+    assert int(dut.deferred_level.value) == CLIENTS + 1 and int(dut.frees_pending.value) == 1
+    assert int(dut.epoch_can_advance.value) == 1
+    bench.current = 1
+    await bench.run(40)
+    assert int(dut.deferred_level.value) == CLIENTS + 1, "free released while epoch 0 was busy"
+
+    # Drain epoch 0 and let everything back, holding the rule ID for a while
+    bench.busy = 0
+    await bench.run(200)
+    assert int(dut.deferred_level.value) == 1, "rule ID should hold the head"
+    bench.rule_ready = 1
+    await bench.run(20)
+    assert bench.released_rules == [77]
+    assert int(dut.deferred_level.value) == 0 and int(dut.frees_pending.value) == 0
+    for client in range(CLIENTS):
+        assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
+    bench.log.info(f"{bench.build}: 16 blocks and rule 77 released after epoch 0 drained, "
+                   f"counts back at reset values")
+
+
+@cocotb.test()
+async def pending_while_held(dut):
+    """An allocation that only a held free can serve is Pending, then Ok once it is released"""
+    bench = start(dut)
+    await bench.reset()
+    units, smallest, largest = bench.shapes[POOL]
+    blocks = units >> (largest - smallest)
+
+    # Fill the pool up to its reserve
+    taken = []
+    for _ in range(blocks - 1):
+        grants = await bench.allocate({POOL: largest})
+        assert grants[POOL][0] == OK and not grants[POOL][2]
+        taken.append(grants[POOL][1])
+    grants = await bench.allocate({POOL: largest})
+    assert grants[POOL][0] == FULL
+
+    # Hold one free under a busy epoch
+    bench.busy = 0b0001
+    bench.filing.append((POOL, taken[3], largest))
+    while bench.filing:
+        await bench.step()
+    bench.current = 1
+    await bench.step()
+    grants = await bench.allocate({POOL: largest})
+    assert grants[POOL][0] == PENDING, "allocation not Pending while its free is held"
+    bench.busy = 0
+    await bench.run(10)
+    grants = await bench.allocate({POOL: largest})
+    assert grants[POOL][0] == OK and grants[POOL][1] == taken[3]
+    bench.log.info(f"{bench.build}: pool of {blocks} groups full, Pending while a free was held, "
+                   f"then the same block granted")
+
+
+@cocotb.test()
+async def injection_steering(dut):
+    """An injected double error reaches only its target allocator"""
+    bench = start(dut)
+    await bench.reset()
+    bench.inject = (RESULT, 5, 0)
+    while bench.inject is not None:
+        await bench.step()
+    grants = await bench.allocate({RESULT: 5, 0: 4})
+    await bench.run(10)
+    assert bench.events, "no error event"
+    errors, double, addr = bench.events[0]
+    assert errors == 1 << RESULT and double == 1 << RESULT and addr == 5 << 17
+    assert dict(bench.lost) == {RESULT: 1}
+    units = bench.shapes[RESULT][0]
+    if units >> 5 > 64:
+        assert grants[RESULT][0] == OK and grants[RESULT][1] == 64 << 5
+    assert grants[0][0] == OK and grants[0][1] == 0
+    bench.log.info(
+        f"{bench.build}: double error in result allocator word {{5, 0}} logged by it alone"
+    )
+
+
+@pytest.mark.parametrize("build", ["small", "default"])
+def test_alloc_set(build, monkeypatch):
+    monkeypatch.setenv("APL_BUILD", build)
+    alloc_sim.run(
+        "apl_alloc_set_tb", "test_alloc_set", "apl_alloc_set_tb.sv", name=f"alloc_set_{build}",
+        build=build, seed=31,
+    )
