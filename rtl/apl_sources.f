@@ -1,5 +1,6 @@
 common/apl_pkg.sv
 walk/apl_walk_pkg.sv
+update/apl_route_pkg.sv
 result/apl_result_pkg.sv
 ecmp/apl_ecmp_pkg.sv
 common/apl_lookup_if.sv
@@ -30,6 +31,14 @@ update/apl_buddy_bitmap.sv
 update/apl_buddy_allocator.sv
 update/apl_epoch_unit.sv
 update/apl_alloc_set.sv
+update/apl_route_port.sv
+update/apl_route_issue.sv
+update/apl_route_path.sv
+update/apl_route_plan.sv
+update/apl_route_copy.sv
+update/apl_route_alloc.sv
+update/apl_route_control.sv
+update/apl_route_engine.sv
 front/apl_intake.sv
 front/apl_epoch_counter.sv
 front/apl_range_matcher.sv

@@ -15,6 +15,7 @@ apl_ecmp_chk.sv
 apl_ecmp_members_chk.sv
 apl_alloc_chk.sv
 apl_epoch_unit_chk.sv
+apl_route_engine_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -23,3 +24,4 @@ apl_walk_binds.sv
 apl_ctrl_binds.sv
 apl_ecmp_binds.sv
 apl_alloc_binds.sv
+apl_route_binds.sv

@@ -158,9 +158,15 @@ module apl_top
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The ACL units that take the key and the released rule IDs are not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
+  logic rule_release_valid;
+  logic [RuleIdWidth-1:0] rule_release_id;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [WalkTables-1:0] walk_init_done;
   apl_bank_error_t [WalkTables-1:0] walk_error;
@@ -196,8 +202,6 @@ module apl_top
   logic ecc_inject_skipped;
   logic alloc_init_done;
   apl_bank_error_t [RuleAllocator-1:0] alloc_error;
-  logic rule_release_valid;
-  logic [RuleIdWidth-1:0] rule_release_id;
 
   logic [ScrubIntervalWidth-1:0] scrub_interval;
   apl_action_e miss_action;
@@ -447,6 +451,21 @@ module apl_top
       .error             (alloc_error)
   );
 
+  // Route update engine
+  apl_route_engine u_route_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .command      (route_command),
+      .commit       (route_commit),
+      .root_maint   (root_maint),
+      .short_a_maint(short_a_maint),
+      .short_b_maint(short_b_maint),
+      .node_maint   (node_maint),
+      .result_maint (result_maint),
+      .node_alloc   (node_alloc),
+      .result_alloc (result_alloc)
+  );
+
   // ECMP group manager
   apl_ecmp_manager u_ecmp_manager (
       .clk           (clk),
@@ -459,17 +478,11 @@ module apl_top
       .alloc         (bucket_alloc)
   );
 
-  // INTERIM: tie-offs until the update engines and the epoch unit are integrated
-  assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineEcmp);
-  assign route_command.ready = 1'b0;
+  // Hold the ACL engine's ports idle until that unit exists
+  // The dispatcher completes ACL commands with BAD_COMMAND while the engine is absent.
+  assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
+      (Engines'(1) << EngineEcmp);
   assign acl_command.ready = 1'b0;
-  assign route_commit.free_valid = 1'b0;
-  assign route_commit.free = '0;
-  assign route_commit.req_valid = 1'b0;
-  assign route_commit.req_table = TableNone;
-  assign route_commit.req_unlinks = 1'b0;
-  assign route_commit.req_last = 1'b1;
-  assign route_commit.req_completion = '0;
   assign acl_commit.free_valid = 1'b0;
   assign acl_commit.free = '0;
   assign acl_commit.req_valid = 1'b0;
@@ -477,50 +490,9 @@ module apl_top
   assign acl_commit.req_unlinks = 1'b0;
   assign acl_commit.req_last = 1'b1;
   assign acl_commit.req_completion = '0;
-  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node_alloc_tie
-    assign node_alloc[stage].alloc_valid = 1'b0;
-    assign node_alloc[stage].alloc_size = '0;
-    assign node_alloc[stage].alloc_reserve = 1'b0;
-    assign node_alloc[stage].free_valid = 1'b0;
-    assign node_alloc[stage].free_addr = '0;
-    assign node_alloc[stage].free_size = '0;
-  end
-  assign result_alloc.alloc_valid = 1'b0;
-  assign result_alloc.alloc_size = '0;
-  assign result_alloc.alloc_reserve = 1'b0;
-  assign result_alloc.free_valid = 1'b0;
-  assign result_alloc.free_addr = '0;
-  assign result_alloc.free_size = '0;
   assign range_write_valid = 1'b0;
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;
   assign range_write_entry = '0;
-  assign root_maint.req_valid = 1'b0;
-  assign root_maint.req_op = MaintRead;
-  assign root_maint.req_addr = '0;
-  assign root_maint.req_data = '0;
-  assign root_maint.req_tag = '0;
-  assign short_a_maint.req_valid = 1'b0;
-  assign short_a_maint.req_op = MaintRead;
-  assign short_a_maint.req_addr = '0;
-  assign short_a_maint.req_data = '0;
-  assign short_a_maint.req_tag = '0;
-  assign short_b_maint.req_valid = 1'b0;
-  assign short_b_maint.req_op = MaintRead;
-  assign short_b_maint.req_addr = '0;
-  assign short_b_maint.req_data = '0;
-  assign short_b_maint.req_tag = '0;
-  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node_tie
-    assign node_maint[stage].req_valid = 1'b0;
-    assign node_maint[stage].req_op = MaintRead;
-    assign node_maint[stage].req_addr = '0;
-    assign node_maint[stage].req_data = '0;
-    assign node_maint[stage].req_tag = '0;
-  end
-  assign result_maint.req_valid = 1'b0;
-  assign result_maint.req_op = MaintRead;
-  assign result_maint.req_addr = '0;
-  assign result_maint.req_data = '0;
-  assign result_maint.req_tag = '0;
 
 endmodule

@@ -1,0 +1,168 @@
+// Route engine test harness
+
+module apl_route_engine_tb
+  import apl_pkg::*;
+  import apl_walk_pkg::*;
+#(
+    localparam int unsigned Banks = int'(TableResult) + 1,
+    localparam int unsigned RouteAllocators = ResultAllocator + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                       command_valid,
+    output logic                       command_ready,
+    input  logic [DescriptorWidth-1:0] command_descriptor,
+    input  logic [       SeqWidth-1:0] command_seq,
+
+    output logic            commit_free_valid,
+    input  logic            commit_free_ready,
+    output apl_free_t       commit_free,
+    output logic            commit_req_valid,
+    input  logic            commit_req_ready,
+    output apl_table_t      commit_req_table,
+    output logic            commit_req_unlinks,
+    output apl_completion_t commit_req_completion,
+
+    output logic          [Banks-1:0]                     maint_req_valid,
+    input  logic          [Banks-1:0]                     maint_req_ready,
+    output apl_maint_op_e [Banks-1:0]                     maint_req_op,
+    output logic          [Banks-1:0][TableAddrWidth-1:0] maint_req_addr,
+    output logic          [Banks-1:0][ NodeWordWidth-1:0] maint_req_data,
+    output logic          [Banks-1:0][ MaintTagWidth-1:0] maint_req_tag,
+    input  logic          [Banks-1:0]                     maint_rsp_valid,
+    input  apl_maint_op_e [Banks-1:0]                     maint_rsp_op,
+    input  logic          [Banks-1:0][ MaintTagWidth-1:0] maint_rsp_tag,
+    input  logic          [Banks-1:0][ NodeWordWidth-1:0] maint_rsp_data,
+    input  apl_ecc_e      [Banks-1:0]                     maint_rsp_ecc,
+    input  logic          [Banks-1:0]                     maint_staged,
+    input  logic          [Banks-1:0]                     maint_commit_done,
+
+    output logic       [RouteAllocators-1:0]                     alloc_valid,
+    input  logic       [RouteAllocators-1:0]                     alloc_ready,
+    output logic       [RouteAllocators-1:0][SizeClassWidth-1:0] alloc_size,
+    output logic       [RouteAllocators-1:0]                     alloc_reserve,
+    input  logic       [RouteAllocators-1:0]                     grant_valid,
+    input  apl_grant_e [RouteAllocators-1:0]                     grant_status,
+    input  logic       [RouteAllocators-1:0][BlockAddrWidth-1:0] grant_addr,
+    input  logic       [RouteAllocators-1:0]                     grant_reserve,
+    output logic       [RouteAllocators-1:0]                     free_valid,
+    input  logic       [RouteAllocators-1:0]                     free_ready,
+    output logic       [RouteAllocators-1:0][BlockAddrWidth-1:0] free_addr,
+    output logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size
+);
+
+  apl_command_if command ();
+  apl_commit_if commit ();
+
+  apl_maint_if #(
+      .ADDR_W(RootAddrWidth),
+      .DATA_W(RootWordWidth)
+  ) root_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(ShortAAddrWidth),
+      .DATA_W(ShortWordWidth)
+  ) short_a_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(ShortBAddrWidth),
+      .DATA_W(ShortWordWidth)
+  ) short_b_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(NodePtrWidth),
+      .DATA_W(NodeWordWidth)
+  ) node_maint[1:Stages] ();
+
+  apl_maint_if #(
+      .ADDR_W(ResultPtrWidth),
+      .DATA_W($bits(apl_route_word_t))
+  ) result_maint ();
+
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
+  apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
+
+  apl_route_engine u_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .command      (command),
+      .commit       (commit),
+      .root_maint   (root_maint),
+      .short_a_maint(short_a_maint),
+      .short_b_maint(short_b_maint),
+      .node_maint   (node_maint),
+      .result_maint (result_maint),
+      .node_alloc   (node_alloc),
+      .result_alloc (result_alloc)
+  );
+
+  // Connect the command and commit ports
+  assign command.valid = command_valid;
+  assign command.descriptor = command_descriptor;
+  assign command.seq = command_seq;
+  assign command_ready = command.ready;
+
+  assign commit_free_valid = commit.free_valid;
+  assign commit.free_ready = commit_free_ready;
+  assign commit_free = commit.free;
+  assign commit_req_valid = commit.req_valid;
+  assign commit.req_ready = commit_req_ready;
+  assign commit_req_table = commit.req_table;
+  assign commit_req_unlinks = commit.req_unlinks;
+  assign commit_req_completion = commit.req_completion;
+
+  // Flatten the maintenance ports by table id
+  `define APL_ROUTE_TB_MAINT(port, id, addr_w, data_w) \
+    assign maint_req_valid[id] = port.req_valid; \
+    assign maint_req_op[id] = port.req_op; \
+    assign maint_req_addr[id] = TableAddrWidth'(port.req_addr); \
+    always_comb begin \
+      maint_req_data[id] = '0; \
+      maint_req_data[id][data_w-1:0] = port.req_data; \
+    end \
+    assign maint_req_tag[id] = port.req_tag; \
+    assign port.req_ready = maint_req_ready[id]; \
+    assign port.rsp_valid = maint_rsp_valid[id]; \
+    assign port.rsp_op = maint_rsp_op[id]; \
+    assign port.rsp_tag = maint_rsp_tag[id]; \
+    assign port.rsp_data = maint_rsp_data[id][data_w-1:0]; \
+    assign port.rsp_ecc = maint_rsp_ecc[id]; \
+    assign port.staged = maint_staged[id]; \
+    assign port.commit_done = maint_commit_done[id];
+
+  `APL_ROUTE_TB_MAINT(root_maint, int'(TableRoot), RootAddrWidth, RootWordWidth)
+  `APL_ROUTE_TB_MAINT(short_a_maint, int'(TableShortA), ShortAAddrWidth, ShortWordWidth)
+  `APL_ROUTE_TB_MAINT(short_b_maint, int'(TableShortB), ShortBAddrWidth, ShortWordWidth)
+  `APL_ROUTE_TB_MAINT(result_maint, int'(TableResult), ResultPtrWidth, $bits(apl_route_word_t))
+
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node_maint
+    `APL_ROUTE_TB_MAINT(node_maint[stage], int'(node_table(stage)), NodePtrWidth, NodeWordWidth)
+  end
+
+  `undef APL_ROUTE_TB_MAINT
+
+  // Flatten the allocator ports, node banks first
+  `define APL_ROUTE_TB_ALLOC(port, id, addr_w) \
+    assign alloc_valid[id] = port.alloc_valid; \
+    assign alloc_size[id] = port.alloc_size; \
+    assign alloc_reserve[id] = port.alloc_reserve; \
+    assign port.alloc_ready = alloc_ready[id]; \
+    assign port.grant_valid = grant_valid[id]; \
+    assign port.grant_status = grant_status[id]; \
+    assign port.grant_addr = grant_addr[id][addr_w-1:0]; \
+    assign port.grant_reserve = grant_reserve[id]; \
+    assign free_valid[id] = port.free_valid; \
+    assign free_addr[id] = BlockAddrWidth'(port.free_addr); \
+    assign free_size[id] = port.free_size; \
+    assign port.free_ready = free_ready[id];
+
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node_alloc
+    `APL_ROUTE_TB_ALLOC(node_alloc[stage], stage - 1, NodePtrWidth)
+  end
+
+  `APL_ROUTE_TB_ALLOC(result_alloc, ResultAllocator, ResultPtrWidth)
+
+  `undef APL_ROUTE_TB_ALLOC
+
+endmodule

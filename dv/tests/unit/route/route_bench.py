@@ -1,0 +1,693 @@
+"""Route engine bench: bank, allocator and sequencer models, and the checks of the table image"""
+
+import random
+from collections import Counter, deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import trie_image as trie
+
+CLOCK_NS = 2.778
+BANKS = trie.TABLE_RESULT + 1
+ALLOCATORS = trie.STAGES + 1
+RESULT_ALLOCATOR = trie.STAGES
+TABLE_NONE = 63
+TABLE_ADDR_WIDTH = 20
+BLOCK_ADDR_WIDTH = 20
+TAG_WIDTH = 8
+SIZE_CLASS_WIDTH = 3
+BANK_READ_LATENCY = 2
+NODE_TOP_CLASS = 4
+RESULT_TOP_CLASS = 5
+
+MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
+ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
+GRANT_OK, GRANT_PENDING, GRANT_FULL = 0, 1, 2
+
+OP_ROUTE_INSERT, OP_ROUTE_REPLACE, OP_ROUTE_DELETE = 0x10, 0x11, 0x12
+OP_AUDIT_READ, OP_AUDIT_WRITE, OP_AUDIT_REPAIR = 0x40, 0x41, 0x42
+OP_NAMES = {OP_ROUTE_INSERT: "insert", OP_ROUTE_REPLACE: "replace", OP_ROUTE_DELETE: "delete"}
+AUDIT_NAMES = {OP_AUDIT_READ: "audit read", OP_AUDIT_WRITE: "audit write", OP_AUDIT_REPAIR: "audit repair"}
+
+STATUS_OK = 0
+STATUS_EXISTS = 1
+STATUS_NOT_FOUND = 2
+STATUS_UNSUPPORTED_LENGTH = 3
+STATUS_TABLE_FULL = 4
+STATUS_ECC_ERROR = 6
+STATUS_BAD_COMMAND = 7
+STATUS_NOT_REPAIRED = 8
+STATUS_NAMES = {
+    8: "NOT_REPAIRED",
+    0: "OK",
+    1: "EXISTS",
+    2: "NOT_FOUND",
+    3: "UNSUPPORTED_LENGTH",
+    4: "TABLE_FULL",
+    6: "ECC_ERROR",
+    7: "BAD_COMMAND",
+}
+
+NEXT_HOP_DEPTH = {"small": 256, "scale16": 4096, "default": 65536}
+ECMP_GROUPS = {"small": 16, "scale16": 256, "default": 4096}
+
+
+def mask(width):
+    return (1 << width) - 1
+
+
+def field_of(vector, index, width):
+    return (vector >> (index * width)) & mask(width)
+
+
+def size_class(count):
+    """Allocator class of an array of count entries"""
+    return max(0, (count - 1).bit_length())
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+def read_cycle(table):
+    """Pipeline cycle in which a commit token reaches the bank"""
+    if table < trie.TABLE_NODE1:
+        return 0
+    if table == trie.TABLE_RESULT:
+        return 30
+    return 2 * (table - trie.TABLE_NODE1 + 1)
+
+
+def bank_of_allocator(allocator):
+    return trie.TABLE_RESULT if allocator == RESULT_ALLOCATOR else trie.TABLE_NODE1 + allocator
+
+
+def allocator_of_bank(table):
+    if table == trie.TABLE_RESULT:
+        return RESULT_ALLOCATOR
+    if trie.TABLE_NODE1 <= table < trie.TABLE_NODE1 + trie.STAGES:
+        return table - trie.TABLE_NODE1
+    return None
+
+
+def host_prefix(family, prefix, length):
+    """Clear the bits beyond the length"""
+    width = trie.ADDRESS_BITS[family]
+    return (prefix >> (width - length)) << (width - length) if length else 0
+
+
+def descriptor(opcode, vrf, family, length, prefix, index=0, kind=0, seq=0):
+    word = opcode
+    word |= seq << 16
+    word |= vrf << (8 * 16)
+    word |= family << (8 * 18)
+    word |= length << (8 * 19)
+    word |= index << (8 * 20)
+    word |= kind << (8 * 22)
+    word |= prefix << (8 * 32)
+    return word
+
+
+def audit_descriptor(opcode, table, address, data=0, lane=0):
+    word = opcode
+    word |= table << (8 * 16)
+    word |= lane << (8 * 17)
+    word |= address << (8 * 20)
+    word |= data << (8 * 32)
+    return word
+
+
+class BankError(AssertionError):
+    """A maintenance access broke a rule of the engine"""
+
+
+class Buddy:
+    """Buddy allocator with a reserve of one top-class block and ownership of every block"""
+
+    def __init__(self, depth, top):
+        self.top = top
+        self.depth = depth
+        self.free = [set() for _ in range(top + 1)]
+        for base in range(0, depth, 1 << top):
+            self.free[top].add(base)
+        self.owned = {}
+
+    def counts(self):
+        return tuple(len(blocks) for blocks in self.free)
+
+    def reset_counts(self):
+        return tuple([0] * self.top + [self.depth >> self.top])
+
+    def allocate(self, wanted, reserve):
+        for level in range(wanted, self.top + 1):
+            if not self.free[level]:
+                continue
+            if level == self.top and len(self.free[level]) == 1 and not reserve:
+                return None
+            base = min(self.free[level])
+            self.free[level].remove(base)
+            while level > wanted:
+                level -= 1
+                self.free[level].add(base + (1 << level))
+            self.owned[base] = wanted
+            return base
+        return None
+
+    def release(self, base, level):
+        if self.owned.get(base) != level:
+            raise BankError(f"free of block {base:#x} class {level}, owned {self.owned.get(base)}")
+        del self.owned[base]
+        while level < self.top and (base ^ (1 << level)) in self.free[level]:
+            self.free[level].remove(base ^ (1 << level))
+            base &= ~(1 << level)
+            level += 1
+        self.free[level].add(base)
+
+    def top_free(self):
+        return len(self.free[self.top])
+
+
+@dataclass
+class Command:
+    opcode: int
+    vrf: int
+    family: int
+    length: int
+    prefix: int
+    route: int = 0
+    seq: int = 0
+    expected: object = None
+    start: int = 0
+    accepted: int = 0
+    requested: int = 0
+    completed: int = 0
+    done: int = 0
+    status: int = None
+    completion: int = None
+    commit_table: int = None
+    unlinks: int = 0
+    stages: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+    grants: dict = field(default_factory=dict)
+    returned: list = field(default_factory=list)
+    frees: list = field(default_factory=list)
+    full: bool = False
+    pending: int = 0
+    reserve_used: bool = False
+    raw: int = None
+
+    def describe(self):
+        if self.raw is not None:
+            name = AUDIT_NAMES.get(self.opcode, hex(self.opcode))
+            return f"{name} table {self.vrf} address {self.prefix:#x}"
+        name = OP_NAMES.get(self.opcode, f"opcode {self.opcode:#x}")
+        width = trie.ADDRESS_BITS.get(self.family, 128)
+        digits = (width + 3) // 4
+        return f"{name} vrf {self.vrf} family {self.family} {self.prefix:0{digits}x}/{self.length}"
+
+
+class RouteBench:
+    """Banks, allocators and commit sequencer around the engine, one call of step per cycle"""
+
+    def __init__(self, dut, build, seed):
+        self.dut = dut
+        self.log = dut._log
+        self.build = build
+        self.geometry = trie.BUILDS[build]
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.limit = 0
+        self.free_rate = 0.17
+        self.busy_rate = 0.004
+        self.busy_length = (20, 200)
+        self.alloc_ready_rate = 0.8
+        self.turn_delay = (0, 8)
+        self.long_turn_rate = 0.05
+        self.drain = (40, 400)
+        self.stats = Counter()
+        self.latencies = []
+        self.occupancy = []
+        self.reset_models()
+
+    # Models
+
+    def reset_models(self):
+        geometry = self.geometry
+        self.memory = [dict() for _ in range(BANKS)]
+        self.uncorrectable = set()
+        self.corrected = set()
+        self.staged = [None] * BANKS
+        self.responses = deque()
+        self.busy_until = [0] * BANKS
+        self.forced_busy = {}
+        self.commits = deque()
+        self.buddies = [Buddy(geometry.node_depth[stage], NODE_TOP_CLASS) for stage in range(trie.STAGES)]
+        self.buddies.append(Buddy(geometry.result_depth, RESULT_TOP_CLASS))
+        self.grants = [deque() for _ in range(ALLOCATORS)]
+        self.deferred = []
+        self.filed = []
+        self.turn_at = None
+        self.command = None
+        self.offered = None
+        self.routes = {}
+        self.seq = 0
+        self.last_drive = {}
+
+    def width(self, table):
+        return self.geometry.width(table)
+
+    def read_word(self, table, address):
+        return self.memory[table].get(address, 0)
+
+    def pending(self, allocator):
+        return sum(1 for entry in self.deferred if entry[1] == allocator)
+
+    # Driving
+
+    def drive(self, name, value):
+        """Write a harness input only when it changes"""
+        if self.last_drive.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.last_drive[name] = value
+
+    def drive_idle(self):
+        self.last_drive = {}
+        for name in (
+            "command_valid",
+            "command_descriptor",
+            "command_seq",
+            "commit_free_ready",
+            "commit_req_ready",
+            "maint_req_ready",
+            "maint_rsp_valid",
+            "maint_rsp_op",
+            "maint_rsp_tag",
+            "maint_rsp_data",
+            "maint_rsp_ecc",
+            "maint_staged",
+            "maint_commit_done",
+            "alloc_ready",
+            "grant_valid",
+            "grant_status",
+            "grant_addr",
+            "grant_reserve",
+            "free_ready",
+        ):
+            self.drive(name, 0)
+
+    async def start(self):
+        self.dut.rst_n.value = 0
+        self.drive_idle()
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        await self.reset()
+
+    async def reset(self, cycles=4):
+        self.log.info("cycle %d: reset for %d cycles", self.cycle, cycles)
+        self.dut.rst_n.value = 0
+        self.drive_idle()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+        self.reset_models()
+        self.dut.rst_n.value = 1
+
+    # One cycle
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        if self.limit and self.cycle > self.limit:
+            raise AssertionError(f"watchdog: cycle {self.cycle} passed the limit {self.limit}")
+        dut = self.dut
+        rng = self.rng
+
+        # Sample what the engine drives (registered, so stable for the coming edge)
+        command_ready = int(dut.command_ready.value)
+        req_valid = int(dut.maint_req_valid.value)
+        alloc_valid = int(dut.alloc_valid.value)
+        free_valid = int(dut.free_valid.value)
+        commit_free_valid = int(dut.commit_free_valid.value)
+        commit_req_valid = int(dut.commit_req_valid.value)
+
+        # Commit tokens reaching their bank
+        commit_done = 0
+        while self.commits and self.commits[0][0] <= self.cycle:
+            _, table, command = self.commits.popleft()
+            commit_done |= 1 << table
+            self.apply_commit(table, command)
+
+        # Lookup slots: a bank is free on about free_rate of cycles, apart from busy stretches
+        ready = 0
+        for table in range(BANKS):
+            if self.busy_until[table] <= self.cycle and rng.random() < self.busy_rate:
+                self.busy_until[table] = self.cycle + rng.randint(*self.busy_length)
+            if self.forced_busy.get(table, 0) > self.cycle or self.busy_until[table] > self.cycle:
+                continue
+            if rng.random() < self.free_rate:
+                ready |= 1 << table
+        ready &= ~commit_done
+        self.stats["bank cycles"] += BANKS
+        self.stats["free bank cycles"] += popcount(ready)
+
+        # Grant maintenance requests
+        grant = req_valid & ready
+        if grant:
+            ops = int(dut.maint_req_op.value)
+            addrs = int(dut.maint_req_addr.value)
+            datas = int(dut.maint_req_data.value)
+            tags = int(dut.maint_req_tag.value)
+            node_width = self.width(trie.node_table(1))
+            for table in range(BANKS):
+                if grant >> table & 1:
+                    self.maint_access(
+                        table,
+                        field_of(ops, table, 2),
+                        field_of(addrs, table, TABLE_ADDR_WIDTH),
+                        field_of(datas, table, node_width),
+                        field_of(tags, table, TAG_WIDTH),
+                    )
+
+        # Responses due in this cycle
+        rsp_valid = rsp_op = rsp_tag = rsp_data = rsp_ecc = 0
+        node_width = self.width(trie.node_table(1))
+        while self.responses and self.responses[0][0] <= self.cycle:
+            _, table, op, tag, data, ecc = self.responses.popleft()
+            rsp_valid |= 1 << table
+            rsp_op |= op << (2 * table)
+            rsp_tag |= tag << (TAG_WIDTH * table)
+            rsp_data |= data << (node_width * table)
+            rsp_ecc |= ecc << (2 * table)
+
+        staged = 0
+        for table in range(BANKS):
+            if self.staged[table] is not None:
+                staged |= 1 << table
+
+        # Allocators
+        alloc_ready = 0
+        for allocator in range(ALLOCATORS):
+            if rng.random() < self.alloc_ready_rate:
+                alloc_ready |= 1 << allocator
+        if alloc_valid & alloc_ready:
+            sizes = int(dut.alloc_size.value)
+            reserves = int(dut.alloc_reserve.value)
+            for allocator in range(ALLOCATORS):
+                if (alloc_valid & alloc_ready) >> allocator & 1:
+                    level = field_of(sizes, allocator, SIZE_CLASS_WIDTH)
+                    self.allocate(allocator, level, reserves >> allocator & 1)
+
+        grant_valid = grant_status = grant_addr = grant_reserve = 0
+        for allocator in range(ALLOCATORS):
+            queue = self.grants[allocator]
+            if queue and queue[0][0] <= self.cycle:
+                _, status, address, reserve = queue.popleft()
+                grant_valid |= 1 << allocator
+                grant_status |= status << (2 * allocator)
+                grant_addr |= address << (BLOCK_ADDR_WIDTH * allocator)
+                grant_reserve |= reserve << allocator
+
+        free_ready = 0
+        for allocator in range(ALLOCATORS):
+            if rng.random() < 0.7:
+                free_ready |= 1 << allocator
+        if free_valid & free_ready:
+            addrs = int(dut.free_addr.value)
+            sizes = int(dut.free_size.value)
+            for allocator in range(ALLOCATORS):
+                if (free_valid & free_ready) >> allocator & 1:
+                    self.return_block(
+                        allocator,
+                        field_of(addrs, allocator, BLOCK_ADDR_WIDTH),
+                        field_of(sizes, allocator, SIZE_CLASS_WIDTH),
+                    )
+
+        # Deferred frees drain back to their allocators
+        if self.deferred:
+            kept = []
+            for entry in self.deferred:
+                if entry[0] <= self.cycle:
+                    _, allocator, address, level = entry
+                    self.buddies[allocator].release(address, level)
+                    self.stats["deferred frees released"] += 1
+                else:
+                    kept.append(entry)
+            self.deferred = kept
+
+        # Commit sequencer: frees first, then the request at its turn
+        commit_free_ready = int(rng.random() < 0.6)
+        if commit_free_valid and commit_free_ready:
+            self.file_free(int(dut.commit_free.value))
+        commit_req_ready = 0
+        if commit_req_valid:
+            if self.turn_at is None:
+                delay = rng.randint(*self.turn_delay)
+                if rng.random() < self.long_turn_rate:
+                    delay += rng.randint(20, 150)
+                self.turn_at = self.cycle + delay
+            if self.cycle >= self.turn_at:
+                commit_req_ready = 1
+                self.turn_at = None
+                self.check_acknowledged(req_valid)
+                self.commit_request(
+                    int(dut.commit_req_table.value),
+                    int(dut.commit_req_unlinks.value),
+                    int(dut.commit_req_completion.value),
+                )
+
+        # Commands
+        command_valid = 0
+        if self.offered is not None:
+            command_valid = 1
+            if command_ready:
+                self.accept(self.offered)
+                self.offered = None
+
+        # Drive the next edge
+        self.drive("maint_req_ready", ready)
+        self.drive("maint_rsp_valid", rsp_valid)
+        if rsp_valid:
+            self.drive("maint_rsp_op", rsp_op)
+            self.drive("maint_rsp_tag", rsp_tag)
+            self.drive("maint_rsp_data", rsp_data)
+            self.drive("maint_rsp_ecc", rsp_ecc)
+        self.drive("maint_staged", staged)
+        self.drive("maint_commit_done", commit_done)
+        self.drive("alloc_ready", alloc_ready)
+        self.drive("grant_valid", grant_valid)
+        if grant_valid:
+            self.drive("grant_status", grant_status)
+            self.drive("grant_addr", grant_addr)
+            self.drive("grant_reserve", grant_reserve)
+        self.drive("free_ready", free_ready)
+        self.drive("commit_free_ready", commit_free_ready)
+        self.drive("commit_req_ready", commit_req_ready)
+        self.drive("command_valid", command_valid)
+
+    # Bank model
+
+    def maint_access(self, table, op, address, data, tag):
+        command = self.command
+        width = self.width(table)
+        if address >= self.geometry.depth(table):
+            raise BankError(f"table {table}: address {address:#x} beyond depth")
+        if data >> width and op != MAINT_READ:
+            raise BankError(f"table {table}: data {data:#x} wider than {width} bits")
+        due = self.cycle + BANK_READ_LATENCY + 1
+        if op == MAINT_READ:
+            ecc = ECC_CLEAN
+            if (table, address) in self.corrected:
+                ecc = ECC_CORRECTED
+            if (table, address) in self.uncorrectable:
+                ecc = ECC_UNCORRECTABLE
+            self.responses.append((due, table, op, tag, self.read_word(table, address), ecc))
+            self.stats["reads"] += 1
+            return
+        if command is None:
+            raise BankError(f"table {table}: write with no command")
+        if op == MAINT_WRITE:
+            self.check_write(command, table, address)
+            self.memory[table][address] = data
+            self.uncorrectable.discard((table, address))
+            self.corrected.discard((table, address))
+            command.writes.append((table, address, self.cycle))
+            self.stats["writes"] += 1
+        elif op == MAINT_STAGE:
+            if self.staged[table] is not None:
+                raise BankError(f"table {table}: stage while a word is staged")
+            self.staged[table] = (address, data)
+            command.stages.append((table, address, data, self.cycle))
+            self.stats["stages"] += 1
+        else:
+            raise BankError(f"table {table}: maintenance op {op}")
+        self.responses.append((due, table, op, tag, 0, ECC_CLEAN))
+
+    def check_write(self, command, table, address):
+        """A plain write lands only in a block granted to this command"""
+        allocator = allocator_of_bank(table)
+        if allocator is None:
+            raise BankError(f"{command.describe()}: plain write to table {table}")
+        if allocator not in command.grants:
+            raise BankError(f"{command.describe()}: write to table {table} with no block granted")
+        base, level = command.grants[allocator]
+        if not base <= address < base + (1 << level):
+            raise BankError(
+                f"{command.describe()}: write to table {table} at {address:#x} outside block "
+                f"{base:#x} class {level}"
+            )
+
+    def check_acknowledged(self, req_valid):
+        """At a commit request no write or stage may wait for its bank or its acknowledgement"""
+        waiting = [entry for entry in self.responses if entry[2] != MAINT_READ]
+        if req_valid:
+            ops = int(self.dut.maint_req_op.value)
+            waiting += [
+                table
+                for table in range(BANKS)
+                if req_valid >> table & 1 and field_of(ops, table, 2) != MAINT_READ
+            ]
+        if waiting and int(self.dut.commit_req_table.value) != TABLE_NONE:
+            raise BankError(f"commit requested with writes not acknowledged: {waiting}")
+
+    def apply_commit(self, table, command):
+        if self.staged[table] is None:
+            raise BankError(f"table {table}: commit token with nothing staged")
+        address, data = self.staged[table]
+        self.memory[table][address] = data
+        self.uncorrectable.discard((table, address))
+        self.corrected.discard((table, address))
+        self.staged[table] = None
+        command.done = self.cycle
+        self.stats["commits"] += 1
+
+    # Allocator model
+
+    def allocate(self, allocator, level, reserve):
+        command = self.command
+        if command is None:
+            raise BankError(f"allocator {allocator}: request with no command")
+        if allocator in command.grants:
+            raise BankError(f"{command.describe()}: second block from allocator {allocator}")
+        if reserve and command.opcode != OP_ROUTE_DELETE:
+            raise BankError(f"{command.describe()}: reserve asked for by an insert")
+        buddy = self.buddies[allocator]
+        base = buddy.allocate(level, bool(reserve))
+        latency = self.rng.randint(1, 4)
+        queue = self.grants[allocator]
+        due = max(self.cycle + latency, queue[-1][0] + 1 if queue else 0)
+        if base is not None:
+            used_reserve = int(buddy.top_free() == 0)
+            command.grants[allocator] = (base, level)
+            command.reserve_used |= bool(used_reserve)
+            queue.append((due, GRANT_OK, base, used_reserve))
+            self.stats["grants"] += 1
+        elif self.pending(allocator):
+            command.pending += 1
+            queue.append((due, GRANT_PENDING, 0, 0))
+            self.stats["grants pending"] += 1
+        else:
+            command.full = True
+            queue.append((due, GRANT_FULL, 0, 0))
+            self.stats["grants full"] += 1
+
+    def return_block(self, allocator, address, level):
+        command = self.command
+        if command is None or command.grants.get(allocator) != (address, level):
+            raise BankError(f"allocator {allocator}: return of {address:#x} class {level} not granted")
+        self.buddies[allocator].release(address, level)
+        command.returned.append(allocator)
+        del command.grants[allocator]
+
+    # Sequencer model
+
+    def file_free(self, word):
+        level = word & mask(SIZE_CLASS_WIDTH)
+        address = (word >> SIZE_CLASS_WIDTH) & mask(BLOCK_ADDR_WIDTH)
+        allocator = word >> (SIZE_CLASS_WIDTH + BLOCK_ADDR_WIDTH)
+        if self.command is None or allocator >= ALLOCATORS:
+            raise BankError(f"free of allocator {allocator} outside a command")
+        self.command.frees.append((allocator, address, level))
+
+    def commit_request(self, table, unlinks, completion):
+        command = self.command
+        if command is None:
+            raise BankError("commit request with no command")
+        if command.requested:
+            raise BankError(f"{command.describe()}: second commit request")
+        command.requested = self.cycle
+        command.commit_table = table
+        command.unlinks = unlinks
+        command.completion = completion
+        command.status = (completion >> 24) & 0xF
+        if table == TABLE_NONE:
+            if command.frees or unlinks:
+                raise BankError(f"{command.describe()}: frees filed with a commit that writes nothing")
+            command.completed = self.cycle
+            command.done = self.cycle
+            return
+
+        # The token enters in the next gap between lookups, then travels to the bank
+        if self.staged[table] is None:
+            raise BankError(f"{command.describe()}: commit request for table {table} with nothing staged")
+        if bool(unlinks) != bool(command.frees):
+            raise BankError(f"{command.describe()}: req_unlinks {unlinks} with {len(command.frees)} frees")
+        gap = 1
+        while self.rng.random() > self.free_rate:
+            gap += 1
+        command.completed = self.cycle + gap
+        self.commits.append((self.cycle + gap + read_cycle(table), table, command))
+        drain = self.cycle + gap + self.rng.randint(*self.drain)
+        for allocator, address, level in command.frees:
+            self.deferred.append((drain, allocator, address, level))
+
+    # Commands
+
+    def accept(self, command):
+        command.accepted = self.cycle
+        self.command = command
+
+    def offer(self, command):
+        """Present a command to the engine from the next cycle on"""
+        self.seq = (self.seq + 1) & 0xFFFF
+        command.seq = self.seq
+        command.start = self.cycle
+        if command.raw is not None:
+            word = command.raw
+        else:
+            word = descriptor(
+                command.opcode,
+                command.vrf,
+                command.family,
+                command.length,
+                command.prefix,
+                command.route & 0xFFFF,
+                command.route >> 16,
+                seq=0xA5A5,
+            )
+        self.drive("command_descriptor", word)
+        self.drive("command_seq", command.seq)
+        self.offered = command
+
+    async def run(self, command, limit=40000):
+        """Offer one command and run until its commit is written or its turn is over"""
+        self.offer(command)
+        deadline = self.cycle + limit
+        while not (self.command is command and command.done):
+            if self.cycle > deadline:
+                raise AssertionError(f"watchdog: {command.describe()} not done after {limit} cycles")
+            await self.step()
+        self.command = None
+        self.latencies.append(command.completed - command.accepted)
+        self.occupancy.append(command.done - command.accepted)
+        return command
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain_frees(self):
+        """Run until every deferred free is back in its allocator"""
+        while self.deferred:
+            await self.step()

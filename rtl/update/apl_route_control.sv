@@ -1,0 +1,418 @@
+// Route command control
+
+module apl_route_control
+  import apl_pkg::*;
+  import apl_walk_pkg::*;
+  import apl_route_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    apl_command_if.engine command,
+    apl_commit_if.engine  commit,
+
+    output apl_route_command_t decoded,
+
+    // Path reader
+    output logic                     path_start,
+    input  logic                     path_done,
+    input  logic                     path_ecc,
+    input  logic     [WordWidth-1:0] path_word,
+    input  apl_ecc_e                 path_word_ecc,
+
+    // Planner
+    output logic                                           plan_start,
+    input  logic                                           plan_done,
+    input  logic                                           exists,
+    input  logic                                           not_found,
+    input  logic                                           stage_only,
+    input  logic                                           copy_need,
+    input  logic [RouteAllocators-1:0]                     single_need,
+    input  logic [RouteAllocators-1:0]                     unlink_need,
+    input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] unlink_addr,
+    input  logic [RouteAllocators-1:0][SizeClassWidth-1:0] unlink_class,
+    input  logic [    BankIdWidth-1:0]                     commit_bank,
+
+    // Array copier
+    output logic read_start,
+    input  logic read_done,
+    input  logic copy_ecc,
+    output logic write_start,
+    input  logic write_done,
+
+    // Allocation
+    output logic alloc_start,
+    input  logic alloc_done,
+    input  logic alloc_failed,
+
+    // Single-word writes and the commit word
+    output logic [RouteAllocators-1:0] single_valid,
+    input  logic [RouteAllocators-1:0] single_taken,
+    output logic                       stage_valid,
+    input  logic                       stage_taken,
+    input  logic [     RouteBanks-1:0] staged,
+    input  logic [     RouteBanks-1:0] commit_done,
+    input  logic                       quiet
+);
+
+  localparam int unsigned Ipv4Length = 32;
+  localparam int unsigned Ipv6TrieLength = 64;
+  localparam int unsigned HostLength = 128;
+  localparam int unsigned VrfFieldBits = 16;
+  localparam int unsigned IndexFieldBits = 16;
+  localparam int unsigned AddressFieldBits = 32;
+  localparam int unsigned PayloadBits = 128;
+
+  typedef enum logic [3:0] {
+    CtlIdle,
+    CtlDecode,
+    CtlTarget,
+    CtlPath,
+    CtlPlan,
+    CtlRead,
+    CtlAlloc,
+    CtlWrite,
+    CtlCommit,
+    CtlFinish,
+    CtlReport
+  } control_state_e;
+
+  control_state_e                               state;
+
+  // Command fields
+  logic           [                        7:0] opcode;
+  logic           [               SeqWidth-1:0] seq;
+  logic           [           VrfFieldBits-1:0] vrf_field;
+  logic                                         family_field;
+  logic           [            LengthWidth-1:0] length;
+  logic           [       AddressFieldBits-1:0] address_field;
+  logic                                         kind_field;
+  // verilator lint_off UNUSEDSIGNAL
+  // A command reads only its own fields, and audit data ends below the IPv6 prefix half.
+  logic           [            PayloadBits-1:0] payload;
+  logic           [        DescriptorWidth-1:0] descriptor;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [         IndexFieldBits-1:0] index_field;
+  logic           [          RouteKeyWidth-1:0] prefix_high;
+  logic           [             Ipv4Length-1:0] prefix_low;
+  logic           [                        7:0] audit_table;
+  logic           [                        7:0] audit_lane;
+
+  logic                                         route_opcode;
+  logic                                         audit;
+  apl_route_op_e                                route_op;
+  logic                                         index_bad;
+  logic                                         bad_command;
+  logic                                         unsupported;
+  logic           [          RouteKeyWidth-1:0] key_mask;
+  logic           [          RouteKeyWidth-1:0] key;
+  logic                                         full;
+  logic           [             LevelWidth-1:0] last;
+  logic           [       NibbleIndexWidth-1:0] target_nibble;
+  logic           [                 Stride-1:0] value;
+  logic           [                        1:0] relative;
+  logic           [          PositionWidth-1:0] position;
+
+  logic                                         path_ends;
+  logic                                         audit_read;
+  apl_status_e                                  status;
+  logic                                         copy_written;
+  logic           [        RouteAllocators-1:0] single_pending;
+  logic                                         stage_pending;
+  logic           [        RouteAllocators-1:0] unlink_pending;
+  logic                                         unlink_found;
+  logic           [$clog2(RouteAllocators)-1:0] unlink_index;
+  logic                                         free_load;
+  logic           [         RouteAddrWidth-1:0] unlink_pick_addr;
+  logic           [         SizeClassWidth-1:0] unlink_pick_class;
+  logic           [             RouteBanks-1:0] commit_select;
+  logic                                         free_valid;
+  apl_free_t                                    free_word;
+  logic                                         write_finished;
+
+  // Take a command only between commands
+  assign command.ready = rst_n && state == CtlIdle;
+
+  assign descriptor = command.descriptor;
+
+  always_ff @(posedge clk) begin
+    if (command.valid && command.ready) begin
+      opcode        <= descriptor[7:0];
+      seq           <= command.seq;
+      vrf_field     <= descriptor[8*16+:VrfFieldBits];
+      family_field  <= descriptor[8*18];
+      length        <= descriptor[8*19+:LengthWidth];
+      address_field <= descriptor[8*20+:AddressFieldBits];
+      kind_field    <= descriptor[8*22];
+      payload       <= descriptor[8*32+:PayloadBits];
+    end
+  end
+
+  // Name the fields of either command layout
+  assign index_field = address_field[IndexFieldBits-1:0];
+  assign prefix_high = payload[PayloadBits-1-:RouteKeyWidth];
+  assign prefix_low  = payload[Ipv4Length-1:0];
+  assign audit_table = vrf_field[7:0];
+  assign audit_lane  = vrf_field[15:8];
+
+  // Check the fields
+  // Routes and audits of the host table (IPv6 /128, ways and stash) are refused like commands
+  // for an absent engine, because that table is not built. The dispatcher has already checked an
+  // audit's address against the table depth.
+  always_comb begin
+    route_opcode = 1'b1;
+    audit = 1'b0;
+    route_op = RouteInsert;
+    case (opcode)
+      8'(OpRouteInsert): route_op = RouteInsert;
+      8'(OpRouteReplace): route_op = RouteReplace;
+      8'(OpRouteDelete): route_op = RouteDelete;
+      8'(OpAuditRead): {audit, route_op} = {1'b1, RouteAuditRead};
+      8'(OpAuditWrite): {audit, route_op} = {1'b1, RouteAuditWrite};
+      8'(OpAuditRepair): {audit, route_op} = {1'b1, RouteAuditRepair};
+      default: route_opcode = 1'b0;
+    endcase
+
+    if (kind_field) index_bad = 32'(index_field) >= EcmpGroups;
+    else index_bad = 32'(index_field) >= NextHopDepth;
+
+    if (audit) begin
+      bad_command = audit_table > 8'(TableResult) || audit_lane != '0 ||
+          address_field[AddressFieldBits-1:RouteAddrWidth] != '0;
+    end else begin
+      bad_command = !route_opcode || 32'(vrf_field) >= VrfCount ||
+          (route_op != RouteDelete && index_bad);
+      if (family_field) begin
+        bad_command |= length >= LengthWidth'(HostLength);
+      end else begin
+        bad_command |= length > LengthWidth'(Ipv4Length);
+      end
+    end
+    unsupported = !audit && family_field && length > LengthWidth'(Ipv6TrieLength);
+  end
+
+  // Place the prefix in the walk key
+  assign key_mask = ~({RouteKeyWidth{1'b1}} >> length);
+  assign key = key_mask & (family_field ? prefix_high :
+      {prefix_low, {(RouteKeyWidth - Ipv4Length) {1'b0}}});
+  assign last = family_field ? LevelWidth'(Ipv6LastStage) : LevelWidth'(Ipv4LastStage);
+  assign full = length == (family_field ? LengthWidth'(Ipv6TrieLength) : LengthWidth'(Ipv4Length));
+
+  always_ff @(posedge clk) begin
+    if (state == CtlDecode) begin
+      decoded.op <= route_op;
+      decoded.vrf <= vrf_field[VrfWidth-1:0];
+      decoded.family <= apl_family_e'(family_field);
+      decoded.key <= key;
+      decoded.full <= full;
+      decoded.route <= '{kind: apl_route_kind_e'(kind_field), index: index_field};
+      decoded.audit_bank <= audit_table[BankIdWidth-1:0];
+      decoded.audit_addr <= address_field[RouteAddrWidth-1:0];
+      decoded.audit_data <= payload[WordWidth-1:0];
+      if (audit) begin
+        decoded.target <= TargetWord;
+        decoded.stage  <= '0;
+      end else if (length < LengthWidth'(Stride)) begin
+        decoded.target <= TargetShortA;
+        decoded.stage  <= '0;
+      end else if (length < LengthWidth'(2 * Stride)) begin
+        decoded.target <= TargetShortB;
+        decoded.stage  <= '0;
+      end else begin
+        decoded.target <= TargetTrie;
+        decoded.stage  <= full ? last : LevelWidth'(length[LengthWidth-1:2]) - 1'b1;
+      end
+    end
+
+    if (state == CtlTarget) begin
+      decoded.value <= value;
+      decoded.position <= position;
+    end
+  end
+
+  // Find the prefix bit within its nibble
+  always_comb begin
+    case (decoded.target)
+      TargetShortA: target_nibble = '0;
+      TargetShortB: target_nibble = NibbleIndexWidth'(1);
+      default: target_nibble = decoded.stage + 1'b1;
+    endcase
+    value = route_nibble(decoded.key, target_nibble);
+    relative = length[1:0];
+    case (relative)
+      2'd0: position = PositionWidth'(0);
+      2'd1: position = PositionWidth'(1) + PositionWidth'(value[3]);
+      2'd2: position = PositionWidth'(3) + PositionWidth'(value[3:2]);
+      default: position = PositionWidth'(7) + PositionWidth'(value[3:1]);
+    endcase
+  end
+
+  // End after the path read for an audit read, a repair of a sound word or an ECC error
+  // An audit reads its word whatever its state, and a repair commits only over an uncorrectable
+  // word.
+  always_comb begin
+    case (decoded.op)
+      RouteAuditRead: path_ends = 1'b1;
+      RouteAuditWrite: path_ends = 1'b0;
+      RouteAuditRepair: path_ends = path_word_ecc != EccUncorrectable;
+      default: path_ends = path_ecc;
+    endcase
+  end
+
+  // Return audit data only with an OK status
+  assign audit_read = decoded.op == RouteAuditRead && status == StatusOk;
+
+  // Run the command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= CtlIdle;
+    end else begin
+      case (state)
+        CtlIdle:   if (command.valid) state <= CtlDecode;
+        CtlDecode: state <= (bad_command || unsupported) ? CtlReport : CtlTarget;
+        CtlTarget: state <= CtlPath;
+        CtlPath:   if (path_done) state <= path_ends ? CtlReport : CtlPlan;
+        CtlPlan: begin
+          if (plan_done) begin
+            if (exists || not_found) state <= CtlReport;
+            else if (stage_only) state <= CtlWrite;
+            else state <= CtlRead;
+          end
+        end
+        CtlRead: begin
+          if (!copy_need || read_done) state <= (copy_need && copy_ecc) ? CtlReport : CtlAlloc;
+        end
+        CtlAlloc: begin
+          if (alloc_failed) state <= CtlReport;
+          else if (alloc_done) state <= CtlWrite;
+        end
+        CtlWrite:  if (write_finished) state <= CtlCommit;
+        CtlCommit: if (commit.req_ready) state <= CtlFinish;
+        CtlFinish: if (|(commit_done & commit_select)) state <= CtlIdle;
+        CtlReport: if (commit.req_ready) state <= CtlIdle;
+        default:   state <= CtlIdle;
+      endcase
+    end
+  end
+
+  // Record the status of a command that commits nothing
+  always_ff @(posedge clk) begin
+    case (state)
+      CtlDecode: status <= bad_command ? StatusBadCommand : StatusUnsupportedLength;
+      CtlPath: begin
+        if (decoded.op == RouteAuditRead) status <= StatusOk;
+        else if (decoded.op == RouteAuditRepair) status <= StatusNotRepaired;
+        else status <= StatusEccError;
+      end
+      CtlPlan:   status <= exists ? StatusExists : StatusNotFound;
+      CtlRead:   status <= StatusEccError;
+      CtlAlloc:  status <= StatusTableFull;
+      default:   ;
+    endcase
+  end
+
+  assign path_start = state == CtlTarget;
+  assign plan_start = state == CtlPath && path_done && !path_ends;
+  assign read_start = state == CtlPlan && plan_done && !exists && !not_found && !stage_only &&
+      copy_need;
+  assign alloc_start = state == CtlRead && (!copy_need || (read_done && !copy_ecc));
+  assign write_start = state == CtlAlloc && alloc_done && !alloc_failed && copy_need;
+
+  // Name the bank of the commit word
+  assign commit_select = RouteBanks'(1) << commit_bank;
+
+  // Issue the writes, the commit word and the frees together
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_written   <= 1'b0;
+      single_pending <= '0;
+      stage_pending  <= 1'b0;
+      unlink_pending <= '0;
+    end else begin
+      if (state == CtlAlloc && alloc_done && !alloc_failed) begin
+        copy_written   <= !copy_need;
+        single_pending <= single_need;
+        stage_pending  <= 1'b1;
+        unlink_pending <= unlink_need;
+      end else if (state == CtlPlan && plan_done && stage_only) begin
+        copy_written   <= 1'b1;
+        single_pending <= '0;
+        stage_pending  <= 1'b1;
+        unlink_pending <= '0;
+      end else begin
+        if (write_done) copy_written <= 1'b1;
+        single_pending <= single_pending & ~single_taken;
+        if (stage_taken) stage_pending <= 1'b0;
+        if (free_load && unlink_found) unlink_pending[unlink_index] <= 1'b0;
+      end
+    end
+  end
+
+  assign single_valid = (state == CtlWrite) ? single_pending : '0;
+  // Wait until the bank's last staged word has been written, because it holds only one.
+  assign stage_valid  = state == CtlWrite && stage_pending && !(|(staged & commit_select));
+
+  // File the unlinked blocks ahead of the request
+  apl_prio_enc #(
+      .WIDTH       (RouteAllocators),
+      .LOWEST_FIRST(1'b1)
+  ) u_unlink (
+      .request(unlink_pending),
+      .found  (unlink_found),
+      .index  (unlink_index)
+  );
+
+  always_comb begin
+    unlink_pick_addr  = '0;
+    unlink_pick_class = '0;
+    for (int index = 0; index < RouteAllocators; index++) begin
+      if (unlink_index == $clog2(RouteAllocators)'(index)) begin
+        unlink_pick_addr  = unlink_addr[index];
+        unlink_pick_class = unlink_class[index];
+      end
+    end
+  end
+
+  assign free_load = state == CtlWrite && (!free_valid || commit.free_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else if (free_load) begin
+      free_valid <= unlink_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_load && unlink_found) begin
+      free_word <= '{
+          allocator: AllocatorIdWidth'(unlink_index),
+          addr: BlockAddrWidth'(unlink_pick_addr),
+          size_class: unlink_pick_class
+      };
+    end
+  end
+
+  assign commit.free_valid = free_valid;
+  assign commit.free = free_word;
+
+  // Request the commit once every write is acknowledged
+  assign write_finished = copy_written && single_pending == '0 && !stage_pending &&
+      unlink_pending == '0 && !free_valid && quiet;
+
+  assign commit.req_valid = state == CtlCommit || state == CtlReport;
+  assign commit.req_table = (state == CtlCommit) ? apl_table_t'(commit_bank) : TableNone;
+  assign commit.req_unlinks = state == CtlCommit && unlink_need != '0;
+
+  // Every route command ends with its one commit, since the reserve is not restored by a second
+  assign commit.req_last = 1'b1;
+  assign commit.req_completion = '{
+          data: audit_read ? PayloadBits'(path_word) : '0,
+          reserved: '0,
+          ecc: audit_read ? path_word_ecc : EccClean,
+          status: (state == CtlCommit) ? StatusOk : status,
+          opcode: apl_opcode_e'(opcode),
+          seq: seq
+      };
+
+endmodule

@@ -1,0 +1,385 @@
+// Route update engine
+
+module apl_route_engine
+  import apl_pkg::*;
+  import apl_walk_pkg::*;
+  import apl_route_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    apl_command_if.engine command,
+    apl_commit_if.engine  commit,
+
+    apl_maint_if.engine root_maint,
+    apl_maint_if.engine short_a_maint,
+    apl_maint_if.engine short_b_maint,
+    apl_maint_if.engine node_maint   [1:Stages],
+    apl_maint_if.engine result_maint,
+
+    apl_alloc_if.client node_alloc  [1:Stages],
+    apl_alloc_if.client result_alloc
+);
+
+  apl_route_command_t                                           decoded;
+
+  // Bank ports
+  logic               [     RouteBanks-1:0]                     next_valid;
+  logic               [     RouteBanks-1:0]                     next_ready;
+  apl_maint_op_e      [     RouteBanks-1:0]                     next_op;
+  logic               [     RouteBanks-1:0][RouteAddrWidth-1:0] next_addr;
+  logic               [     RouteBanks-1:0][     WordWidth-1:0] next_data;
+  logic               [     RouteBanks-1:0][ MaintTagWidth-1:0] next_tag;
+  logic               [     RouteBanks-1:0]                     rsp_valid;
+  apl_maint_op_e      [     RouteBanks-1:0]                     rsp_op;
+  logic               [     RouteBanks-1:0][ MaintTagWidth-1:0] rsp_tag;
+  logic               [     RouteBanks-1:0][     WordWidth-1:0] rsp_data;
+  apl_ecc_e           [     RouteBanks-1:0]                     rsp_ecc;
+  logic               [     RouteBanks-1:0]                     port_idle;
+  logic               [     RouteBanks-1:0]                     staged;
+  logic               [     RouteBanks-1:0]                     commit_done;
+
+  logic                                                         read_valid;
+  logic               [  MaintTagWidth-1:0]                     read_tag;
+  logic               [      WordWidth-1:0]                     read_data;
+  apl_ecc_e                                                     read_ecc;
+  logic                                                         quiet;
+
+  // Path reader
+  logic                                                         path_start;
+  logic                                                         path_done;
+  logic                                                         path_ecc;
+  logic               [      WordWidth-1:0]                     path_word;
+  apl_ecc_e                                                     path_word_ecc;
+  logic                                                         path_valid;
+  logic                                                         path_taken;
+  logic               [    BankIdWidth-1:0]                     path_bank;
+  logic               [ RouteAddrWidth-1:0]                     path_addr;
+  logic               [     LevelWidth-1:0]                     depth;
+  apl_root_word_t                                               root_word;
+  apl_short_word_t                                              short_word;
+  apl_node_word_t                                               node_word     [1:Stages];
+  logic               [   NodePtrWidth-1:0]                     node_addr     [1:Stages];
+
+  // Planner
+  logic                                                         plan_start;
+  logic                                                         plan_done;
+  logic                                                         exists;
+  logic                                                         not_found;
+  logic                                                         stage_only;
+  logic               [RouteAllocators-1:0]                     alloc_need;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] alloc_class;
+  logic               [RouteAllocators-1:0]                     unlink_need;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] unlink_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] unlink_class;
+  logic                                                         copy_need;
+  logic               [    BankIdWidth-1:0]                     copy_bank;
+  logic               [ RouteAddrWidth-1:0]                     copy_base;
+  logic               [ CopyCountWidth-1:0]                     copy_count;
+  logic               [ CopyIndexWidth-1:0]                     copy_position;
+  logic                                                         copy_insert;
+  logic               [ RouteAddrWidth-1:0]                     copy_new_base;
+  logic               [      WordWidth-1:0]                     copy_value;
+  logic               [RouteAllocators-1:0]                     single_need;
+  logic               [RouteAllocators-1:0][     WordWidth-1:0] single_data;
+  logic               [    BankIdWidth-1:0]                     commit_bank;
+  logic               [ RouteAddrWidth-1:0]                     commit_addr;
+  logic               [      WordWidth-1:0]                     commit_word;
+
+  // Copier
+  logic                                                         read_start;
+  logic                                                         read_done;
+  logic                                                         copy_ecc;
+  logic                                                         write_start;
+  logic                                                         write_done;
+  logic                                                         copy_valid;
+  logic                                                         copy_taken;
+  logic               [    BankIdWidth-1:0]                     copy_port;
+  apl_maint_op_e                                                copy_op;
+  logic               [ RouteAddrWidth-1:0]                     copy_addr;
+  logic               [      WordWidth-1:0]                     copy_data;
+  logic               [  MaintTagWidth-1:0]                     copy_tag;
+
+  // Allocation and single writes
+  logic                                                         alloc_start;
+  logic                                                         alloc_done;
+  logic                                                         alloc_failed;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] alloc_addr;
+  logic               [RouteAllocators-1:0]                     single_valid;
+  logic               [RouteAllocators-1:0]                     single_taken;
+  logic                                                         stage_valid;
+  logic                                                         stage_taken;
+
+  logic               [RouteAllocators-1:0]                     alloc_valid;
+  logic               [RouteAllocators-1:0]                     alloc_ready;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] alloc_size;
+  logic               [RouteAllocators-1:0]                     alloc_reserve;
+  logic               [RouteAllocators-1:0]                     grant_valid;
+  apl_grant_e         [RouteAllocators-1:0]                     grant_status;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] grant_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Restoring a reserve that a delete has taken is not built, so its flag is not read.
+  logic               [RouteAllocators-1:0]                     grant_reserve;
+  // verilator lint_on UNUSEDSIGNAL
+  logic               [RouteAllocators-1:0]                     free_valid;
+  logic               [RouteAllocators-1:0]                     free_ready;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] free_size;
+
+  // Command control
+  apl_route_control u_control (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .command      (command),
+      .commit       (commit),
+      .decoded      (decoded),
+      .path_start   (path_start),
+      .path_done    (path_done),
+      .path_ecc     (path_ecc),
+      .path_word    (path_word),
+      .path_word_ecc(path_word_ecc),
+      .plan_start   (plan_start),
+      .plan_done    (plan_done),
+      .exists       (exists),
+      .not_found    (not_found),
+      .stage_only   (stage_only),
+      .copy_need    (copy_need),
+      .single_need  (single_need),
+      .unlink_need  (unlink_need),
+      .unlink_addr  (unlink_addr),
+      .unlink_class (unlink_class),
+      .commit_bank  (commit_bank),
+      .read_start   (read_start),
+      .read_done    (read_done),
+      .copy_ecc     (copy_ecc),
+      .write_start  (write_start),
+      .write_done   (write_done),
+      .alloc_start  (alloc_start),
+      .alloc_done   (alloc_done),
+      .alloc_failed (alloc_failed),
+      .single_valid (single_valid),
+      .single_taken (single_taken),
+      .stage_valid  (stage_valid),
+      .stage_taken  (stage_taken),
+      .staged       (staged),
+      .commit_done  (commit_done),
+      .quiet        (quiet)
+  );
+
+  // Read the path
+  apl_route_path u_path (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (path_start),
+      .command   (decoded),
+      .path_valid(path_valid),
+      .path_taken(path_taken),
+      .path_bank (path_bank),
+      .path_addr (path_addr),
+      .read_valid(read_valid),
+      .read_tag  (read_tag),
+      .read_data (read_data),
+      .read_ecc  (read_ecc),
+      .done      (path_done),
+      .ecc_error (path_ecc),
+      .word      (path_word),
+      .word_ecc  (path_word_ecc),
+      .depth     (depth),
+      .root_word (root_word),
+      .short_word(short_word),
+      .node_word (node_word),
+      .node_addr (node_addr)
+  );
+
+  // Plan the change
+  apl_route_plan u_plan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (plan_start),
+      .command      (decoded),
+      .depth        (depth),
+      .root_word    (root_word),
+      .short_word   (short_word),
+      .node_word    (node_word),
+      .node_addr    (node_addr),
+      .alloc_addr   (alloc_addr),
+      .done         (plan_done),
+      .exists       (exists),
+      .not_found    (not_found),
+      .stage_only   (stage_only),
+      .alloc_need   (alloc_need),
+      .alloc_class  (alloc_class),
+      .unlink_need  (unlink_need),
+      .unlink_addr  (unlink_addr),
+      .unlink_class (unlink_class),
+      .copy_need    (copy_need),
+      .copy_bank    (copy_bank),
+      .copy_base    (copy_base),
+      .copy_count   (copy_count),
+      .copy_position(copy_position),
+      .copy_insert  (copy_insert),
+      .copy_new_base(copy_new_base),
+      .copy_value   (copy_value),
+      .single_need  (single_need),
+      .single_data  (single_data),
+      .commit_bank  (commit_bank),
+      .commit_addr  (commit_addr),
+      .commit_word  (commit_word)
+  );
+
+  // Copy the array that changes
+  apl_route_copy u_copy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_start (read_start),
+      .bank       (copy_bank),
+      .old_base   (copy_base),
+      .count      (copy_count),
+      .read_done  (read_done),
+      .ecc_error  (copy_ecc),
+      .write_start(write_start),
+      .new_base   (copy_new_base),
+      .insert     (copy_insert),
+      .position   (copy_position),
+      .value      (copy_value),
+      .write_done (write_done),
+      .copy_valid (copy_valid),
+      .copy_taken (copy_taken),
+      .copy_bank  (copy_port),
+      .copy_op    (copy_op),
+      .copy_addr  (copy_addr),
+      .copy_data  (copy_data),
+      .copy_tag   (copy_tag),
+      .read_valid (read_valid),
+      .read_tag   (read_tag),
+      .read_data  (read_data),
+      .read_ecc   (read_ecc)
+  );
+
+  // Allocate every block before the first write
+  apl_route_alloc u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (alloc_start),
+      .need         (alloc_need),
+      .size         (alloc_class),
+      .reserve      (decoded.op == RouteDelete),
+      .done         (alloc_done),
+      .failed       (alloc_failed),
+      .addr         (alloc_addr),
+      .alloc_valid  (alloc_valid),
+      .alloc_ready  (alloc_ready),
+      .alloc_size   (alloc_size),
+      .alloc_reserve(alloc_reserve),
+      .grant_valid  (grant_valid),
+      .grant_status (grant_status),
+      .grant_addr   (grant_addr),
+      .free_valid   (free_valid),
+      .free_ready   (free_ready),
+      .free_addr    (free_addr),
+      .free_size    (free_size)
+  );
+
+  // Put every operation on its bank
+  apl_route_issue u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .path_valid  (path_valid),
+      .path_taken  (path_taken),
+      .path_bank   (path_bank),
+      .path_addr   (path_addr),
+      .copy_valid  (copy_valid),
+      .copy_taken  (copy_taken),
+      .copy_bank   (copy_port),
+      .copy_op     (copy_op),
+      .copy_addr   (copy_addr),
+      .copy_data   (copy_data),
+      .copy_tag    (copy_tag),
+      .single_valid(single_valid),
+      .single_taken(single_taken),
+      .single_addr (alloc_addr),
+      .single_data (single_data),
+      .stage_valid (stage_valid),
+      .stage_taken (stage_taken),
+      .stage_bank  (commit_bank),
+      .stage_addr  (commit_addr),
+      .stage_data  (commit_word),
+      .next_valid  (next_valid),
+      .next_ready  (next_ready),
+      .next_op     (next_op),
+      .next_addr   (next_addr),
+      .next_data   (next_data),
+      .next_tag    (next_tag),
+      .rsp_valid   (rsp_valid),
+      .rsp_op      (rsp_op),
+      .rsp_tag     (rsp_tag),
+      .rsp_data    (rsp_data),
+      .rsp_ecc     (rsp_ecc),
+      .port_idle   (port_idle),
+      .read_valid  (read_valid),
+      .read_tag    (read_tag),
+      .read_data   (read_data),
+      .read_ecc    (read_ecc),
+      .quiet       (quiet)
+  );
+
+  // Bank ports at each bank's own widths
+  `define APL_ROUTE_PORT(name, port, bank, addr_w, data_w) \
+    apl_route_port #( \
+        .ADDR_W(addr_w), \
+        .DATA_W(data_w) \
+    ) name ( \
+        .clk        (clk), \
+        .rst_n      (rst_n), \
+        .maint      (port), \
+        .next_valid (next_valid[bank]), \
+        .next_ready (next_ready[bank]), \
+        .next_op    (next_op[bank]), \
+        .next_addr  (next_addr[bank]), \
+        .next_data  (next_data[bank]), \
+        .next_tag   (next_tag[bank]), \
+        .rsp_valid  (rsp_valid[bank]), \
+        .rsp_op     (rsp_op[bank]), \
+        .rsp_tag    (rsp_tag[bank]), \
+        .rsp_data   (rsp_data[bank]), \
+        .rsp_ecc    (rsp_ecc[bank]), \
+        .idle       (port_idle[bank]), \
+        .staged     (staged[bank]), \
+        .commit_done(commit_done[bank]) \
+    );
+
+  `APL_ROUTE_PORT(u_root_port, root_maint, BankRoot, RootAddrWidth, RootWordWidth)
+  `APL_ROUTE_PORT(u_short_a_port, short_a_maint, BankShortA, ShortAAddrWidth, ShortWordWidth)
+  `APL_ROUTE_PORT(u_short_b_port, short_b_maint, BankShortB, ShortBAddrWidth, ShortWordWidth)
+  `APL_ROUTE_PORT(u_result_port, result_maint, BankResult, ResultPtrWidth, ResultEntryWidth)
+
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node
+    `APL_ROUTE_PORT(u_port, node_maint[stage], BankNode1 + stage - 1, NodePtrWidth, NodeWordWidth)
+  end
+
+  `undef APL_ROUTE_PORT
+
+  // Flatten the allocator ports, node banks first
+  `define APL_ROUTE_ALLOC(port, index, addr_w, widen) \
+    assign port.alloc_valid = alloc_valid[index]; \
+    assign port.alloc_size = alloc_size[index]; \
+    assign port.alloc_reserve = alloc_reserve[index]; \
+    assign alloc_ready[index] = port.alloc_ready; \
+    assign grant_valid[index] = port.grant_valid; \
+    assign grant_status[index] = port.grant_status; \
+    assign grant_addr[index] = widen(port.grant_addr); \
+    assign grant_reserve[index] = port.grant_reserve; \
+    assign port.free_valid = free_valid[index]; \
+    assign port.free_addr = free_addr[index][addr_w-1:0]; \
+    assign port.free_size = free_size[index]; \
+    assign free_ready[index] = port.free_ready;
+
+  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_alloc
+    `APL_ROUTE_ALLOC(node_alloc[stage], stage - 1, NodePtrWidth, from_node)
+  end
+
+  `APL_ROUTE_ALLOC(result_alloc, ResultAllocator, ResultPtrWidth, from_result)
+
+  `undef APL_ROUTE_ALLOC
+
+endmodule
