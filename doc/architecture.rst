@@ -843,20 +843,21 @@ not adjusted (a later rule delete handles the mismatch as described under rule p
 Build status
 ------------
 
-The shared package, the unit interfaces, the SECDED encoder and decoder, and the simulation
-models of the ASAP7 macros exist in RTL. The lookup path is being built: RAM wrappers and table
-bank with scrubber, request front end (intake, credits, epoch counters, token injection, range
-matchers and ACL key), root and walk stages, result stage with merge and output FIFO, and
-``apl_top``, which drives the host and ACL side results with no hit until those units exist.
+The following units exist in RTL and are connected in ``apl_top``: the shared package and
+interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber and error
+injection, the request front end, the root and walk stages, the result stage with merge and output
+FIFO, the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
+the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
+registers and error log).
 
 The following units are specified here and not yet built:
 
-* ACL groups, overflow array, priority and rule table read
-* ACL update engine
-* IPv6 host table and its updates
-* ECMP group manager
-* route update engine
-* allocators
-* epoch unit and deferred-free queue
-* commit sequencer
-* command and completion queues, dispatcher, AXI4-Lite registers and error log
+* ACL groups, overflow array, priority and rule table read. ``apl_top`` answers every lookup as
+  an ACL miss, so the default ACL action applies, and the dispatcher completes rule, pattern and
+  range commands with BAD_COMMAND.
+* ACL update engine.
+* IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
+  engine completes a /128 route command with BAD_COMMAND.
+
+The route engine takes the allocator reserve on a delete but does not yet restore it with the
+second commit described under Reserve.

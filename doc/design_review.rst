@@ -7,7 +7,7 @@ same state, full queues, errors and resets in mid-operation), recomputed its bud
 only faults they could show with a failing case. Findings 1 to 9 come from that review and
 findings 10 to 13 from a second reading of the fixed plan. Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
-finding, and a planned test is described until it exists. The recomputed budgets held: 41 cycles
+finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
 slots against the bank work of the worst IPv4 insert, ACL changes within 18,000 cycles, and epoch
 advances far rarer than the pipeline drain.
@@ -28,17 +28,18 @@ advances far rarer than the pipeline drain.
      - high
      - Only a commit that unlinks something advances the epoch. Frees of epoch E are released only
        when E and every older epoch have no lookup left.
-     - planned: top-level test with an ACL or next-hop commit between a lookup's entry and a route
-       delete, then a reusing insert, under traffic. Reclamation proof that includes an empty
-       epoch
+     - ``make model`` (both ordering models find the release under an empty epoch when the rule is
+       broken), ``unit/alloc/test_epoch_unit.py`` (empty epoch between entry and a freeing
+       commit). Planned: top-level test under traffic, reclamation proof
    * - 2
      - Rule 5 (permit) matched in its bucket, was deleted, and a new rule 5 (deny) was written to
        the rule table before the lookup read the action, which returned deny. No model version
        gives that.
      - high
      - A deleted rule ID passes through deferred free, and an insert of a pending ID waits for it.
-     - planned: top-level test that deletes and re-inserts one rule ID with another action, back
-       to back, under traffic that matches the old rule
+     - ``make model`` (protocol model, rule ID freed at once). Planned: top-level test that deletes
+       and re-inserts one rule ID with another action under traffic matching the old rule, once
+       the ACL units exist
    * - 3
      - A cuckoo chain issued both moves at once. The bank holding the new copy was busy, the old
        copy was overwritten first, and the rule vanished for a cycle. A route commit could
@@ -46,8 +47,9 @@ advances far rarer than the pipeline drain.
      - high
      - A commit is requested only after every write of its command is acknowledged, and a write
        that removes an old copy is issued only after the new copy is acknowledged.
-     - planned: ACL update engine test with a two-move chain while the bank of the new copy is
-       kept busy. Make-before-break proof. Route engine test with a busy child bank at commit
+     - ``make model`` (commit before acknowledgement, old copy removed first),
+       ``unit/route/test_route_engine.py`` (busy banks at commit, checker assertion that the
+       commit follows every acknowledgement). Planned: ACL two-move chain test, proof
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a
@@ -55,8 +57,9 @@ advances far rarer than the pipeline drain.
      - high
      - The commit sequencer grants commits and posts completions in command queue order, while
        engines still prepare in parallel.
-     - planned: top-level test of each cross-engine pair (next-hop write then route insert, member
-       remove then route change), checking that no lookup sees the later change alone
+     - ``make model`` (out-of-order commits), ``unit/ctrl/test_ctrl_sequencer.py`` (a later engine
+       that is ready first waits, random order). Planned: top-level test of each cross-engine
+       pair
    * - 5
      - Copy-on-write makes a delete allocate. With a full result table every delete returned
        TABLE_FULL, and an insert right after a delete failed while the freed block waited in
@@ -64,24 +67,26 @@ advances far rarer than the pipeline drain.
      - high
      - An allocation that fails while frees are pending waits and retries. Each allocator keeps a
        reserve that only route deletes and member removes may take.
-     - planned: route engine test that fills a small build, deletes everything and checks that the
-       free counts return to their reset values, and an insert right after a delete at a full bank
+     - ``unit/route/test_route_engine.py`` (full bank, delete at a full bank, insert right after a
+       delete waits for the pending free, free counts back at reset values after the random run),
+       ``unit/alloc/test_buddy_allocator.py`` (Pending against Full)
    * - 6
      - The bucket pool held 2,048 groups of 256 buckets, not 4K, and 64-bucket groups spread one
        per region could leave no 256-bucket block free.
      - high
      - The pool holds (groups + 8) x 256 buckets, so eight 256-bucket blocks stay free whatever the
        fragmentation.
-     - planned: ECMP test that creates every group at 256 buckets in a small build, and a
-       fragmentation pattern of 64-bucket groups followed by 256-bucket creates and member changes
+     - ``unit/ecmp/test_ecmp_groups.py`` (pool full, Pending, reserve). Planned: every group at 256
+       buckets with a 64-bucket fragmentation pattern
    * - 7
      - A double-bit error in a sibling node made every later command that copies it fail with
        ECC_ERROR, so software could not repair the range short of a reset.
      - medium
      - An audit write commits a raw word at any table address, so software can replace the bad
        word and re-add its routes. The blocks it leaks are documented.
-     - planned: top-level test that injects a double-bit error in a node during a commit under
-       traffic, checks the trap results and the log, repairs, re-adds the routes and checks lookups
+     - ``unit/route/test_route_engine.py`` (audit write and repair of a corrupted node),
+       ``top/test_top_lookup.py`` (trap results for corrupted words). Planned: the whole sequence
+       at the top level during a commit
    * - 8
      - The 1/16-scale build registered 16 corrected bucket words of 2,680 bits per lookup (about
        43K flops), and its ACL groups needed about 335K cells, far beyond one layout run.
@@ -104,9 +109,9 @@ advances far rarer than the pipeline drain.
      - high
      - A delete that used a reserve waits for its old blocks to drain, rewrites its new arrays into
        them, commits again and waits for the reserve blocks to return before the next command.
-     - planned: route engine test at a full small build that deletes repeatedly, each delete
-       taking the reserve, and checks that every delete succeeds and the free counts return to
-       reset values
+     - Still open for routes: the route engine takes the reserve but does not restore it (README
+       known issues). The ECMP member remove restores it (``unit/ecmp/test_ecmp_groups.py``).
+       Planned: repeated deletes at a full small build
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
        slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.
@@ -123,9 +128,8 @@ advances far rarer than the pipeline drain.
      - high
      - The word's blocks count as allocated until reset (at most 64 blocks of its size class), the
        summary is updated, the error is logged with source allocator, and the free is retired.
-     - planned: allocator test that injects a double-bit error into a bitmap word with a free
-       pending on it and checks that commits continue, the log entry, ALLOC_LOST and that no live
-       block is granted again
+     - ``unit/alloc/test_buddy_allocator.py`` (double-bit error in a bitmap word: the word is lost,
+       the pending free is retired, the search skips it)
    * - 13
      - Software repaired a logged node error with an audit write, but a queued insert had meanwhile
        reallocated that node and made it live, and the audit write wiped it.
@@ -133,5 +137,6 @@ advances far rarer than the pipeline drain.
      - A repair form of the audit write commits only if the word is still uncorrectable at its
        turn and otherwise completes with NOT_REPAIRED. The plain audit write is for use with
        updates stopped.
-     - planned: top-level test that queues an insert rewriting a corrupted node ahead of a repair
-       of that node and checks NOT_REPAIRED and the inserted route
+     - ``unit/route/test_route_engine.py`` and ``unit/ecmp/test_ecmp_next_hop.py`` (repair of a
+       correctable word completes NOT_REPAIRED, of an uncorrectable one commits). Planned:
+       top-level sequence with a queued insert
