@@ -12,7 +12,7 @@ from pathlib import Path
 from draw import ROOT, TABLE, read_rows
 
 WORK = ROOT / "build" / "mutants"
-COPIED = ["rtl", "dv", "pytest.ini"]
+COPIED = ["rtl", "dv", "sw", "pytest.ini"]
 MAX_WAIVED = 2
 
 
