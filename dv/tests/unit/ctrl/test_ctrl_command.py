@@ -1,5 +1,7 @@
 """Command and completion window tests"""
 
+import itertools
+
 import cocotb
 import pytest
 from cocotbext.axi import AxiBurstType
@@ -113,7 +115,11 @@ async def test_descriptor_bursts(dut):
         assert have == want, f"descriptor {index} reached the engine as {have.hex()}, wrote {want.hex()}"
     assert [s for s, _ in route.received] == list(range(seq)), "sequence numbers not in push order"
 
+    # Read the completions with the read data channel stalling at random
+    bench.axi.read_if.r_channel.set_pause_generator(
+        itertools.cycle([rng.random() < 0.4 for _ in range(97)]))
     records = await bench.read_completions(seq)
+    bench.axi.read_if.r_channel.clear_pause_generator()
     assert [r["seq"] for r in records] == list(range(seq))
     assert all(r["opcode"] == OPCODES["ROUTE_INSERT"] and r["status"] == STATUS_OK for r in records)
     assert await bench.reg_read(HEADER["APL_CMD_NEXT_SEQ"]) == seq

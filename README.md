@@ -26,7 +26,29 @@ the tests that cover them) and `verification.rst` (test plan). Software sees the
 
 ## Features
 
-BUILD_STATUS_PLACEHOLDER
+- One lookup per cycle, 41 cycles from request handshake to result for both families, results in
+  request order. Credit-based intake against a 64-entry output FIFO, so output backpressure stops
+  intake and never loses a lookup, and `s_axis_req_tready` stays high while `m_axis_res_tready`
+  is high.
+- Per-VRF route trie: a 256-entry root block on the first 8 address bits, short nodes for /0 to
+  /7, and 14 stride-4 stages (one node bank each) with popcount addressing. IPv4 uses stages 1 to
+  6 and passes 7 to 14 without reading them. IPv6 goes to /64.
+- Result stage with the result table, ECMP groups of 64 or 256 buckets selected by the flow hash,
+  the next-hop table and the outcome merge with its order of precedence.
+- Every table RAM behind a SECDED table bank with a fixed-timing lookup slot, a maintenance port
+  served only in free slots, a staged commit written by the commit token, an init sweep, a
+  scrubber and error injection. Arrays over 4,096 bits map to ASAP7 fakeram macros.
+- Route engine (insert, replace, delete, audits) that rebuilds the changed path copy-on-write into
+  fresh arrays and commits with one word. ECMP manager (next-hop write, group create and delete,
+  member add, remove and swap by the resilient reassignment rule, audits).
+- Buddy allocators on hierarchical free bitmaps, the epoch stamp and per-epoch counters, the
+  deferred-free queue, and a commit sequencer that grants commits in command queue order and
+  injects each commit as a token in an idle entry slot.
+- AXI4 command and completion windows, AXI4-Lite registers (identification, status, queues,
+  interrupt, ECC counters and error log, free counts, epoch state, miss and default ACL actions,
+  scrub rate, error injection), level interrupt.
+- Two 64-entry port range matchers after the range-addressable table of the CLNS
+  memory-reduction paper (Section III.A), with active and shadow copies, and the 320-bit ACL key.
 
 ## Builds
 
