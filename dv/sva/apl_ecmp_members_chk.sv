@@ -38,6 +38,13 @@ module apl_ecmp_members_chk
   assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> !pick_busy)
   else $error("key operation while picking");
 
+  // Change counts only by a key operation or a pick
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !key_valid && !pick_fire |=> $stable(
+      counts
+  ))
+  else $error("member counts changed with no operation");
+
   // Never take an add's donor down to no bucket
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire |-> valid[pick_index] && (raise || counts[pick_index] > MemberCountWidth'(1)))

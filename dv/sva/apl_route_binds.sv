@@ -172,3 +172,11 @@ bind apl_route_port apl_handshake_chk #(
     .ready(maint.req_ready),
     .data ({maint.req_op, maint.req_addr, maint.req_data, maint.req_tag})
 );
+
+bind apl_route_issue apl_route_issue_chk u_route_issue_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rsp_valid (rsp_valid),
+    .rsp_op    (rsp_op),
+    .read_valid(read_valid)
+);

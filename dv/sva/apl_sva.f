@@ -16,6 +16,7 @@ apl_ecmp_members_chk.sv
 apl_alloc_chk.sv
 apl_epoch_unit_chk.sv
 apl_route_engine_chk.sv
+apl_route_issue_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv

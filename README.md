@@ -78,8 +78,47 @@ part of CI.
 
 ## Measured results
 
-MEASURED_PLACEHOLDER
+Each figure is printed by the named test, which `make test` runs on the small build unless stated.
+Targets are the requirements' figures.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 41 cycles for IPv4 and IPv6 on every result taken with the output idle | `dv/tests/top/test_top_lookup.py` (random traffic) |
+| Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` |
+| Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 | `dv/tests/top/test_top_lookup.py` |
+| Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
+| ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
+| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
+
+TOP_ROUTES_PLACEHOLDER
 
 ## Known issues
 
-KNOWN_PLACEHOLDER
+Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
+a review, with its reason.
+
+- ACL hash groups, the overflow array, the ACL update engine and the rule table are not built.
+  Every lookup is an ACL miss and takes the default ACL action register, and rule, pattern and
+  range commands complete with BAD_COMMAND. The range matchers and the ACL key exist, but nothing
+  writes the range tables yet.
+- The IPv6 host table is not built. A /128 route command and host-table audits complete with
+  BAD_COMMAND.
+- The route engine takes the allocator reserve on a delete but does not restore it with the
+  second commit that the specification requires, so after such a delete a later delete at a full
+  bank can fail with TABLE_FULL (review finding 10).
+- The ACL targets (20K rule changes per second, 90% placement of a 512-rule set outside the
+  overflow array) cannot be measured until the ACL units exist.
+- Coverage, formal proofs (SymbiYosys), `make synth` and `make pnr` are not written, so no cell
+  count, timing or layout figure exists. The 360 MHz figure rests on per-unit logic estimates only.
+- The ECMP member table holds about 12.7K flops at 256 buckets per group and the allocators'
+  lost-word flags about 42.8K flops in the default build. Both are likely to exceed the 40,000-cell
+  budget per layout run and need smaller structures.
+- `make ci` takes much longer than the ten-minute aim (most of it in the 30 mutant runs, each of
+  which compiles its own Verilator model).
+- The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
+  The default build is covered by the stage tests, the result, control, ECMP and route unit tests,
+  lint and elaboration.
+- Two mutants are waived (reasons in `dv/mutants/mutants.tsv`): m010 as equivalent, and m031,
+  which no test kills and whose equivalence is not proven.
+
+TOP_ROUTES_KNOWN
