@@ -30,7 +30,8 @@ advances far rarer than the pipeline drain.
        when E and every older epoch have no lookup left.
      - ``make model`` (both ordering models find the release under an empty epoch when the rule is
        broken), ``unit/alloc/test_epoch_unit.py`` (empty epoch between entry and a freeing
-       commit). Planned: top-level test under traffic, reclamation proof
+       commit), ``top/test_top_routes.py`` (next-hop write, then a delete with lookups of the route in
+       flight, then an insert that reuses the block). Planned: reclamation proof
    * - 2
      - Rule 5 (permit) matched in its bucket, was deleted, and a new rule 5 (deny) was written to
        the rule table before the lookup read the action, which returned deny. No model version
@@ -58,8 +59,8 @@ advances far rarer than the pipeline drain.
      - The commit sequencer grants commits and posts completions in command queue order, while
        engines still prepare in parallel.
      - ``make model`` (out-of-order commits), ``unit/ctrl/test_ctrl_sequencer.py`` (a later engine
-       that is ready first waits, random order). Planned: top-level test of each cross-engine
-       pair
+       that is ready first waits, random order), ``top/test_top_routes.py`` (next-hop write then a
+       route to it). Planned: member remove then route change
    * - 5
      - Copy-on-write makes a delete allocate. With a full result table every delete returned
        TABLE_FULL, and an insert right after a delete failed while the freed block waited in
@@ -69,7 +70,8 @@ advances far rarer than the pipeline drain.
        reserve that only route deletes and member removes may take.
      - ``unit/route/test_route_engine.py`` (full bank, delete at a full bank, insert right after a
        delete waits for the pending free, free counts back at reset values after the random run),
-       ``unit/alloc/test_buddy_allocator.py`` (Pending against Full)
+       ``unit/alloc/test_buddy_allocator.py`` (Pending against Full), ``top/test_top_routes.py``
+       (insert right after a delete at a full table, free counts after deleting everything)
    * - 6
      - The bucket pool held 2,048 groups of 256 buckets, not 4K, and 64-bucket groups spread one
        per region could leave no 256-bucket block free.

@@ -91,9 +91,12 @@ Top-level tests
        backdoor corruption, random traffic at 83% load with backpressure, the miss and default
        ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic
    * - ``top/test_top_routes.py``
-     - routes, next hops and groups written through commands under traffic, the corner cases of
-       the requirements, free counts after everything is deleted, and the measured targets
-       (state in the README's known-issues list)
+     - routes, next hops and groups written through commands under traffic with backpressure,
+       the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
+       drain, the cross-engine pairs, a full table with an insert right after a delete, free
+       counts after everything is deleted and a FENCE, the route-change rate, and (selected with
+       ``-m capacity``) the 1/16-scale capacity run on the generated mix in
+       ``dv/tests/cases/dc_prefix_mix.py``
 
 Mutants
 -------

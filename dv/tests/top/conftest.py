@@ -1,0 +1,5 @@
+"""Markers of the top-level tests"""
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "capacity: long capacity run, selected only with -m capacity")

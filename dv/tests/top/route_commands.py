@@ -1,0 +1,423 @@
+"""Command flow and allocator registers for the route tests"""
+
+from collections import Counter, deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import Event
+
+import apl_model as model
+from apl_model import IPV4, IPV6
+
+# Node bank depths, result depth and ECMP group count of each build
+NODE_DEPTHS = {
+    "default": (16384, 16384, 32768, 32768, 131072, 65536) + (16384,) * 8,
+    "scale16": (1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8,
+    "small": (64,) * 14,
+}
+RESULT_DEPTHS = {"default": 262144, "scale16": 16384, "small": 512}
+
+ALLOCATORS = 16
+SIZE_CLASSES = 6
+RESULT_ALLOCATOR = 14
+BUCKET_ALLOCATOR = 15
+FREE_COUNT_BASE = 0x400
+FREE_COUNT_MASK = 0xFFFFF
+NODE_DEPTH_BASE = 0x040
+
+EPOCH_LEVEL_SHIFT = 16
+EPOCH_LEVEL_MASK = 0x7F
+EPOCH_HOLD = 1 << 24
+STATUS_IDLE = 1 << 1
+
+STATUS_NAMES = (
+    "OK",
+    "EXISTS",
+    "NOT_FOUND",
+    "UNSUPPORTED_LENGTH",
+    "TABLE_FULL",
+    "GROUP_NOT_EMPTY",
+    "ECC_ERROR",
+    "BAD_COMMAND",
+    "NOT_REPAIRED",
+)
+OP_NAMES = {
+    model.OP_NOP: "nop",
+    model.OP_FENCE: "fence",
+    model.OP_ROUTE_INSERT: "insert",
+    model.OP_ROUTE_REPLACE: "replace",
+    model.OP_ROUTE_DELETE: "delete",
+    model.OP_NEXT_HOP_WRITE: "next-hop write",
+    model.OP_GROUP_CREATE: "group create",
+    model.OP_GROUP_DELETE: "group delete",
+    model.OP_MEMBER_ADD: "member add",
+    model.OP_MEMBER_REMOVE: "member remove",
+    model.OP_MEMBER_SWAP: "member swap",
+}
+ROUTE_OPS = (model.OP_ROUTE_INSERT, model.OP_ROUTE_REPLACE, model.OP_ROUTE_DELETE)
+
+
+def status_name(status):
+    if status is None:
+        return "none"
+    return STATUS_NAMES[status] if status < len(STATUS_NAMES) else str(status)
+
+
+def prefix_text(family, prefix, length):
+    if family == IPV4:
+        value = prefix & 0xFFFFFFFF
+        return ".".join(str(value >> shift & 0xFF) for shift in (24, 16, 8, 0)) + f"/{length}"
+    value = prefix & model.mask(128)
+    groups = [f"{value >> (112 - 16 * index) & 0xFFFF:x}" for index in range(8)]
+    return ":".join(groups) + f"/{length}"
+
+
+def describe(command):
+    """One command as a reader would write it"""
+    fields = command.fields
+    name = OP_NAMES.get(command.opcode, f"opcode {command.opcode:#04x}")
+    if command.opcode in ROUTE_OPS:
+        family = fields["family"]
+        text = f"{name} vrf {fields['vrf']} {'v6' if family & 1 else 'v4'} "
+        text += prefix_text(family & 1, fields["prefix"], fields["length"])
+        if family > 1:
+            text += f" (family byte {family:#04x})"
+        if command.opcode != model.OP_ROUTE_DELETE:
+            kind = "group" if fields.get("kind", 0) & 1 else "nh"
+            text += f" -> {kind} {fields.get('index', 0)}"
+        return text
+    if command.opcode == model.OP_NEXT_HOP_WRITE:
+        return (
+            f"{name} {fields['index']} valid {fields['valid']} action {fields['action']} "
+            f"data {fields['data']:#010x}"
+        )
+    if command.opcode == model.OP_GROUP_CREATE:
+        return f"{name} {fields['group']} wide {fields['wide']} members {list(fields['members'])}"
+    if "group" in fields:
+        extra = " ".join(f"{key} {value}" for key, value in fields.items() if key != "group")
+        return f"{name} {fields['group']} {extra}".rstrip()
+    return name
+
+
+# Command builders
+def route(opcode, vrf, family, prefix, length, index=0, kind=model.KIND_NEXT_HOP):
+    fields = {"vrf": vrf, "family": family, "length": length, "prefix": prefix}
+    if opcode != model.OP_ROUTE_DELETE:
+        fields.update(index=index, kind=kind)
+    return model.Command(opcode, fields)
+
+
+def insert(vrf, family, prefix, length, index, kind=model.KIND_NEXT_HOP):
+    return route(model.OP_ROUTE_INSERT, vrf, family, prefix, length, index, kind)
+
+
+def replace(vrf, family, prefix, length, index, kind=model.KIND_NEXT_HOP):
+    return route(model.OP_ROUTE_REPLACE, vrf, family, prefix, length, index, kind)
+
+
+def delete(vrf, family, prefix, length):
+    return route(model.OP_ROUTE_DELETE, vrf, family, prefix, length)
+
+
+def next_hop(index, valid=1, action=model.ACTION_FORWARD, data=None):
+    data = 0x4E480000 | index if data is None else data
+    return model.Command(
+        model.OP_NEXT_HOP_WRITE, {"index": index, "valid": valid, "action": action, "data": data}
+    )
+
+
+def group_create(group, members, wide=0):
+    return model.Command(
+        model.OP_GROUP_CREATE, {"group": group, "wide": wide, "members": tuple(members)}
+    )
+
+
+def group_delete(group):
+    return model.Command(model.OP_GROUP_DELETE, {"group": group})
+
+
+def member_remove(group, member):
+    return model.Command(model.OP_MEMBER_REMOVE, {"group": group, "member": member})
+
+
+def fence():
+    return model.Command(model.OP_FENCE)
+
+
+class RouteModel(model.Model):
+    """Reference model that skips the walk's word list while no word is broken"""
+
+    # Without the host table, the route engine answers every /128 route command with BAD_COMMAND
+    host_table = False
+
+    def host_route(self, command):
+        fields = command.fields
+        return (
+            not self.host_table
+            and command.opcode in ROUTE_OPS
+            and fields["family"] & 1 == IPV6
+            and fields["length"] == model.HOST_LENGTH
+        )
+
+    def walk_reads(self, request, tables):
+        if not tables.broken:
+            return []
+        return super().walk_reads(request, tables)
+
+    def decide(self, command, device_status, strict):
+        """Expected status, with the version published as the device's status says.
+
+        A status the model cannot decide (TABLE_FULL of an insert) is taken from the device unless
+        strict. A command the device failed is published as no change, because a failed command
+        changes nothing, so its lookups are checked against what the device reported."""
+        status, tables = self._apply(command, self.tables())
+        if self.host_route(command):
+            status = model.STATUS_BAD_COMMAND
+        device_decides = (command.opcode, device_status) in model.DEVICE_DECIDES
+        if status == model.STATUS_OK and device_decides and not strict:
+            status = device_status
+        changed = status == model.STATUS_OK and device_status == model.STATUS_OK and tables is not None
+        self.publish(tables if changed else self.tables())
+        return status
+
+    def present(self):
+        """Every trie route of the current version as (vrf, family, prefix, length)"""
+        for (vrf, family), lengths in self.tables().routes.items():
+            width = model.ADDRESS_BITS[family]
+            for length, prefixes in lengths.items():
+                for bits in prefixes:
+                    yield vrf, family, bits << (width - length) if length else 0, length
+
+
+class LatestModel(RouteModel):
+    """Keeps only the newest version, for long command runs with no lookup in flight"""
+
+    def publish(self, tables):
+        if len(self.versions) > 1:
+            self.versions[-1] = None
+        self.versions.append(tables)
+
+    def tables(self, version=None):
+        return self.versions[-1]
+
+
+@dataclass
+class Ticket:
+    """One command on its way through the queue"""
+
+    command: model.Command
+    strict: bool
+    seq: int = None
+    number: int = None
+    pushed: int = None
+    counted: int = None
+    status: int = None
+    expected: int = None
+    done: Event = field(default_factory=Event)
+
+    @property
+    def latency(self):
+        return self.counted - self.pushed
+
+
+@dataclass
+class Case:
+    stimulus: str
+    expected: str
+    seen: str
+
+    def __str__(self):
+        return f"stimulus: {self.stimulus}\n    expected: {self.expected}\n    seen:     {self.seen}"
+
+
+class CommandRunner:
+    """Pushes descriptors in order, keeps at most window commands open, and checks each completion.
+
+    A completion is taken as counted in the cycle its CPL_COUNT read returned, which is at most a
+    few cycles late, so a lookup accepted in between may see either version."""
+
+    def __init__(self, test, window=8):
+        self.test = test
+        self.logger = test.logger
+        self.model = test.model
+        self.scoreboard = test.scoreboard
+        self.registers = test.env.registers
+        self.commands = test.env.commands
+        self.window = window
+        self.waiting = deque()
+        self.open = deque()
+        self.next_seq = 0
+        self.cases = []
+        self.statuses = Counter()
+        self.wake_pusher = Event()
+        self.wake_poller = Event()
+        self.idle = Event()
+        self.idle.set()
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._push()), cocotb.start_soon(self._poll())]
+
+    # Submission
+    def submit(self, command, strict=False):
+        """Queue a command; strict refuses the TABLE_FULL that the model leaves to the device"""
+        ticket = Ticket(command, strict)
+        self.waiting.append(ticket)
+        self.idle.clear()
+        self.wake_pusher.set()
+        return ticket
+
+    async def run(self, command, strict=False):
+        ticket = self.submit(command, strict)
+        await ticket.done.wait()
+        return ticket
+
+    async def run_all(self, commands, strict=False):
+        tickets = [self.submit(command, strict) for command in commands]
+        await self.settle()
+        return tickets
+
+    async def settle(self):
+        """Wait until every submitted command has completed"""
+        while self.waiting or self.open:
+            self.idle.clear()
+            await self.idle.wait()
+
+    def fail(self, stimulus, expected, seen):
+        case = Case(stimulus, expected, seen)
+        self.cases.append(case)
+        self.logger.error(f"command mismatch\n{case}")
+
+    # Push side
+    async def _push(self):
+        while True:
+            while not self.waiting or len(self.open) >= self.window:
+                self.wake_pusher.clear()
+                await self.wake_pusher.wait()
+            ticket = self.waiting.popleft()
+            ticket.seq = self.next_seq
+            self.next_seq = (self.next_seq + 1) & 0xFFFF
+            ticket.pushed = self.test.cycle
+            ticket.number = self.scoreboard.command_pushed(ticket.pushed)
+            self.open.append(ticket)
+            self.wake_poller.set()
+            response = await self.commands.push(ticket.command)
+            if response != 0:
+                self.fail(describe(ticket.command), "write response OKAY", f"response {response}")
+
+    # Completion side
+    async def _poll(self):
+        while True:
+            if not self.open:
+                self.wake_poller.clear()
+                await self.wake_poller.wait()
+                continue
+            count = await self.registers.read("CPL_COUNT")
+            counted = self.test.cycle
+            for _ in range(count):
+                completion, response = await self.commands.pop()
+                self._complete(completion, response, counted)
+
+    def _complete(self, completion, response, counted):
+        if not self.open:
+            self.fail("completion read", "no record while no command is open", f"{completion}")
+            return
+        ticket = self.open.popleft()
+        ticket.counted = counted
+        ticket.status = completion.status
+        text = describe(ticket.command)
+        record = (completion.seq, completion.opcode, completion.ecc, completion.data, completion.reserved)
+        if response != 0 or record != (ticket.seq, ticket.command.opcode, 0, 0, 0):
+            self.fail(
+                f"{text} (seq {ticket.seq})",
+                f"record seq {ticket.seq} opcode {ticket.command.opcode:#04x}, other fields zero, OKAY",
+                f"{completion} with response {response}",
+            )
+
+        # Publish the version and compare the status
+        ticket.expected = self.model.decide(ticket.command, completion.status, ticket.strict)
+        if completion.status != ticket.expected:
+            self.fail(
+                f"{text} (seq {ticket.seq}, pushed in cycle {ticket.pushed})",
+                f"status {status_name(ticket.expected)}",
+                f"status {status_name(completion.status)} in cycle {counted}",
+            )
+        self.statuses[(ticket.command.opcode, completion.status)] += 1
+        self.scoreboard.command_completed(ticket.number, counted)
+        ticket.done.set()
+        self.wake_pusher.set()
+        if not self.open and not self.waiting:
+            self.idle.set()
+
+    # Figures
+    def latency_figures(self, tickets):
+        latencies = [ticket.latency for ticket in tickets if ticket.counted is not None]
+        if not latencies:
+            return 0, 0, 0
+        return len(latencies), sum(latencies) / len(latencies), max(latencies)
+
+    def status_summary(self):
+        return ", ".join(
+            f"{OP_NAMES.get(op, hex(op))} {status_name(status)} {count}"
+            for (op, status), count in sorted(self.statuses.items())
+        )
+
+
+# Allocator registers
+def reset_free_counts(build):
+    """Free counts after reset: only the largest class of every allocator is free"""
+    counts = {
+        (allocator, size_class): 0 for allocator in range(ALLOCATORS) for size_class in range(SIZE_CLASSES)
+    }
+    for allocator, depth in enumerate(NODE_DEPTHS[build.name]):
+        counts[(allocator, 4)] = depth // 16
+    counts[(RESULT_ALLOCATOR, 5)] = RESULT_DEPTHS[build.name] // 32
+    counts[(BUCKET_ALLOCATOR, 5)] = build.ecmp_groups + 8
+    return counts
+
+
+async def read_free_counts(registers):
+    counts = {}
+    for allocator in range(ALLOCATORS):
+        for size_class in range(SIZE_CLASSES):
+            address = FREE_COUNT_BASE + 32 * allocator + 4 * size_class
+            counts[(allocator, size_class)] = await registers.master.read_dword(address) & FREE_COUNT_MASK
+    return counts
+
+
+def free_words(counts, allocator):
+    """Free table words of one allocator, every class counted at its block size"""
+    return sum(counts[(allocator, size_class)] << size_class for size_class in range(SIZE_CLASSES))
+
+
+def allocator_name(allocator):
+    if allocator < 14:
+        return f"node bank {allocator + 1}"
+    return "result table" if allocator == RESULT_ALLOCATOR else "bucket pool"
+
+
+def usage_lines(build, counts):
+    """Words in use per allocator, from the free counts"""
+    depths = list(NODE_DEPTHS[build.name]) + [RESULT_DEPTHS[build.name], (build.ecmp_groups + 8) * 32]
+    lines = []
+    for allocator, depth in enumerate(depths):
+        used = depth - free_words(counts, allocator)
+        classes = " ".join(str(counts[(allocator, size_class)]) for size_class in range(SIZE_CLASSES))
+        lines.append(
+            f"{allocator_name(allocator)}: {used} of {depth} words in use ({100 * used / depth:.1f}%), "
+            f"free blocks by class {classes}"
+        )
+    return lines
+
+
+def count_differences(expected, seen):
+    return [
+        f"allocator {allocator} class {size_class}: {seen[(allocator, size_class)]}, "
+        f"expected {expected[(allocator, size_class)]}"
+        for allocator, size_class in sorted(expected)
+        if seen[(allocator, size_class)] != expected[(allocator, size_class)]
+    ]
+
+
+def node_depth_address(stage):
+    return NODE_DEPTH_BASE + 4 * (stage - 1)
+

@@ -86,11 +86,15 @@ Targets are the requirements' figures.
 | Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 41 cycles for IPv4 and IPv6 on every result taken with the output idle | `dv/tests/top/test_top_lookup.py` (random traffic) |
 | Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` |
 | Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 | `dv/tests/top/test_top_lookup.py` |
+| The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 17,958 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
+| Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.8 per 1,800 cycles; one at a time, push to completion mean 75, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | 4,910 IPv4 and 1,188 IPv6 before the first TABLE_FULL | `pytest -m capacity dv/tests/top/test_top_routes.py` (about 14 minutes, not in `make test`) |
 
-TOP_ROUTES_PLACEHOLDER
+The bank-to-route ratios of the default build are still the starting values of the architecture,
+because the capacity run above does not reach its target yet.
 
 ## Known issues
 
@@ -105,7 +109,15 @@ a review, with its reason.
   BAD_COMMAND.
 - The route engine takes the allocator reserve on a delete but does not restore it with the
   second commit that the specification requires, so after such a delete a later delete at a full
-  bank can fail with TABLE_FULL (review finding 10).
+  bank can fail with TABLE_FULL (review finding 10). `test_top_routes_full_table_small` shows it
+  (the node-bank free count of the largest class stays 0 after the delete and a FENCE) and is
+  marked as an expected failure until the rule is built.
+- The 1/16-scale capacity target is missed: 4,910 IPv4 and 1,188 IPv6 prefixes of the generated
+  mix go in before the first TABLE_FULL, against 8K and 2K. The first failure is an IPv6 /48 that
+  needs a 16-node array in node bank 11 while only the reserve is left at that size (every /48
+  takes its own bank-11 node and arrays round up to powers of two). The IPv4 banks were at most
+  52% full. The bank depths need to be set from this mix. The run takes about 14 minutes and is
+  selected with `-m capacity`, so `make test` skips it.
 - The ACL targets (20K rule changes per second, 90% placement of a 512-rule set outside the
   overflow array) cannot be measured until the ACL units exist.
 - Coverage, formal proofs (SymbiYosys), `make synth` and `make pnr` are not written, so no cell
@@ -121,4 +133,3 @@ a review, with its reason.
 - Two mutants are waived (reasons in `dv/mutants/mutants.tsv`): m010 as equivalent, and m031,
   which no test kills and whose equivalence is not proven.
 
-TOP_ROUTES_KNOWN
