@@ -125,8 +125,8 @@ a review, with its reason.
 - The ECMP member table holds about 12.7K flops at 256 buckets per group and the allocators'
   lost-word flags about 42.8K flops in the default build. Both are likely to exceed the 40,000-cell
   budget per layout run and need smaller structures.
-- `make ci` takes much longer than the ten-minute aim (most of it in the 30 mutant runs, each of
-  which compiles its own Verilator model).
+- `make ci` took about 35 minutes on 8 cores (`.ci/run` on a clean clone), far past the ten-minute
+  aim. Most of it is the 30 mutant runs, each of which compiles its own Verilator model.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP and route unit tests,
   lint and elaboration.
