@@ -326,6 +326,49 @@ package apl_pkg;
     apl_acl_action_e         action;
   } apl_acl_action_t;
 
+  // ACL slot, in the bucket tables and the overflow array
+  localparam int unsigned AclSlots = 4;
+  localparam int unsigned AclPrioWidth = 16;
+  localparam int unsigned AclLocationWidth = 16;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [RuleIdWidth-1:0]  rule_id;
+    logic [AclPrioWidth-1:0] prio;
+    logic [AclKeyWidth-1:0]  mask;
+    logic [AclKeyWidth-1:0]  value;
+  } apl_acl_slot_t;
+
+  typedef apl_acl_slot_t [AclSlots-1:0] apl_acl_bucket_word_t;
+
+  // Rule location: a bucket slot, or with overflow set an overflow index in bucket and slot
+  typedef struct packed {
+    logic       overflow;
+    logic [2:0] group;
+    logic       table_sel;
+    logic [8:0] bucket;
+    logic [1:0] slot;
+  } apl_rule_location_t;
+
+  typedef struct packed {
+    logic               valid;
+    apl_rule_location_t location;
+    apl_acl_action_t    action;
+  } apl_rule_word_t;
+
+  // IPv6 host entry, in the two ways and the stash
+  localparam int unsigned HostSlots = 4;
+  localparam int unsigned HostStashEntries = 8;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [VrfFieldWidth-1:0] vrf;
+    logic [AddrWidth-1:0]     addr;
+    apl_route_word_t          route;
+  } apl_host_entry_t;
+
+  typedef apl_host_entry_t [HostSlots-1:0] apl_host_bucket_word_t;
+
   // ACL key, most significant field first
   typedef struct packed {
     logic [RangeLabels-1:0]   dst_labels;
