@@ -1,15 +1,59 @@
 """Verilator runner for the cocotb tests"""
 
+import fcntl
+import hashlib
+import json
 import os
+import shutil
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
+MODELS = ROOT / "build" / "sim" / "models"
 
 # Drop inherited compiler flags because -march=native miscompiles on some hosts
 for flag in ("CFLAGS", "CXXFLAGS"):
     os.environ.pop(flag, None)
+
+# Compile the run-once code at -O0 and the evaluation code at -O1. The runner calls make without
+# variables, so they go in through MAKEFLAGS.
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+os.environ["MAKEFLAGS"] = " ".join([os.environ.get("MAKEFLAGS", ""), *OPTIMIZE]).strip()
+
+# Cache the C++ objects, because most of a model is unchanged between builds and mutants. The
+# base directory makes hits independent of where the repository copy sits, and the sloppiness
+# lets ccache take the precompiled header that Verilator writes just before the compile.
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+
+def model_dir(toplevel, build, sources, parameters, defines, build_args):
+    """Folder of the model that every test with the same sources and settings shares"""
+    key = json.dumps(
+        [toplevel, build, [str(source) for source in sources], parameters, defines, build_args],
+        sort_keys=True,
+        default=str,
+    )
+    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+    return MODELS / f"{toplevel}_{build}_{digest}"
+
+
+def build_model(runner, build_dir, **options):
+    """Build one model under a lock, so that parallel workers never build it twice"""
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / "build.lock", "w") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            print(f"apl_sim: waiting for {build_dir.name}, which another worker is building", flush=True)
+            fcntl.flock(lock, fcntl.LOCK_EX)
+
+        # Verilator skips the model when its inputs are unchanged and make then has nothing to do
+        runner.build(build_dir=build_dir, **options)
 
 
 def run(
@@ -24,7 +68,10 @@ def run(
     testcase=None,
 ):
     name = name or f"{test_module}_{build}"
-    build_dir = ROOT / "build" / "sim" / name
+    test_dir = ROOT / "build" / "sim" / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    parameters = parameters or {}
+    defines = defines or {}
 
     # Collect file lists and checkers
     file_lists = [ROOT / "rtl" / f"apl_{build}.f", ROOT / "rtl" / "apl_macros.f"]
@@ -45,22 +92,22 @@ def run(
         "-Wno-fatal",
         "-Wno-lint",
         "-Wno-style",
-        "-CFLAGS",
-        "-O1",
     ]
     if os.environ.get("APL_COVERAGE"):
         build_args += ["--coverage-line", "--coverage-user"]
 
-    # Build the model
-    print(f"apl_sim: building {name} ({build} build) in {build_dir}")
+    # Build the model, or reuse the one another test built
+    build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args[2 * len(file_lists):] + OPTIMIZE)
+    print(f"apl_sim: building {name} ({build} build) in {build_dir}", flush=True)
     runner = get_runner("verilator")
-    runner.build(
+    build_model(
+        runner,
+        build_dir,
         sources=[ROOT / "dv" / "verilator.vlt", *(ROOT / source for source in sources)],
         hdl_toplevel=toplevel,
         build_args=build_args,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_dir=build_dir,
+        parameters=parameters,
+        defines=defines,
         timescale=("1ns", "1ps"),
         waves=False,
     )
@@ -68,7 +115,7 @@ def run(
         return
 
     # Run from random initial state
-    print(f"apl_sim: running {test_module} with seed {seed}")
+    print(f"apl_sim: running {test_module} with seed {seed} in {test_dir}", flush=True)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -77,8 +124,8 @@ def run(
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
         waves=False,
     )
 
