@@ -15,6 +15,7 @@ HEADER = """\
 # repository under build/mutants/<id>/ to show that the named test catches it.
 # The product sources never carry these faults.
 # Columns: id, file, line, old text, new text, test that catches it, waiver reason.
+# The test is a pytest path or node, optionally followed by one cocotb test name.
 # Rows come from draw.py and later draws only add rows. A row leaves the table only
 # if it does not build or its line is gone. At most two rows carry a waiver reason.
 """

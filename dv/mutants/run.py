@@ -15,6 +15,15 @@ WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "sw", "pytest.ini"]
 MAX_WAIVED = 2
 
+# A run past this is reported as a timeout, which never counts as a kill
+TIMEOUT_SECONDS = int(os.environ.get("APL_MUTANT_TIMEOUT", "1200"))
+
+
+def split_test(test):
+    """Pytest node and, when the column names one, the cocotb test of that node"""
+    node, _, testcase = test.partition(" ")
+    return node, testcase.strip()
+
 
 def prepare(name):
     copy = WORK / name
@@ -47,16 +56,21 @@ def plant(copy, row):
     return True
 
 
-def pytest(copy, test, log, build_only=False, timeout=None):
+def pytest(tree, node, testcases, log, build_only=False, timeout=None):
     env = dict(os.environ)
     env.pop("APL_SIM_BUILD_ONLY", None)
+    env.pop("COCOTB_TEST_FILTER", None)
     if build_only:
         env["APL_SIM_BUILD_ONLY"] = "1"
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test]
+
+    # Select the cocotb tests by name, in place of the list that the pytest node passes
+    if testcases:
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(testcases) + r")$"
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", node]
     with log.open("a") as output:
         # Run in its own session so that a timeout also ends the simulator
         process = subprocess.Popen(
-            command, cwd=copy, env=env, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
+            command, cwd=tree, env=env, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
         )
         try:
             return process.wait(timeout=timeout)
@@ -66,29 +80,33 @@ def pytest(copy, test, log, build_only=False, timeout=None):
             return None
 
 
-def baseline(test, index):
-    log = WORK / f"base{index}.log"
+def baseline(node, testcases):
+    """Run the named tests on the unchanged design, reusing the models that make test built"""
+    log = WORK / f"base_{node.replace('/', '_').replace('::', '.')}.log"
     log.unlink(missing_ok=True)
     start = time.monotonic()
-    code = pytest(prepare(f"base{index}"), test, log)
+    code = pytest(ROOT, node, testcases, log, timeout=TIMEOUT_SECONDS)
     seconds = time.monotonic() - start
-    print(f"mutants: baseline {test} {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s", flush=True)
-    return code == 0, seconds
+    names = ", ".join(testcases) or "every test"
+    print(f"mutants: baseline {node} ({names}) {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s", flush=True)
+    return code == 0
 
 
-def mutant(row, timeout):
+def mutant(row):
     log = WORK / f"{row['id']}.log"
     log.unlink(missing_ok=True)
     start = time.monotonic()
     copy = prepare(row["id"])
+    node, testcase = split_test(row["test"])
+    testcases = [testcase] if testcase else []
 
     # Plant the fault and build it
     if not plant(copy, row):
         result = "line gone"
-    elif pytest(copy, row["test"], log, build_only=True) != 0:
+    elif pytest(copy, node, testcases, log, build_only=True) != 0:
         result = "build error"
     else:
-        code = pytest(copy, row["test"], log, timeout=timeout)
+        code = pytest(copy, node, testcases, log, timeout=TIMEOUT_SECONDS)
         result = {None: "timeout", 0: "survived", 1: "killed"}.get(code, "test error")
 
     # Keep the copy only for inspection of a problem row
@@ -109,26 +127,33 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     workers = os.cpu_count() or 1
 
-    # Check that every named test passes on the unchanged design
-    tests = sorted({row["test"] for row in rows})
-    print(f"mutants: {len(rows)} rows, {len(tests)} tests, {workers} workers", flush=True)
-    with ThreadPoolExecutor(workers) as pool:
-        runs = dict(zip(tests, pool.map(baseline, tests, range(len(tests)))))
+    # Group the named cocotb tests by pytest node, where an empty name stands for the whole node
+    nodes = {}
+    for row in rows:
+        node, testcase = split_test(row["test"])
+        nodes.setdefault(node, set()).add(testcase)
+    print(f"mutants: {len(rows)} rows, {len(nodes)} baseline runs, {workers} workers", flush=True)
 
-    # Allow three times the clean run plus a minute before calling a timeout
+    # Run the baselines and the mutants in one pool
     with ThreadPoolExecutor(workers) as pool:
-        jobs = {}
-        for row in rows:
-            passed, seconds = runs[row["test"]]
-            if passed:
-                jobs[row["id"]] = pool.submit(mutant, row, 3 * seconds + 60)
+        bases = {
+            node: pool.submit(baseline, node, [] if "" in names else sorted(names))
+            for node, names in nodes.items()
+        }
+        jobs = {row["id"]: pool.submit(mutant, row) for row in rows}
+        passed = {node: job.result() for node, job in bases.items()}
         results = {key: job.result() for key, job in jobs.items()}
 
+    # Count a kill only where the same tests pass on the unchanged design
+    problems = sum(not ok for ok in passed.values())
+    for row in rows:
+        if not passed[split_test(row["test"])[0]]:
+            results[row["id"]] = "baseline failed"
+
     # Report every row that was not killed
-    problems = 0
     counts = {}
     for row in rows:
-        result = results.get(row["id"], "baseline failed")
+        result = results[row["id"]]
         counts[result] = counts.get(result, 0) + 1
         if result != "killed":
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
