@@ -8,15 +8,14 @@ SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | s
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test elab model mutants format sv-files
+.PHONY: ci lint test capacity elab model mutants format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format
 
-# Run the test suite last so that its summary closes the log
+# Run the mutants after the tests, so that their baselines reuse the models that the tests built
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) mutants
+	$(MAKE) -j $(NPROC) --output-sync=target lint elab
 	$(MAKE) test
+	$(MAKE) mutants
 
 lint: $(BUILDS:%=lint-%) lint-format
 
@@ -33,7 +32,10 @@ lint-format: sv-files
 	printf '%s\n' $(SV_FILES) | xargs -n 1 verible-verilog-format --verify
 
 test:
-	$(PYTHON) -m pytest -n $(NPROC) dv/tests
+	$(PYTHON) -m pytest -n $(NPROC) --durations=20 dv/tests
+
+capacity:
+	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py
 
 elab: $(BUILDS:%=elab-%)
 
