@@ -32,7 +32,7 @@ lint-format: sv-files
 	printf '%s\n' $(SV_FILES) | xargs -n 1 verible-verilog-format --verify
 
 test:
-	$(PYTHON) -m pytest -n $(NPROC) --durations=20 dv/tests
+	$(PYTHON) -m pytest -n $(NPROC) --dist load --maxschedchunk 1 --durations=30 dv/tests
 
 capacity:
 	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py
