@@ -1,6 +1,7 @@
 """Mutant runner"""
 
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -63,9 +64,10 @@ def pytest(tree, node, testcases, log, build_only=False, timeout=None):
     if build_only:
         env["APL_SIM_BUILD_ONLY"] = "1"
 
-    # Select the cocotb tests by name, in place of the list that the pytest node passes
+    # Select the cocotb tests by name, in place of the list that the pytest node passes. A name
+    # without parameters selects every parametrized case of that test.
     if testcases:
-        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(testcases) + r")$"
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(map(re.escape, testcases)) + r")(/.*)?$"
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", node]
     with log.open("a") as output:
         # Run in its own session so that a timeout also ends the simulator
