@@ -535,7 +535,12 @@ async def reset_mid_traffic(dut):
 
 # Build and run
 
-@pytest.mark.parametrize("build", ["small", "scale16"])
+# Run the random traffic on the smallest and largest builds and the reset on the small one only,
+# because the 1/16-scale depths lie between the two and only lengthen the init sweeps
+BUILD_TESTS = {"small": None, "scale16": ["directed_outcomes", "ecmp_buckets", "commit_tokens"]}
+
+
+@pytest.mark.parametrize("build", list(BUILD_TESTS))
 def test_result_stage(build):
     apl_sim.run(
         "apl_result_tb",
@@ -544,6 +549,7 @@ def test_result_stage(build):
         sources=["dv/tests/unit/result/apl_result_tb.sv"],
         seed=SEED,
         name=f"result_{build}",
+        testcase=BUILD_TESTS[build],
     )
 
 
