@@ -9,6 +9,13 @@ runs on fixed seeds, starts from random initial state (``--x-initial unique`` an
 reference model or from an independent Python implementation, never from the design. You run the
 whole suite with ``make test`` and everything that CI runs with ``make ci``.
 
+``make ci`` runs lint and elaboration in parallel, then ``make test``, then ``make mutants``.
+Tests that build the same toplevel with the same build, sources and parameters share one
+Verilator model under ``build/sim/models``, built once under a lock, and ccache keeps the
+compiled C++ when it is installed. ``make test`` starts the top-level tests and the tests on the
+larger builds first, so that on two cores no long run is left to the end. The capacity run is
+left out of ``make test`` because it takes about 14 minutes, and you run it with ``make capacity``.
+
 Reference model and environment
 -------------------------------
 
@@ -102,9 +109,12 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` across the units, each a
-deliberate test bug planted only in a copy under ``build/mutants``. ``make mutants`` runs each
-against its named test. Only a failing test or the cycle watchdog counts as a kill. One row is
-waived as equivalent, with its reason in the table.
+deliberate test bug planted only in a copy under ``build/mutants``. Each row names the narrowest
+test that kills it, a pytest node followed by one cocotb test of that node. ``make mutants``
+builds every mutant and runs only that test, and in the same pool runs each named test once on
+the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
+cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
+target. Two rows are waived, with their reasons in the table.
 
 Planned tests
 -------------
