@@ -127,7 +127,7 @@ def main():
         print("mutants: the table has no rows yet")
         return
     WORK.mkdir(parents=True, exist_ok=True)
-    workers = os.cpu_count() or 1
+    workers = len(os.sched_getaffinity(0))
 
     # Group the named cocotb tests by pytest node, where an empty name stands for the whole node
     nodes = {}
