@@ -28,7 +28,9 @@ if shutil.which("ccache") and "OBJCACHE" not in os.environ:
     os.environ["OBJCACHE"] = "ccache"
     os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
-    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    os.environ.setdefault(
+        "CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    )
 
 
 def model_dir(toplevel, build, sources, parameters, defines, build_args):
@@ -97,7 +99,7 @@ def run(
         build_args += ["--coverage-line", "--coverage-user"]
 
     # Build the model, or reuse the one another test built
-    build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args[2 * len(file_lists):] + OPTIMIZE)
+    build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args + OPTIMIZE)
     print(f"apl_sim: building {name} ({build} build) in {build_dir}", flush=True)
     runner = get_runner("verilator")
     build_model(

@@ -90,7 +90,8 @@ def baseline(node, testcases):
     code = pytest(ROOT, node, testcases, log, timeout=TIMEOUT_SECONDS)
     seconds = time.monotonic() - start
     names = ", ".join(testcases) or "every test"
-    print(f"mutants: baseline {node} ({names}) {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s", flush=True)
+    verdict = "passed" if code == 0 else "FAILED"
+    print(f"mutants: baseline {node} ({names}) {verdict} in {seconds:.0f} s", flush=True)
     return code == 0
 
 
