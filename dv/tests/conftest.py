@@ -3,15 +3,22 @@
 LARGE_BUILDS = ("default", "scale16")
 
 
-def weight(item):
-    """Rank of a test by its expected run time, longest first"""
-    path = item.path.as_posix()
-    large = any(build in item.name for build in LARGE_BUILDS)
-    return ("/top/test_top_" not in path, not large)
+def build_of(item):
+    return next((build for build in LARGE_BUILDS if build in item.name), "small")
 
 
-# Start the longest runs first, so that with few workers no long run is left to the end. Each
-# worker takes two neighbouring tests at the start, so the tests of one model stay together and
-# the next worker starts on another model instead of waiting for the first one's build.
+# Start the longest runs first, so that with few workers no long run is left to the end. A worker
+# takes two neighbouring tests at the start, so the first two top-level tests of each build stay
+# together and share one model build. A third one waits until the large unit tests are handed out,
+# because it would otherwise wait idle for the model that another worker is still building.
 def pytest_collection_modifyitems(items):
-    items.sort(key=weight)
+    seen = {}
+    ranks = {}
+    for item in items:
+        build = build_of(item)
+        if "/top/test_top_" in item.path.as_posix():
+            seen[build] = seen.get(build, 0) + 1
+            ranks[item.nodeid] = (0, build == "small") if seen[build] <= 2 else (2, False)
+        else:
+            ranks[item.nodeid] = (1 if build != "small" else 3, False)
+    items.sort(key=lambda item: ranks[item.nodeid])
