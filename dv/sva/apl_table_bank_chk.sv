@@ -50,6 +50,16 @@ module apl_table_bank_chk
   logic                                                   allocator_q;
   logic          [ TableAddrWidth-1:0]                    addr_q;
 
+  // Hold every check until a reset has been seen
+  // Random initial values can give a clock edge at time zero, before the testbench drives rst_n.
+  bit                                                     reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   assign slot_used     = slot_read || slot_commit;
   assign grant         = req_valid && req_ready;
   assign sweep_access  = {init_write, scrub_read, scrub_write};
@@ -57,29 +67,29 @@ module apl_table_bank_chk
   assign inject_open   = inject_valid && inject_owned && !inject_done;
 
   // Keep the slot exclusive
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_read && slot_commit))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(slot_read && slot_commit))
   else $error("bank %0d: lookup read and commit in one cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_used |-> !grant)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_used |-> !grant)
   else $error("bank %0d: maintenance grant in a used slot", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !req_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !init_done |-> !req_ready)
   else $error("bank %0d: maintenance ready before init is done", TABLE_ID);
 
   assert property (@(posedge clk) !rst_n |-> !req_ready)
   else $error("bank %0d: maintenance ready in reset", TABLE_ID);
 
   // Commit only a staged word
-  assert property (@(posedge clk) disable iff (!rst_n) slot_commit |-> staged)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |-> staged)
   else $error("bank %0d: commit with nothing staged", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant && req_op == MaintStage |-> !staged)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grant && req_op == MaintStage |-> !staged)
   else $error("bank %0d: stage while a word is staged", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) commit_done == slot_commit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == slot_commit)
   else $error("bank %0d: commit_done not in the commit cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_commit |=> !staged)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |=> !staged)
   else $error("bank %0d: staged still set after the commit", TABLE_ID);
 
   // Delay each grant to its response cycle
@@ -94,32 +104,34 @@ module apl_table_bank_chk
   end
 
   // Answer every grant at the fixed latency
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == grant_delay[BankReadLatency-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid == grant_delay[BankReadLatency-1])
   else $error("bank %0d: response not %0d cycles after its grant", TABLE_ID, BankReadLatency);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rsp_valid |-> rsp_tag == tag_delay[BankReadLatency-1] &&
       rsp_op == op_delay[BankReadLatency-1])
   else $error("bank %0d: response tag or op differs from its request", TABLE_ID);
 
   // Keep the sweep out of used cycles
-  assert property (@(posedge clk) disable iff (!rst_n) |sweep_access |-> !slot_used && !grant)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) |sweep_access |-> !slot_used && !grant)
   else $error("bank %0d: sweep access in a used cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sweep_access))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(sweep_access))
   else $error("bank %0d: two sweep accesses in one cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) init_done |=> init_done)
   else $error("bank %0d: init_done dropped", TABLE_ID);
 
   // Keep injection out of used cycles and away from the sweep
-  assert property (@(posedge clk) disable iff (!rst_n) |inject_access |-> !slot_used && !grant)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) |inject_access |-> !slot_used && !grant)
   else $error("bank %0d: injection access in a used cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sweep_access, inject_access}))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      {sweep_access, inject_access}
+  ))
   else $error("bank %0d: injection and sweep access in one cycle", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) |inject_access |-> init_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) |inject_access |-> init_done)
   else $error("bank %0d: injection access before init is done", TABLE_ID);
 
   // Hold the request to this bank until done
@@ -131,22 +143,22 @@ module apl_table_bank_chk
     addr_q       <= inject_addr;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) inject_open |=> inject_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_open |=> inject_valid)
   else $error("bank %0d: injection request dropped before done", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       inject_open |=> inject_flip_count == flip_count_q && inject_lane == lane_q &&
       inject_table == table_q && inject_allocator == allocator_q && inject_addr == addr_q)
   else $error("bank %0d: injection request changed before done", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) inject_done |=> !inject_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_done |=> !inject_valid)
   else $error("bank %0d: injection request still valid after done", TABLE_ID);
 
   // Answer once, and skip only in the done cycle
-  assert property (@(posedge clk) disable iff (!rst_n) inject_done |-> inject_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_done |-> inject_valid)
   else $error("bank %0d: injection done without a request", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) inject_skipped |-> inject_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_skipped |-> inject_done)
   else $error("bank %0d: injection skipped outside the done cycle", TABLE_ID);
 
   // Report done right after the write-back, or skipped without one
@@ -158,7 +170,7 @@ module apl_table_bank_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) wrote_q == (inject_done && !inject_skipped))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wrote_q == (inject_done && !inject_skipped))
   else $error("bank %0d: injection done does not follow its write-back", TABLE_ID);
 
 endmodule
