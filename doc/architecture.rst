@@ -243,16 +243,10 @@ its group count), and the small build sets each parameter near the low end of it
      - 512
      - 64
      - 33
-   * - Node banks 1 and 2
-     - 3, 4
+   * - Node banks 1 to 4
+     - 3 to 6
      - 16,384 each
      - 1,024 each
-     - 64 each
-     - 66
-   * - Node banks 3 and 4
-     - 5, 6
-     - 32,768 each
-     - 2,048 each
      - 64 each
      - 66
    * - Node bank 5
@@ -263,12 +257,24 @@ its group count), and the small build sets each parameter near the low end of it
      - 66
    * - Node bank 6
      - 8
-     - 65,536
-     - 4,096
+     - 32,768
+     - 2,048
      - 64
      - 66
-   * - Node banks 7 to 14
-     - 9 to 16
+   * - Node banks 7 to 10
+     - 9 to 12
+     - 16,384 each
+     - 1,024 each
+     - 64 each
+     - 66
+   * - Node bank 11
+     - 13
+     - 32,768
+     - 2,048
+     - 64
+     - 66
+   * - Node banks 12 to 14
+     - 14 to 16
      - 16,384 each
      - 1,024 each
      - 64 each
@@ -337,6 +343,62 @@ its group count), and the small build sets each parameter near the low end of it
 The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
 build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
 fragmentation can never stop a group of either size from being created.
+
+Node bank sizing
+~~~~~~~~~~~~~~~~
+
+The node bank and result table depths of the default build are 16 times those of the 1/16-scale
+build, and those were set from the generated data-center mix that the capacity test inserts (8,192
+IPv4 and 2,048 IPv6 prefixes of /64 and shorter in four VRFs). The demand of a bank is the sum of
+the mix's arrays in that bank, each rounded up to its buddy block, plus the reserve and one block
+of the largest class for the path that an update has in flight. Each depth is the smallest power
+of two that is at least 1.4 times the demand, and no node bank is smaller than 1,024 words at 1/16
+scale, so that a mix with more first bytes or more /32 blocks still finds room. The node banks
+hold 23,552 words at 1/16 scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bank at 1/16 scale
+     - Mix arrays (words)
+     - Demand (words)
+     - Depth
+   * - Node banks 1 to 3
+     - 43, 86, 42
+     - 75, 118, 74
+     - 1,024 each
+   * - Node bank 4
+     - 488
+     - 520
+     - 1,024
+   * - Node bank 5
+     - 5,497
+     - 5,529
+     - 8,192
+   * - Node bank 6
+     - 928
+     - 960
+     - 2,048
+   * - Node banks 7 to 10
+     - 10, 10, 56, 102
+     - 42, 42, 88, 134
+     - 1,024 each
+   * - Node bank 11
+     - 1,152
+     - 1,184
+     - 2,048
+   * - Node banks 12 to 14
+     - 455, 551, 659
+     - 487, 583, 691
+     - 1,024 each
+   * - Result table
+     - 10,741
+     - 10,805
+     - 16,384
+
+Every IPv6 /48 of the mix takes its own node in bank 11, and the /48s are numbered in runs, so
+most of their arrays have 16 nodes. This makes bank 11 the largest of the IPv6 banks.
 
 Word formats
 ~~~~~~~~~~~~

@@ -117,10 +117,12 @@ class Geometry:
 BUILDS = {
     "small": Geometry(2, (64,) * 14, 512),
     "scale16": Geometry(
-        16, (1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, 16384
+        16, (1024, 1024, 1024, 1024, 8192, 2048, 1024, 1024, 1024, 1024, 2048, 1024, 1024, 1024), 16384
     ),
     "default": Geometry(
-        256, (16384, 16384, 32768, 32768, 131072, 65536) + (16384,) * 8, 262144
+        256,
+        (16384, 16384, 16384, 16384, 131072, 32768, 16384, 16384, 16384, 16384, 32768, 16384, 16384, 16384),
+        262144,
     ),
 }
 
@@ -163,11 +165,13 @@ class TrieImage:
     words: dict = field(default_factory=dict)
     used: dict = field(default_factory=dict)
     paths: dict = field(default_factory=dict)
+    buddy_words: dict = field(default_factory=dict)
 
     def __post_init__(self):
         for table in self.tables():
             self.words.setdefault(table, {})
             self.used.setdefault(table, 0)
+            self.buddy_words.setdefault(table, 0)
 
     @staticmethod
     def tables():
@@ -181,6 +185,8 @@ class TrieImage:
         if base + count > self.geometry.depth(table):
             raise TableFull(f"table {table} needs {base + count} words, has {self.geometry.depth(table)}")
         self.used[table] = base + count
+        # Count the words a buddy allocator would hand out for the same array
+        self.buddy_words[table] += 1 << (count - 1).bit_length()
         return base
 
     def place(self, table, address, word, vrf, family, path, length):

@@ -7,15 +7,12 @@ import cocotb
 from cocotb.triggers import Event
 
 import apl_model as model
+import trie_image as trie
 from apl_model import IPV4, IPV6
 
-# Node bank depths, result depth and ECMP group count of each build
-NODE_DEPTHS = {
-    "default": (16384, 16384, 32768, 32768, 131072, 65536) + (16384,) * 8,
-    "scale16": (1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8,
-    "small": (64,) * 14,
-}
-RESULT_DEPTHS = {"default": 262144, "scale16": 16384, "small": 512}
+# Node bank depths and result depth of each build
+NODE_DEPTHS = {name: geometry.node_depth for name, geometry in trie.BUILDS.items()}
+RESULT_DEPTHS = {name: geometry.result_depth for name, geometry in trie.BUILDS.items()}
 
 ALLOCATORS = 16
 SIZE_CLASSES = 6

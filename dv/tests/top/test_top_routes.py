@@ -19,6 +19,7 @@ import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
+import trie_image as trie  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
 from route_commands import delete, fence, insert, next_hop, replace  # noqa: E402
@@ -26,6 +27,9 @@ from route_commands import delete, fence, insert, next_hop, replace  # noqa: E40
 SEED = 7321
 ROUTE_CHANGE_BUDGET = 1800
 CAPACITY_TARGET = {IPV4: 8192, IPV6: 2048}
+
+# Depth over demand that the 1/16-scale banks keep for the data-center mix
+DEMAND_MARGIN = 1.4
 
 # A /64 tail shared by the fill routes, so that a walk through a reused node ends on a route
 FILL_TAIL = 0x5A_C3C3_0F0F_9669
@@ -780,3 +784,26 @@ def test_dc_prefix_mix():
         assert max(set(lengths), key=lengths.count) == peak
     for vrf, family, prefix, length, _, _ in routes:
         assert prefix == stimulus.top_bits(family, prefix, length)
+
+
+def test_dc_prefix_mix_demand():
+    """Every 1/16-scale node bank and the result table hold the data-center mix with margin.
+
+    The demand of a table is the mix's arrays at their buddy block sizes, plus the reserve and one
+    block of the largest class for the path in flight."""
+    geometry = trie.BUILDS["scale16"]
+    prefixes = {}
+    for vrf, family, prefix, length, _, _ in dc_prefix_mix.generate(geometry.vrf_count):
+        prefixes.setdefault((vrf, family), {})[(prefix, length)] = 1
+    image = trie.build_image(prefixes, geometry)
+    tables = [(f"node bank {stage}", trie.node_table(stage), 16) for stage in range(1, trie.STAGES + 1)]
+    tables.append(("result table", trie.TABLE_RESULT, 32))
+    short = []
+    for name, table, largest in tables:
+        arrays = image.buddy_words[table]
+        demand = arrays + 2 * largest
+        depth = geometry.depth(table)
+        print(f"dc mix demand: {name}: arrays {arrays}, demand {demand}, depth {depth} ({depth / demand:.2f}x)")
+        if depth < DEMAND_MARGIN * demand:
+            short.append(name)
+    assert not short, f"below {DEMAND_MARGIN} times the mix's demand: {', '.join(short)}"
