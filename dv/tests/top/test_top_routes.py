@@ -8,6 +8,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
+sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 
 import cocotb  # noqa: E402
 import pytest  # noqa: E402
@@ -18,6 +19,7 @@ import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
 import route_commands as commands  # noqa: E402
+import route_fill  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
 import trie_image as trie  # noqa: E402
 from apl_env import AplTest  # noqa: E402
@@ -807,3 +809,30 @@ def test_dc_prefix_mix_demand():
         if depth < DEMAND_MARGIN * demand:
             short.append(name)
     assert not short, f"below {DEMAND_MARGIN} times the mix's demand: {', '.join(short)}"
+
+
+@pytest.mark.parametrize(
+    "node_depth, reaches",
+    [
+        (trie.BUILDS["scale16"].node_depth, True),
+        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, False),
+    ],
+)
+def test_dc_prefix_mix_fill(node_depth, reaches):
+    """Replay of the mix through buddy models of the allocators, in the capacity test's order.
+
+    The second case, with bank 11 at 1,024 words, must run out in bank 11 as the capacity test on
+    the build with those depths did."""
+    geometry = trie.BUILDS["scale16"]
+    geometry = trie.Geometry(geometry.vrf_count, tuple(node_depth), geometry.result_depth)
+    fill = route_fill.TrieFill(geometry)
+    inserted, refused = fill.replay(dc_prefix_mix.generate(geometry.vrf_count))
+    print(f"dc mix fill: {inserted[IPV4]} IPv4 and {inserted[IPV6]} IPv6 in, refused {refused}")
+    for allocator, depth in list(enumerate(node_depth, 1)) + [(route_fill.RESULTS, geometry.result_depth)]:
+        used = fill.words_in_use(allocator)
+        print(f"dc mix fill: allocator {allocator}: {used} of {depth} words in use")
+    if reaches:
+        assert refused is None and inserted[IPV4] == CAPACITY_TARGET[IPV4]
+        assert inserted[IPV6] == CAPACITY_TARGET[IPV6]
+    else:
+        assert refused is not None and refused[-1] == 11

@@ -1,0 +1,101 @@
+"""Route inserts replayed through buddy models of the node and result allocators"""
+
+from collections import defaultdict
+
+import trie_image as trie
+from buddy_model import OK, BuddyModel
+
+NODE_ORDERS = 4
+RESULT_ORDERS = 5
+RESULTS = "result"
+
+
+def size_class(count):
+    return (count - 1).bit_length()
+
+
+class TrieFill:
+    """Tracks the bitmaps of every trie node and reallocates each array whose size an insert
+    changes, new block first and old block freed after, as copy-on-write does"""
+
+    def __init__(self, geometry):
+        self.geometry = geometry
+        self.allocators = {
+            stage: BuddyModel(depth, 0, NODE_ORDERS) for stage, depth in enumerate(geometry.node_depth, 1)
+        }
+        self.allocators[RESULTS] = BuddyModel(geometry.result_depth, 0, RESULT_ORDERS)
+        self.internal = defaultdict(set)
+        self.children = defaultdict(set)
+        self.blocks = {}
+
+    def insert(self, vrf, family, prefix, length):
+        """Place one new prefix; returns None, or the allocator that refused a block"""
+        self.marked = []
+        changes = self._changes(vrf, family, trie.walk_key(family, prefix), length)
+        granted = []
+        for array, count, allocator in changes:
+            status, addr, _, _ = self.allocators[allocator].allocate(size_class(count), False, False)
+            if status != OK:
+                for _, new_addr, new_count, owner in granted:
+                    self.allocators[owner].release(new_addr, size_class(new_count))
+                self._undo()
+                return allocator
+            granted.append((array, addr, count, allocator))
+        for array, addr, count, allocator in granted:
+            old = self.blocks.get(array)
+            if old is not None:
+                self.allocators[allocator].release(old[0], size_class(old[1]))
+            self.blocks[array] = (addr, count)
+        return None
+
+    def words_in_use(self, allocator):
+        model = self.allocators[allocator]
+        free = sum(count << order for order, count in enumerate(model.counts))
+        return model.units - free
+
+    def _changes(self, vrf, family, key, length):
+        """Arrays that the insert resizes or creates, as (array, entries, allocator)"""
+        if length < 2 * trie.STRIDE:
+            short = length >= trie.STRIDE
+            node = (vrf, family, "short", trie.nibble(key, 0) if short else None)
+            level = length - trie.STRIDE if short else length
+            self._mark(self.internal[node], trie.internal_position(level, trie.nibble(key, int(short))))
+            return [(("results", node), len(self.internal[node]), RESULTS)]
+        path = (vrf, family, key >> (trie.KEY_BITS - 8))
+        changes = [] if ("root", path) in self.blocks else [(("root", path), 1, 1)]
+        stage = 1
+        while True:
+            first = trie.STRIDE * stage + trie.STRIDE
+            value = trie.nibble(key, stage + 1)
+            last = stage == trie.LAST_STAGE[family]
+            if length < first + trie.STRIDE or last:
+                if length < first + trie.STRIDE:
+                    self._mark(self.internal[path], trie.internal_position(length - first, value))
+                else:
+                    self._mark(self.children[path], value)
+                results = len(self.internal[path]) + (len(self.children[path]) if last else 0)
+                return changes + [(("results", path), results, RESULTS)]
+            if value not in self.children[path]:
+                self._mark(self.children[path], value)
+                changes.append((("children", path), len(self.children[path]), stage + 1))
+            path = path + (value,)
+            stage += 1
+
+    def _mark(self, bits, value):
+        if value not in bits:
+            bits.add(value)
+            self.marked.append((bits, value))
+
+    def _undo(self):
+        for bits, value in self.marked:
+            bits.discard(value)
+
+    def replay(self, routes):
+        """Insert routes in order until the first refusal; returns (inserted per family, refusal)"""
+        inserted = defaultdict(int)
+        for vrf, family, prefix, length, _, _ in routes:
+            refused = self.insert(vrf, family, prefix, length)
+            if refused is not None:
+                return inserted, (vrf, family, prefix, length, refused)
+            inserted[family] += 1
+        return inserted, None
