@@ -1,6 +1,6 @@
 # Antipolo-LPM checks
 
-BUILDS := default scale16 small
+BUILDS := default scale16 small min max
 NPROC := $(shell nproc)
 PYTHON ?= python3
 SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)

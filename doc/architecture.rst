@@ -400,6 +400,57 @@ hold 23,552 words at 1/16 scale.
 Every IPv6 /48 of the mix takes its own node in bank 11, and the /48s are numbered in runs, so
 most of their arrays have 16 nodes. This makes bank 11 the largest of the IPv6 banks.
 
+Build parameters
+~~~~~~~~~~~~~~~~
+
+A file list picks a preset with one define (``APL_BUILD_SMALL``, ``APL_BUILD_SCALE16``, or none for
+the default build). You can override any parameter of the preset with a define of your own, in the
+file list or on the tool command line. Each override must be given to every tool that reads the
+sources, and the ``BUILD_`` registers report the values that were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Define
+     - Parameter
+     - Range
+   * - ``APL_VRF_COUNT``
+     - VRF count
+     - 1 to 1,024
+   * - ``APL_NODE_DEPTH``
+     - depth of every node bank
+     - power of two, 32 to 131,072
+   * - ``APL_NODE_DEPTH_1`` to ``APL_NODE_DEPTH_14``
+     - depth of one node bank, ahead of ``APL_NODE_DEPTH``
+     - power of two, 32 to 131,072
+   * - ``APL_ACL_GROUPS``
+     - ACL group count
+     - 2 to 8
+   * - ``APL_ECMP_MAX_BUCKETS``
+     - buckets of the largest ECMP group
+     - 64 or 256
+   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_NEXT_HOP_DEPTH``, ``APL_ECMP_GROUPS``,
+       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
+     - the other depths in the table above
+     - power of two, built only at the preset values
+
+A node bank needs at least two blocks of 16 nodes, one of which is the reserve. With 1,024 VRFs
+every value of the request's VRF field is a valid VRF, so no lookup or command gets the bad-VRF
+outcome. Two builds sit at the ends of the ranges and run in lint, elaboration and a short
+top-level test. Both start from the small preset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Build
+     - Overrides
+   * - ``min`` (``rtl/apl_min.f``)
+     - 1 VRF, every node bank 32 deep (ACL groups 2 and 64 ECMP buckets come from the preset)
+   * - ``max`` (``rtl/apl_max.f``)
+     - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
+
 Word formats
 ~~~~~~~~~~~~
 

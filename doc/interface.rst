@@ -229,7 +229,8 @@ are zero and the overflow array and stash are empty.
        init is done
    * - ``s_axis_req``
      - ``s_axis_req_tready`` is first high in cycle D + 1, where D is the depth of the deepest table
-       RAM (262,144 in the default build, 16,384 at 1/16 scale, 1,024 in the small build).
+       RAM (262,144 in the default build, 16,384 at 1/16 scale, 1,024 in the small build, and
+       524,288 for the root block of any build with 1,024 VRFs).
        ``STATUS.INIT_DONE`` reads 1 from the same cycle
    * - ``m_axis_res``
      - ``m_axis_res_tvalid`` stays low until the first result
@@ -1075,6 +1076,12 @@ Registers
 
 The AXI4-Lite registers are 32 bits wide. Undefined addresses read as zero and ignore writes.
 Writes honour ``s_axil_wstrb``. Every response is OKAY.
+
+The ``BUILD_`` registers read the parameters of the build, after any integrator override (see
+Build parameters in :doc:`architecture`). Software should size its tables from them rather than
+from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 to 8,
+``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, and each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
+131,072.
 
 .. list-table::
    :header-rows: 1

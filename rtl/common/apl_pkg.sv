@@ -2,10 +2,10 @@
 
 package apl_pkg;
 
-  // Build selection
+  // Build presets
 `ifdef APL_BUILD_SMALL
-  localparam int unsigned VrfCount = 2;
-  localparam int unsigned NodeDepth[1:14] = '{
+  localparam int unsigned PresetVrfCount = 2;
+  localparam int unsigned PresetNodeDepth[1:14] = '{
       64,
       64,
       64,
@@ -21,18 +21,18 @@ package apl_pkg;
       64,
       64
   };
-  localparam int unsigned ResultDepth = 512;
-  localparam int unsigned HostBuckets = 16;
-  localparam int unsigned NextHopDepth = 256;
-  localparam int unsigned EcmpGroups = 16;
-  localparam int unsigned EcmpMaxBuckets = 64;
-  localparam int unsigned AclGroups = 2;
-  localparam int unsigned AclBuckets = 8;
-  localparam int unsigned AclRules = 64;
-  localparam int unsigned AclOverflow = 8;
+  localparam int unsigned PresetResultDepth = 512;
+  localparam int unsigned PresetHostBuckets = 16;
+  localparam int unsigned PresetNextHopDepth = 256;
+  localparam int unsigned PresetEcmpGroups = 16;
+  localparam int unsigned PresetEcmpMaxBuckets = 64;
+  localparam int unsigned PresetAclGroups = 2;
+  localparam int unsigned PresetAclBuckets = 8;
+  localparam int unsigned PresetAclRules = 64;
+  localparam int unsigned PresetAclOverflow = 8;
 `elsif APL_BUILD_SCALE16
-  localparam int unsigned VrfCount = 16;
-  localparam int unsigned NodeDepth[1:14] = '{
+  localparam int unsigned PresetVrfCount = 16;
+  localparam int unsigned PresetNodeDepth[1:14] = '{
       1024,
       1024,
       1024,
@@ -48,18 +48,18 @@ package apl_pkg;
       1024,
       1024
   };
-  localparam int unsigned ResultDepth = 16384;
-  localparam int unsigned HostBuckets = 128;
-  localparam int unsigned NextHopDepth = 4096;
-  localparam int unsigned EcmpGroups = 256;
-  localparam int unsigned EcmpMaxBuckets = 256;
-  localparam int unsigned AclGroups = 8;
-  localparam int unsigned AclBuckets = 32;
-  localparam int unsigned AclRules = 512;
-  localparam int unsigned AclOverflow = 8;
+  localparam int unsigned PresetResultDepth = 16384;
+  localparam int unsigned PresetHostBuckets = 128;
+  localparam int unsigned PresetNextHopDepth = 4096;
+  localparam int unsigned PresetEcmpGroups = 256;
+  localparam int unsigned PresetEcmpMaxBuckets = 256;
+  localparam int unsigned PresetAclGroups = 8;
+  localparam int unsigned PresetAclBuckets = 32;
+  localparam int unsigned PresetAclRules = 512;
+  localparam int unsigned PresetAclOverflow = 8;
 `else
-  localparam int unsigned VrfCount = 256;
-  localparam int unsigned NodeDepth[1:14] = '{
+  localparam int unsigned PresetVrfCount = 256;
+  localparam int unsigned PresetNodeDepth[1:14] = '{
       16384,
       16384,
       16384,
@@ -75,15 +75,160 @@ package apl_pkg;
       16384,
       16384
   };
-  localparam int unsigned ResultDepth = 262144;
-  localparam int unsigned HostBuckets = 2048;
-  localparam int unsigned NextHopDepth = 65536;
-  localparam int unsigned EcmpGroups = 4096;
-  localparam int unsigned EcmpMaxBuckets = 256;
-  localparam int unsigned AclGroups = 8;
-  localparam int unsigned AclBuckets = 512;
-  localparam int unsigned AclRules = 8192;
-  localparam int unsigned AclOverflow = 128;
+  localparam int unsigned PresetResultDepth = 262144;
+  localparam int unsigned PresetHostBuckets = 2048;
+  localparam int unsigned PresetNextHopDepth = 65536;
+  localparam int unsigned PresetEcmpGroups = 4096;
+  localparam int unsigned PresetEcmpMaxBuckets = 256;
+  localparam int unsigned PresetAclGroups = 8;
+  localparam int unsigned PresetAclBuckets = 512;
+  localparam int unsigned PresetAclRules = 8192;
+  localparam int unsigned PresetAclOverflow = 128;
+`endif
+
+  // Integrator overrides
+`ifdef APL_VRF_COUNT
+  localparam int unsigned VrfCount = `APL_VRF_COUNT;
+`else
+  localparam int unsigned VrfCount = PresetVrfCount;
+`endif
+
+`ifdef APL_NODE_DEPTH
+  localparam int unsigned CommonNodeDepth = `APL_NODE_DEPTH;
+`else
+  localparam int unsigned CommonNodeDepth = 0;
+`endif
+
+  function automatic int unsigned node_depth_of(input int unsigned stage);
+    case (stage)
+`ifdef APL_NODE_DEPTH_1
+      1: return `APL_NODE_DEPTH_1;
+`endif
+
+`ifdef APL_NODE_DEPTH_2
+      2: return `APL_NODE_DEPTH_2;
+`endif
+
+`ifdef APL_NODE_DEPTH_3
+      3: return `APL_NODE_DEPTH_3;
+`endif
+
+`ifdef APL_NODE_DEPTH_4
+      4: return `APL_NODE_DEPTH_4;
+`endif
+
+`ifdef APL_NODE_DEPTH_5
+      5: return `APL_NODE_DEPTH_5;
+`endif
+
+`ifdef APL_NODE_DEPTH_6
+      6: return `APL_NODE_DEPTH_6;
+`endif
+
+`ifdef APL_NODE_DEPTH_7
+      7: return `APL_NODE_DEPTH_7;
+`endif
+
+`ifdef APL_NODE_DEPTH_8
+      8: return `APL_NODE_DEPTH_8;
+`endif
+
+`ifdef APL_NODE_DEPTH_9
+      9: return `APL_NODE_DEPTH_9;
+`endif
+
+`ifdef APL_NODE_DEPTH_10
+      10: return `APL_NODE_DEPTH_10;
+`endif
+
+`ifdef APL_NODE_DEPTH_11
+      11: return `APL_NODE_DEPTH_11;
+`endif
+
+`ifdef APL_NODE_DEPTH_12
+      12: return `APL_NODE_DEPTH_12;
+`endif
+
+`ifdef APL_NODE_DEPTH_13
+      13: return `APL_NODE_DEPTH_13;
+`endif
+
+`ifdef APL_NODE_DEPTH_14
+      14: return `APL_NODE_DEPTH_14;
+`endif
+      default: return (CommonNodeDepth != 0) ? CommonNodeDepth : PresetNodeDepth[stage];
+    endcase
+  endfunction
+
+  localparam int unsigned NodeDepth[1:14] = '{
+      node_depth_of(1),
+      node_depth_of(2),
+      node_depth_of(3),
+      node_depth_of(4),
+      node_depth_of(5),
+      node_depth_of(6),
+      node_depth_of(7),
+      node_depth_of(8),
+      node_depth_of(9),
+      node_depth_of(10),
+      node_depth_of(11),
+      node_depth_of(12),
+      node_depth_of(13),
+      node_depth_of(14)
+  };
+
+`ifdef APL_RESULT_DEPTH
+  localparam int unsigned ResultDepth = `APL_RESULT_DEPTH;
+`else
+  localparam int unsigned ResultDepth = PresetResultDepth;
+`endif
+
+`ifdef APL_HOST_BUCKETS
+  localparam int unsigned HostBuckets = `APL_HOST_BUCKETS;
+`else
+  localparam int unsigned HostBuckets = PresetHostBuckets;
+`endif
+
+`ifdef APL_NEXT_HOP_DEPTH
+  localparam int unsigned NextHopDepth = `APL_NEXT_HOP_DEPTH;
+`else
+  localparam int unsigned NextHopDepth = PresetNextHopDepth;
+`endif
+
+`ifdef APL_ECMP_GROUPS
+  localparam int unsigned EcmpGroups = `APL_ECMP_GROUPS;
+`else
+  localparam int unsigned EcmpGroups = PresetEcmpGroups;
+`endif
+
+`ifdef APL_ECMP_MAX_BUCKETS
+  localparam int unsigned EcmpMaxBuckets = `APL_ECMP_MAX_BUCKETS;
+`else
+  localparam int unsigned EcmpMaxBuckets = PresetEcmpMaxBuckets;
+`endif
+
+`ifdef APL_ACL_GROUPS
+  localparam int unsigned AclGroups = `APL_ACL_GROUPS;
+`else
+  localparam int unsigned AclGroups = PresetAclGroups;
+`endif
+
+`ifdef APL_ACL_BUCKETS
+  localparam int unsigned AclBuckets = `APL_ACL_BUCKETS;
+`else
+  localparam int unsigned AclBuckets = PresetAclBuckets;
+`endif
+
+`ifdef APL_ACL_RULES
+  localparam int unsigned AclRules = `APL_ACL_RULES;
+`else
+  localparam int unsigned AclRules = PresetAclRules;
+`endif
+
+`ifdef APL_ACL_OVERFLOW
+  localparam int unsigned AclOverflow = `APL_ACL_OVERFLOW;
+`else
+  localparam int unsigned AclOverflow = PresetAclOverflow;
 `endif
 
   // Helpers

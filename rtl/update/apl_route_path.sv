@@ -124,13 +124,13 @@ module apl_route_path
       case (command.target)
         TargetShortA: begin
           path_bank <= BankIdWidth'(BankShortA);
-          path_addr[ShortAAddrWidth-1:0] <= {command.vrf, command.family};
+          path_addr[ShortAAddrWidth-1:0] <= ShortAAddrWidth'({command.vrf, command.family});
         end
         TargetShortB: begin
           path_bank <= BankIdWidth'(BankShortB);
-          path_addr[ShortBAddrWidth-1:0] <= {
+          path_addr[ShortBAddrWidth-1:0] <= ShortBAddrWidth'({
             command.vrf, command.family, route_nibble(command.key, 0)
-          };
+          });
         end
         TargetWord: begin
           path_bank <= command.audit_bank;
@@ -138,9 +138,9 @@ module apl_route_path
         end
         default: begin
           path_bank <= BankIdWidth'(BankRoot);
-          path_addr[RootAddrWidth-1:0] <= {
+          path_addr[RootAddrWidth-1:0] <= RootAddrWidth'({
             command.vrf, command.family, route_nibble(command.key, 0), route_nibble(command.key, 1)
-          };
+          });
         end
       endcase
     end

@@ -404,12 +404,12 @@ module apl_route_plan
           if (level == '0) begin
             commit_bank <= BankIdWidth'(BankRoot);
             commit_addr <= '0;
-            commit_addr[RootAddrWidth-1:0] <= {
+            commit_addr[RootAddrWidth-1:0] <= RootAddrWidth'({
               command.vrf,
               command.family,
               route_nibble(command.key, 0),
               route_nibble(command.key, 1)
-            };
+            });
           end else begin
             commit_bank <= node_bank(level);
             commit_addr <= from_node(level_stage_addr);
@@ -420,14 +420,14 @@ module apl_route_plan
             TargetShortA: begin
               commit_bank <= BankIdWidth'(BankShortA);
               commit_addr <= '0;
-              commit_addr[ShortAAddrWidth-1:0] <= {command.vrf, command.family};
+              commit_addr[ShortAAddrWidth-1:0] <= ShortAAddrWidth'({command.vrf, command.family});
             end
             TargetShortB: begin
               commit_bank <= BankIdWidth'(BankShortB);
               commit_addr <= '0;
-              commit_addr[ShortBAddrWidth-1:0] <= {
+              commit_addr[ShortBAddrWidth-1:0] <= ShortBAddrWidth'({
                 command.vrf, command.family, route_nibble(command.key, 0)
-              };
+              });
             end
             default: begin
               commit_bank <= node_bank(command.stage);

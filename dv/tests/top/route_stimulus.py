@@ -17,6 +17,7 @@ UNWRITTEN_HOP = 44
 FRESH_HOPS = range(100, 200)
 GROUP_MEMBERS = ((1, 2, 3), (4, 5, 6, 7, 8))
 ABSENT_GROUP = 2
+VRF_FIELD_VALUES = 1024
 
 # Cluster anchors per family, so that prefixes share nodes
 ANCHORS = {
@@ -161,8 +162,8 @@ class RouteTraffic:
     def __call__(self):
         rng = self.rng
         draw = rng.random()
-        if draw < self.bad_vrf:
-            vrf = rng.randrange(self.build.vrf_count, 1024)
+        if draw < self.bad_vrf and self.build.vrf_count < VRF_FIELD_VALUES:
+            vrf = rng.randrange(self.build.vrf_count, VRF_FIELD_VALUES)
             family = rng.choice(self.families)
             return request(rng, vrf, family, rng.getrandbits(model.ADDRESS_BITS[family]))
         if self.hot and draw < 0.45:
