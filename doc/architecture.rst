@@ -437,8 +437,9 @@ sources, and the ``BUILD_`` registers report the values that were built.
 
 A node bank needs at least two blocks of 16 nodes, one of which is the reserve. With 1,024 VRFs
 every value of the request's VRF field is a valid VRF, so no lookup or command gets the bad-VRF
-outcome. Two builds sit at the ends of the ranges and run in lint, elaboration and a short
-top-level test. Both start from the small preset.
+outcome. Two builds sit at the ends of the ranges. Both start from the small preset, and both run
+in lint, elaboration and a short top-level test (the max build's only with ``-m long``, because
+its init sweep lasts 524,288 cycles).
 
 .. list-table::
    :header-rows: 1

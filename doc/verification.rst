@@ -105,7 +105,7 @@ Top-level tests
        registers, routes of both families in the first and last VRF down to node bank 14, a group
        of the largest ECMP size (and a refused wide group where the largest is 64 buckets), a
        command for the VRF past the last, replaces and deletes under traffic, and free counts back
-       at their reset values
+       at their reset values (the max build is selected with ``-m long``)
 
 Mutants
 -------

@@ -19,7 +19,6 @@ from route_commands import delete, insert, replace  # noqa: E402
 from test_top_routes import RouteTest  # noqa: E402
 
 SEED = 2207
-RANGE_BUILDS = ("min", "max")
 GROUP = 3
 GROUP_MEMBERS = (1, 2, 3, 4, 5)
 
@@ -94,8 +93,12 @@ class BuildRangeTest(RouteTest):
         self.logger.info(f"build range: {len(expected)} BUILD_ registers read")
 
 
-@pytest.mark.parametrize("build", RANGE_BUILDS)
-def test_top_build_range(build):
+# Run the max build only when selected, because the testbench samples every cycle of its init
+# sweep over the 524,288-word root block.
+@pytest.mark.parametrize("build", ["min", pytest.param("max", marks=pytest.mark.long)])
+def test_top_build_range(build, request):
+    if build == "max" and "long" not in (request.config.getoption("markexpr") or ""):
+        pytest.skip("max build: init sweep of 524,288 cycles, select it with -m long")
     os.environ["APL_BUILD"] = build
     apl_sim.run(
         "apl_top",
