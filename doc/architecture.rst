@@ -243,16 +243,10 @@ its group count), and the small build sets each parameter near the low end of it
      - 512
      - 64
      - 33
-   * - Node banks 1 and 2
-     - 3, 4
+   * - Node banks 1 to 4
+     - 3 to 6
      - 16,384 each
      - 1,024 each
-     - 64 each
-     - 66
-   * - Node banks 3 and 4
-     - 5, 6
-     - 32,768 each
-     - 2,048 each
      - 64 each
      - 66
    * - Node bank 5
@@ -263,12 +257,24 @@ its group count), and the small build sets each parameter near the low end of it
      - 66
    * - Node bank 6
      - 8
-     - 65,536
-     - 4,096
+     - 32,768
+     - 2,048
      - 64
      - 66
-   * - Node banks 7 to 14
-     - 9 to 16
+   * - Node banks 7 to 10
+     - 9 to 12
+     - 16,384 each
+     - 1,024 each
+     - 64 each
+     - 66
+   * - Node bank 11
+     - 13
+     - 32,768
+     - 2,048
+     - 64
+     - 66
+   * - Node banks 12 to 14
+     - 14 to 16
      - 16,384 each
      - 1,024 each
      - 64 each
@@ -337,6 +343,114 @@ its group count), and the small build sets each parameter near the low end of it
 The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
 build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
 fragmentation can never stop a group of either size from being created.
+
+Node bank sizing
+~~~~~~~~~~~~~~~~
+
+The node bank and result table depths of the default build are 16 times those of the 1/16-scale
+build, and those were set from the generated data-center mix that the capacity test inserts (8,192
+IPv4 and 2,048 IPv6 prefixes of /64 and shorter in four VRFs). The demand of a bank is the sum of
+the mix's arrays in that bank, each rounded up to its buddy block, plus the reserve and one block
+of the largest class for the path that an update has in flight. Each depth is the smallest power
+of two that is at least 1.4 times the demand, and no node bank is smaller than 1,024 words at 1/16
+scale, so that a mix with more first bytes or more /32 blocks still finds room. The node banks
+hold 23,552 words at 1/16 scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bank at 1/16 scale
+     - Mix arrays (words)
+     - Demand (words)
+     - Depth
+   * - Node banks 1 to 3
+     - 43, 86, 42
+     - 75, 118, 74
+     - 1,024 each
+   * - Node bank 4
+     - 488
+     - 520
+     - 1,024
+   * - Node bank 5
+     - 5,497
+     - 5,529
+     - 8,192
+   * - Node bank 6
+     - 928
+     - 960
+     - 2,048
+   * - Node banks 7 to 10
+     - 10, 10, 56, 102
+     - 42, 42, 88, 134
+     - 1,024 each
+   * - Node bank 11
+     - 1,152
+     - 1,184
+     - 2,048
+   * - Node banks 12 to 14
+     - 455, 551, 659
+     - 487, 583, 691
+     - 1,024 each
+   * - Result table
+     - 10,741
+     - 10,805
+     - 16,384
+
+Every IPv6 /48 of the mix takes its own node in bank 11, and the /48s are numbered in runs, so
+most of their arrays have 16 nodes. This makes bank 11 the largest of the IPv6 banks.
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+A file list picks a preset with one define (``APL_BUILD_SMALL``, ``APL_BUILD_SCALE16``, or none for
+the default build). You can override any parameter of the preset with a define of your own, in the
+file list or on the tool command line. Each override must be given to every tool that reads the
+sources, and the ``BUILD_`` registers report the values that were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Define
+     - Parameter
+     - Range
+   * - ``APL_VRF_COUNT``
+     - VRF count
+     - 1 to 1,024
+   * - ``APL_NODE_DEPTH``
+     - depth of every node bank
+     - power of two, 32 to 131,072
+   * - ``APL_NODE_DEPTH_1`` to ``APL_NODE_DEPTH_14``
+     - depth of one node bank, ahead of ``APL_NODE_DEPTH``
+     - power of two, 32 to 131,072
+   * - ``APL_ACL_GROUPS``
+     - ACL group count
+     - 2 to 8
+   * - ``APL_ECMP_MAX_BUCKETS``
+     - buckets of the largest ECMP group
+     - 64 or 256
+   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_NEXT_HOP_DEPTH``, ``APL_ECMP_GROUPS``,
+       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
+     - the other depths in the table above
+     - power of two, built only at the preset values
+
+A node bank needs at least two blocks of 16 nodes, one of which is the reserve. With 1,024 VRFs
+every value of the request's VRF field is a valid VRF, so no lookup or command gets the bad-VRF
+outcome. Two builds sit at the ends of the ranges. Both start from the small preset, and both run
+in lint, elaboration and a short top-level test (the max build's only with ``-m long``, because
+its init sweep lasts 524,288 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Build
+     - Overrides
+   * - ``min`` (``rtl/apl_min.f``)
+     - 1 VRF, every node bank 32 deep (ACL groups 2 and 64 ECMP buckets come from the preset)
+   * - ``max`` (``rtl/apl_max.f``)
+     - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
 
 Word formats
 ~~~~~~~~~~~~

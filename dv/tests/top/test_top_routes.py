@@ -8,6 +8,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
+sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 
 import cocotb  # noqa: E402
 import pytest  # noqa: E402
@@ -18,7 +19,9 @@ import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
 import route_commands as commands  # noqa: E402
+import route_fill  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
+import trie_image as trie  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
 from route_commands import delete, fence, insert, next_hop, replace  # noqa: E402
@@ -26,6 +29,9 @@ from route_commands import delete, fence, insert, next_hop, replace  # noqa: E40
 SEED = 7321
 ROUTE_CHANGE_BUDGET = 1800
 CAPACITY_TARGET = {IPV4: 8192, IPV6: 2048}
+
+# Depth over demand that the 1/16-scale banks keep for the data-center mix
+DEMAND_MARGIN = 1.4
 
 # A /64 tail shared by the fill routes, so that a walk through a reused node ends on a route
 FILL_TAIL = 0x5A_C3C3_0F0F_9669
@@ -780,3 +786,53 @@ def test_dc_prefix_mix():
         assert max(set(lengths), key=lengths.count) == peak
     for vrf, family, prefix, length, _, _ in routes:
         assert prefix == stimulus.top_bits(family, prefix, length)
+
+
+def test_dc_prefix_mix_demand():
+    """Every 1/16-scale node bank and the result table hold the data-center mix with margin.
+
+    The demand of a table is the mix's arrays at their buddy block sizes, plus the reserve and one
+    block of the largest class for the path in flight."""
+    geometry = trie.BUILDS["scale16"]
+    prefixes = {}
+    for vrf, family, prefix, length, _, _ in dc_prefix_mix.generate(geometry.vrf_count):
+        prefixes.setdefault((vrf, family), {})[(prefix, length)] = 1
+    image = trie.build_image(prefixes, geometry)
+    tables = [(f"node bank {stage}", trie.node_table(stage), 16) for stage in range(1, trie.STAGES + 1)]
+    tables.append(("result table", trie.TABLE_RESULT, 32))
+    short = []
+    for name, table, largest in tables:
+        arrays = image.buddy_words[table]
+        demand = arrays + 2 * largest
+        depth = geometry.depth(table)
+        print(f"dc mix demand: {name}: arrays {arrays}, demand {demand}, depth {depth} ({depth / demand:.2f}x)")
+        if depth < DEMAND_MARGIN * demand:
+            short.append(name)
+    assert not short, f"below {DEMAND_MARGIN} times the mix's demand: {', '.join(short)}"
+
+
+@pytest.mark.parametrize(
+    "node_depth, reaches",
+    [
+        (trie.BUILDS["scale16"].node_depth, True),
+        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, False),
+    ],
+)
+def test_dc_prefix_mix_fill(node_depth, reaches):
+    """Replay of the mix through buddy models of the allocators, in the capacity test's order.
+
+    The second case, with bank 11 at 1,024 words, must run out in bank 11 as the capacity test on
+    the build with those depths did."""
+    geometry = trie.BUILDS["scale16"]
+    geometry = trie.Geometry(geometry.vrf_count, tuple(node_depth), geometry.result_depth)
+    fill = route_fill.TrieFill(geometry)
+    inserted, refused = fill.replay(dc_prefix_mix.generate(geometry.vrf_count))
+    print(f"dc mix fill: {inserted[IPV4]} IPv4 and {inserted[IPV6]} IPv6 in, refused {refused}")
+    for allocator, depth in list(enumerate(node_depth, 1)) + [(route_fill.RESULTS, geometry.result_depth)]:
+        used = fill.words_in_use(allocator)
+        print(f"dc mix fill: allocator {allocator}: {used} of {depth} words in use")
+    if reaches:
+        assert refused is None and inserted[IPV4] == CAPACITY_TARGET[IPV4]
+        assert inserted[IPV6] == CAPACITY_TARGET[IPV6]
+    else:
+        assert refused is not None and refused[-1] == 11
