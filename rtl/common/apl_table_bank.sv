@@ -6,7 +6,10 @@ module apl_table_bank
     parameter apl_table_t TABLE_ID = TableNone,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned DATA_W = 64,
-    parameter int unsigned LANE_W = 128
+    parameter int unsigned LANE_W = 128,
+    // Give lookups the corrected word in the cycle after the read, unregistered, so a wide bank
+    // can compare in that cycle instead of registering the whole word.
+    parameter bit EARLY_SLOT = 1'b0
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -99,6 +102,7 @@ module apl_table_bank
   logic              [MaintTagWidth-1:0] response_tag_p1;
   logic              [BankAddrWidth-1:0] read_addr_p1;
   logic                                  any_read_p1;
+  logic                                  hold_read;
 
   logic              [       DATA_W-1:0] corrected;
   logic              [        Lanes-1:0] lane_single;
@@ -107,8 +111,6 @@ module apl_table_bank
   logic                                  word_double;
 
   logic              [       DATA_W-1:0] read_data;
-  logic                                  lookup_single;
-  logic                                  lookup_double;
   logic                                  response_valid;
   apl_maint_op_e                         response_op;
   logic              [MaintTagWidth-1:0] response_tag;
@@ -339,22 +341,20 @@ module apl_table_bank
   assign word_single = |lane_single && !word_double;
 
   // Register corrected data and status
+  assign hold_read   = maint_read_p1 || scrub_read_p1 || (lookup_read_p1 && !EARLY_SLOT);
+
   always_ff @(posedge clk) begin
-    if (any_read_p1) read_data <= corrected;
+    if (hold_read) read_data <= corrected;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_single   <= 1'b0;
-      lookup_double   <= 1'b0;
       response_valid  <= 1'b0;
       scrub_result    <= 1'b0;
       scrub_corrected <= 1'b0;
       error_valid     <= 1'b0;
       error_double    <= 1'b0;
     end else begin
-      lookup_single   <= lookup_read_p1 && word_single;
-      lookup_double   <= lookup_read_p1 && word_double;
       response_valid  <= response_p1;
       scrub_result    <= scrub_read_p1;
       scrub_corrected <= scrub_read_p1 && word_single;
@@ -387,9 +387,29 @@ module apl_table_bank
   end
 
   // Drive the read ports
-  assign slot.data          = read_data;
-  assign slot.single_error  = lookup_single;
-  assign slot.double_error  = lookup_double;
+  if (EARLY_SLOT) begin : gen_early_slot
+    assign slot.data         = corrected;
+    assign slot.single_error = lookup_read_p1 && word_single;
+    assign slot.double_error = lookup_read_p1 && word_double;
+  end else begin : gen_late_slot
+    logic lookup_single;
+    logic lookup_double;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_single <= 1'b0;
+        lookup_double <= 1'b0;
+      end else begin
+        lookup_single <= lookup_read_p1 && word_single;
+        lookup_double <= lookup_read_p1 && word_double;
+      end
+    end
+
+    assign slot.data         = read_data;
+    assign slot.single_error = lookup_single;
+    assign slot.double_error = lookup_double;
+  end
+
   assign maint.rsp_valid    = response_valid;
   assign maint.rsp_op       = response_op;
   assign maint.rsp_tag      = response_tag;
