@@ -3,6 +3,7 @@ walk/apl_walk_pkg.sv
 update/apl_route_pkg.sv
 result/apl_result_pkg.sv
 ecmp/apl_ecmp_pkg.sv
+acl/apl_acl_pkg.sv
 common/apl_lookup_if.sv
 common/apl_maint_if.sv
 common/apl_entry_if.sv
@@ -59,6 +60,11 @@ ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
 ecmp/apl_ecmp_manager.sv
+acl/apl_acl_bucket_table.sv
+acl/apl_acl_group.sv
+acl/apl_acl_overflow.sv
+acl/apl_acl_priority.sv
+acl/apl_acl_lookup.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv
 ctrl/apl_axi_command.sv

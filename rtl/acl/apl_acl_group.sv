@@ -1,0 +1,129 @@
+// ACL group
+
+module apl_acl_group
+  import apl_pkg::*;
+  import apl_acl_pkg::*;
+#(
+    parameter int unsigned GROUP = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pattern, written only while the group holds no rule
+    input logic                   pattern_write,
+    input logic [AclKeyWidth-1:0] pattern_value,
+
+    // Hash in cycle 25, read in cycle 26, compare in cycle 27
+    input logic                   read,
+    input logic [            1:0] commit,
+    input logic [AclKeyWidth-1:0] hash_key,
+    input logic [AclKeyWidth-1:0] compare_key,
+
+    output apl_acl_candidate_t [AclSlots-1:0] table0_candidates,
+    output apl_acl_candidate_t [AclSlots-1:0] table1_candidates,
+    output logic                              ecc_error,
+
+           apl_maint_if.bank                             table0_maint,
+           apl_maint_if.bank                             table1_maint,
+           apl_inject_if.target                          inject,
+    input  logic                [ScrubIntervalWidth-1:0] scrub_interval,
+    output logic                [                   1:0] init_done,
+    output apl_bank_error_t     [                   1:0] error
+);
+
+  localparam apl_table_t Table0 = bucket_table(GROUP, 0);
+  localparam apl_table_t Table1 = bucket_table(GROUP, 1);
+
+  logic [       AclKeyWidth-1:0] pattern;
+  logic [       AclKeyWidth-1:0] masked_key;
+  logic [AclBucketAddrWidth-1:0] hash0;
+  logic [AclBucketAddrWidth-1:0] hash1;
+  logic [AclBucketAddrWidth-1:0] index0;
+  logic [AclBucketAddrWidth-1:0] index1;
+  logic [                   1:0] table_ecc;
+
+  apl_inject_if table_inject[2] ();
+
+  // Hold the mask pattern
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pattern <= '0;
+    end else if (pattern_write) begin
+      pattern <= pattern_value;
+    end
+  end
+
+  // Hash the masked key
+  assign masked_key = hash_key & pattern;
+
+  apl_crc #(
+      .DATA_W(AclKeyWidth),
+      .POLY  (Crc32Poly),
+      .OUT_W (AclBucketAddrWidth)
+  ) u_hash0 (
+      .data(masked_key),
+      .crc (hash0)
+  );
+
+  apl_crc #(
+      .DATA_W(AclKeyWidth),
+      .POLY  (Crc32cPoly),
+      .OUT_W (AclBucketAddrWidth)
+  ) u_hash1 (
+      .data(masked_key),
+      .crc (hash1)
+  );
+
+  always_ff @(posedge clk) begin
+    index0 <= hash0;
+    index1 <= hash1;
+  end
+
+  // Split the injection between the two tables
+  apl_inject_fanout #(
+      .TARGETS(2)
+  ) u_inject_fanout (
+      .upstream  (inject),
+      .downstream(table_inject)
+  );
+
+  // Read both bucket tables
+  apl_acl_bucket_table #(
+      .TABLE_ID(Table0)
+  ) u_table0 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read          (read),
+      .commit        (commit[0]),
+      .index         (index0),
+      .key           (compare_key),
+      .candidates    (table0_candidates),
+      .ecc_error     (table_ecc[0]),
+      .maint         (table0_maint),
+      .inject        (table_inject[0]),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done[0]),
+      .error         (error[0])
+  );
+
+  apl_acl_bucket_table #(
+      .TABLE_ID(Table1)
+  ) u_table1 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read          (read),
+      .commit        (commit[1]),
+      .index         (index1),
+      .key           (compare_key),
+      .candidates    (table1_candidates),
+      .ecc_error     (table_ecc[1]),
+      .maint         (table1_maint),
+      .inject        (table_inject[1]),
+      .scrub_interval(scrub_interval),
+      .init_done     (init_done[1]),
+      .error         (error[1])
+  );
+
+  assign ecc_error = |table_ecc;
+
+endmodule
