@@ -79,7 +79,7 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned BankEvents = WalkTables + 4;
+  localparam int unsigned BankEvents = WalkTables + 4 + apl_acl_pkg::AclBanks;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -87,7 +87,8 @@ module apl_top
   localparam int unsigned InjectWalk = 0;
   localparam int unsigned InjectResult = 1;
   localparam int unsigned InjectAllocators = 2;
-  localparam int unsigned InjectUnits = 3;
+  localparam int unsigned InjectAcl = 3;
+  localparam int unsigned InjectUnits = 4;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -154,16 +155,37 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
+  // ACL bank maintenance ports
+  apl_maint_if #(
+      .ADDR_W(apl_acl_pkg::AclBucketAddrWidth),
+      .DATA_W($bits(apl_acl_bucket_word_t))
+  ) acl_bucket_maint[apl_acl_pkg::AclTables] ();
+
+  apl_maint_if #(
+      .ADDR_W(apl_acl_pkg::AclRuleAddrWidth),
+      .DATA_W($bits(apl_rule_word_t))
+  ) rule_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(apl_acl_pkg::AclOverflowAddrWidth),
+      .DATA_W($bits(apl_acl_slot_t))
+  ) overflow_maint ();
+
+  logic pattern_write_valid;
+  logic [2:0] pattern_write_group;
+  logic [AclKeyWidth-1:0] pattern_write_value;
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The ACL units that take the key and the released rule IDs are not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The ACL engine that takes the released rule IDs is not built yet.
   logic rule_release_valid;
   logic [RuleIdWidth-1:0] rule_release_id;
   // verilator lint_on UNUSEDSIGNAL
@@ -178,6 +200,8 @@ module apl_top
   apl_bank_error_t group_error;
   apl_bank_error_t bucket_error;
   apl_bank_error_t next_hop_error;
+  logic acl_init_done;
+  apl_bank_error_t [apl_acl_pkg::AclBanks-1:0] acl_error;
   logic init_done;
   logic [Engines-1:0] engine_present;
   logic free_valid;
@@ -213,7 +237,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && alloc_init_done;
+          && next_hop_init_done && acl_init_done && alloc_init_done;
     end
   end
 
@@ -283,13 +307,29 @@ module apl_top
       .m_axis_res_tdata  (m_axis_res_tdata)
   );
 
-  // Answer host and ACL lookups as misses until those units exist
-  // A miss still applies the default ACL action.
+  // Answer host lookups as misses until that unit exists
   assign side.host = '0;
-  always_comb begin
-    side.acl = '0;
-    side.acl.action = acl_default_action;
-  end
+
+  // ACL groups, overflow array, priority and rule table
+  apl_acl_lookup u_acl_lookup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .key_valid          (acl_key_valid),
+      .key                (acl_key),
+      .token              (acl_token),
+      .default_action     (acl_default_action),
+      .side               (side),
+      .bucket_maint       (acl_bucket_maint),
+      .rule_maint         (rule_maint),
+      .overflow_maint     (overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .inject             (unit_inject[InjectAcl]),
+      .scrub_interval     (scrub_interval),
+      .init_done          (acl_init_done),
+      .error              (acl_error)
+  );
 
   // Control, command queue and registers
   apl_control #(
@@ -420,6 +460,12 @@ module apl_top
   assign error_event[WalkTables+3] = next_hop_error;
   assign error_table[WalkTables+3] = TableNextHop;
 
+  // The rule table comes first, then the bucket tables from table 24 up
+  for (genvar bank = 0; bank < apl_acl_pkg::AclBanks; bank++) begin : gen_acl_error
+    assign error_event[WalkTables+4+bank] = acl_error[bank];
+    assign error_table[WalkTables+4+bank] = TableRule + apl_table_t'(bank);
+  end
+
   // Allocator errors come last and name the allocator
   for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
     assign error_event[BankEvents+allocator] = alloc_error[allocator];
@@ -494,5 +540,64 @@ module apl_top
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;
   assign range_write_entry = '0;
+
+  // ---- ACL engine side of the ACL maintenance ports, idle until apl_acl_engine replaces it ----
+  // verilator lint_off UNUSEDSIGNAL
+  // The engine is the reader of these answers, so they go unused while the block stands in.
+  logic [apl_acl_pkg::AclTables+1:0] acl_engine_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar bank = 0; bank < apl_acl_pkg::AclTables; bank++) begin : gen_acl_bucket_idle
+    assign acl_engine_unused[bank] = ^{
+      acl_bucket_maint[bank].req_ready,
+      acl_bucket_maint[bank].rsp_valid,
+      acl_bucket_maint[bank].rsp_op,
+      acl_bucket_maint[bank].rsp_tag,
+      acl_bucket_maint[bank].rsp_data,
+      acl_bucket_maint[bank].rsp_ecc,
+      acl_bucket_maint[bank].staged,
+      acl_bucket_maint[bank].commit_done
+    };
+    assign acl_bucket_maint[bank].req_valid = 1'b0;
+    assign acl_bucket_maint[bank].req_op = MaintRead;
+    assign acl_bucket_maint[bank].req_addr = '0;
+    assign acl_bucket_maint[bank].req_data = '0;
+    assign acl_bucket_maint[bank].req_tag = '0;
+  end
+
+  assign acl_engine_unused[apl_acl_pkg::AclTables] = ^{
+    rule_maint.req_ready,
+    rule_maint.rsp_valid,
+    rule_maint.rsp_op,
+    rule_maint.rsp_tag,
+    rule_maint.rsp_data,
+    rule_maint.rsp_ecc,
+    rule_maint.staged,
+    rule_maint.commit_done
+  };
+  assign acl_engine_unused[apl_acl_pkg::AclTables+1] = ^{
+    overflow_maint.req_ready,
+    overflow_maint.rsp_valid,
+    overflow_maint.rsp_op,
+    overflow_maint.rsp_tag,
+    overflow_maint.rsp_data,
+    overflow_maint.rsp_ecc,
+    overflow_maint.staged,
+    overflow_maint.commit_done
+  };
+  assign rule_maint.req_valid = 1'b0;
+  assign rule_maint.req_op = MaintRead;
+  assign rule_maint.req_addr = '0;
+  assign rule_maint.req_data = '0;
+  assign rule_maint.req_tag = '0;
+  assign overflow_maint.req_valid = 1'b0;
+  assign overflow_maint.req_op = MaintRead;
+  assign overflow_maint.req_addr = '0;
+  assign overflow_maint.req_data = '0;
+  assign overflow_maint.req_tag = '0;
+  assign pattern_write_valid = 1'b0;
+  assign pattern_write_group = '0;
+  assign pattern_write_value = '0;
+  // ---- end of the ACL engine tie-off ----
 
 endmodule
