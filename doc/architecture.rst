@@ -163,7 +163,7 @@ is read by a lookup at most once, in a fixed cycle.
      - none
 
 The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
-hashes are formed before cycle 26, and the bucket candidates are resolved by priority in cycles 28
+hashes are formed in cycle 25, and the bucket candidates are resolved by priority in cycles 28
 to 33. The host hash is formed in the cycles before 26, and the host
 result reaches the result stage in cycle 30. Cycle 36 is the last table read, and a lookup leaves
 its epoch count there.
@@ -551,6 +551,63 @@ redirect with a next-hop index, or trap, plus optional policer and counter indic
 the action bits whatever the rule table entry's valid bit says. A lookup with no match takes the
 default action from a register.
 
+Lookup path
+~~~~~~~~~~~
+
+``apl_acl_lookup`` takes the key, its valid bit and the token from the front end in cycle 2 and
+drives ``side.acl`` in cycle 36, where the next-hop step samples it. The units and their cycles
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Module
+     - Cycles
+     - Function
+   * - ``apl_acl_lookup``
+     - 2 to 36
+     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 24) and
+       the valid bits and tokens in flops, reads the rule table, drives the result
+   * - ``apl_acl_group`` (one per group)
+     - 25
+     - Holds the pattern and registers both bucket indices, CRC-32 and CRC-32C of the masked key
+   * - ``apl_acl_bucket_table`` (two per group)
+     - 26, 27
+     - Reads its bank in cycle 26, compares the four corrected slots with the key in cycle 27
+   * - ``apl_acl_overflow``
+     - 27
+     - Compares every overflow entry with the key, serves the overflow maintenance port
+   * - ``apl_acl_priority``
+     - 28 to 33
+     - Keeps the best of each four candidates per cycle, six stages for up to 4,096 candidates
+
+The bucket banks are built with ``EARLY_SLOT`` set, so the corrected word reaches the compare in
+the cycle after the read without a register. That cycle holds the RAM output (about 220 ps), the
+SECDED correction of a 128-bit lane (a syndrome tree of about eight XOR levels, the syndrome
+decode and the correcting XOR) and the masked compare (an AND, an XOR and an OR tree over 320
+bits, about nine two-input levels), roughly 25 gate levels in all. This estimate fits 2.78 ns at
+the slow corner, but it has not yet been confirmed by synthesis of the unit. If it fails, the
+compare moves into a second cycle and one priority stage is dropped, which keeps the latency.
+
+The candidates are ordered by {priority, rule ID} as one 29-bit number. Each priority stage
+compares two pairs and then the two winners, so two comparator levels sit in each cycle. A
+rule that appears twice during a cuckoo move gives two equal candidates, and either one yields the
+same result.
+
+A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 27, and
+its slots in that word are dropped from the candidates. A double-bit error in the rule table entry
+sets the flag in cycle 36. The rule table is read only for lookups with a hit, so it has many
+free cycles. Each bank reports every error on its own sideband.
+
+The overflow array keeps its 670-bit entries in flops. Its maintenance port follows the bank
+protocol. Reads return the entry with ``EccClean`` two cycles after the grant, ``MaintStage``
+holds one entry that the token for table 42 writes in cycle 27, and the port is closed in that
+cycle. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
+cycle, the engine must use it only on an entry that no lookup can match, and it must make every
+other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
+then raises its ``init_done``.
+
 Rule placement
 ~~~~~~~~~~~~~~
 
@@ -802,6 +859,10 @@ used and until init is done. Maintenance responses return in request order ``Ban
 cycles after the grant. Reads return corrected data and the status, and writes and stages return
 an acknowledgement.
 
+A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup
+port in the cycle after the read, unregistered. Maintenance and scrub reads still pass through the
+read register, which is then loaded only for them. The ACL bucket tables use this option.
+
 The commit stage holds one (address, data) word. ``staged`` stays high until the token's commit
 writes it, and ``commit_done`` pulses in the write cycle.
 
@@ -846,16 +907,16 @@ Build status
 The following units exist in RTL and are connected in ``apl_top``: the shared package and
 interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber and error
 injection, the request front end, the root and walk stages, the result stage with merge and output
-FIFO, the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
+FIFO, the ACL lookup path (groups, overflow array, priority and rule table read), the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
 the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
 registers and error log).
 
 The following units are specified here and not yet built:
 
-* ACL groups, overflow array, priority and rule table read. ``apl_top`` answers every lookup as
-  an ACL miss, so the default ACL action applies, and the dispatcher completes rule, pattern and
-  range commands with BAD_COMMAND.
-* ACL update engine.
+* ACL update engine. The ACL groups, overflow array, priority and rule table are connected in
+  ``apl_top``, but their maintenance and pattern ports are held idle, so every table stays empty,
+  every lookup takes the default ACL action, and the dispatcher completes rule, pattern and range
+  commands with BAD_COMMAND.
 * IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
   engine completes a /128 route command with BAD_COMMAND.
 

@@ -66,6 +66,11 @@ Unit tests
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
        words, epoch unit release rule with an empty epoch, full deferred-free queue
+   * - ``unit/acl/test_acl_lookup.py``
+     - the ACL lookup path against a linear priority scan of the rules, every group and both
+       tables, overflow entries, priority ties, rule-table actions, token commits under traffic at
+       each ACL table, double-bit errors in a bucket word and a rule entry, single-bit
+       correction, audit reads of the wide word, scrub, reset in mid-traffic
    * - ``unit/route/test_route_engine.py``
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit
