@@ -23,6 +23,7 @@ common/apl_ram_1r1w.sv
 common/apl_fifo.sv
 common/apl_skid.sv
 common/apl_crc.sv
+common/apl_cuckoo_plan.sv
 common/apl_popcount.sv
 common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
