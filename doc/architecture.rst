@@ -590,6 +590,97 @@ were, so a lookup that matched the slot before the commit still reads the right 
 A group pattern can be changed only while the group holds no rule, which the engine tracks with a
 rule count per group.
 
+Cuckoo planner
+~~~~~~~~~~~~~~
+
+Steps 1 and 2 of the placement run in ``apl_cuckoo_plan``, which the ACL engine and the host table
+share. It owns no RAM. For one group it asks its client to read buckets and takes back, for each
+slot, the used bit and the home bucket of the slot's item in the other table, which the client
+computes by hashing the item. A request in free-slot mode reads h0 and h1 (both reads in flight
+at once) and reports the lowest free slot or failure. A request in chain mode does the same and
+then walks the chain from h0 and from h1 with one read per move, reusing the contents of h0 and h1
+from the first two reads. An uncorrectable bucket ends the plan with an error once every read has
+been answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Port
+     - Direction
+     - Function
+   * - ``start_valid``, ``start_ready``
+     - in, out
+     - request, taken while the planner is idle
+   * - ``start_chain``
+     - in
+     - 0 runs step 1 only, 1 runs step 1 and then step 2
+   * - ``start_home0``, ``start_home1``
+     - in
+     - the item's home buckets h0 and h1
+   * - ``read_valid``, ``read_ready``, ``read_table``, ``read_bucket``
+     - out, in, out, out
+     - one bucket read, held until taken
+   * - ``rsp_valid``, ``rsp_error``
+     - in
+     - contents of the next bucket in read order, and whether the word was uncorrectable
+   * - ``rsp_used``, ``rsp_other_home``
+     - in
+     - per slot, the used bit and the item's home bucket in the other table
+   * - ``done``
+     - out
+     - one-cycle pulse when the plan is ready. The results below hold until the next request
+   * - ``plan_found``, ``plan_error``
+     - out
+     - a free slot or chain was found, or a read was uncorrectable. Neither means failure
+   * - ``plan_moves``
+     - out
+     - number of moves k, 0 for a free slot in h0 or h1
+   * - ``plan_table``, ``plan_bucket``, ``plan_slot``
+     - out
+     - positions 0 to k, from the item's slot to the free slot. Position j + 1 is where the item
+       at position j moves
+
+ACL update engine
+~~~~~~~~~~~~~~~~~
+
+``apl_acl_engine`` serves rule, pattern, range and audit commands one at a time. It keeps the group
+patterns, a rule count per group and an in-use bit per overflow entry in flops, and it keeps the
+rule IDs filed for deferred free in a list of 66 entries (the deferred-free queue plus the release
+path), so an insert can tell whether its rule ID is pending by comparing it with every entry.
+Rule IDs come back on ``rule_release`` in filing order and leave the list from its head.
+
+An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
+It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
+free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
+from the free end. It reads the bucket of the free slot and the bucket of the last victim, writes
+the victim into the free slot, and waits for the acknowledgement before it reads the next source
+bucket and overwrites the old copy. Each read is issued only after the previous write has been
+acknowledged, so a bucket that appears twice in a chain is always read with its latest contents.
+The item goes into position 0 with ``MaintStage``, and that word is the commit. The rule table
+locations of the moved rules are rewritten by a queue that reads each entry and writes it back with
+the new location while the bucket moves continue, and the new rule's entry is written last. The
+engine requests the commit only when the staged word and every rule table write have been
+acknowledged. An insert into the overflow array writes the rule table entry and stages the entry
+at the lowest free index.
+
+A delete that finds its slot stages the bucket word with that slot cleared (an overflow delete
+stages a zero entry) and clears the valid bit of the rule table entry. Its commit files the rule ID
+as ``apl_free_t`` with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A
+pattern change is written to the lookup unit and a range entry to the front end's shadow copy when
+the command's commit is granted. A range swap commits with table id 40 or 41, and an audit read of
+a range table returns the front end's active entry.
+
+An audit of a bucket, rule or overflow word reads the whole word and selects or replaces the lane
+with the bank's lane split. The maintenance port reports one ECC status per word, so an audit read
+returns the word's status as the lane's status, and an audit write or repair of a bucket word with
+ZERO_LANES clear completes with ECC_ERROR whenever the word is uncorrectable, even when the
+uncorrectable lane is the one being written. Set ZERO_LANES to clear such a word.
+
+The registers ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` count rule IDs that are present or
+pending and overflow entries in use. Both are zero after reset and again once every rule has been
+deleted and a fence has completed.
+
 IPv6 host table
 ---------------
 
@@ -848,14 +939,15 @@ interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber 
 injection, the request front end, the root and walk stages, the result stage with merge and output
 FIFO, the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
 the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
-registers and error log).
+registers and error log), the shared cuckoo planner and the ACL update engine.
 
 The following units are specified here and not yet built:
 
 * ACL groups, overflow array, priority and rule table read. ``apl_top`` answers every lookup as
-  an ACL miss, so the default ACL action applies, and the dispatcher completes rule, pattern and
-  range commands with BAD_COMMAND.
-* ACL update engine.
+  an ACL miss, so the default ACL action applies. The ACL update engine is connected, but the
+  maintenance ports of the rule, bucket and overflow tables end in an idle stand-in, so an ACL
+  command that reads or writes one of those tables waits at the top level until the lookup unit
+  is connected. Pattern, range and malformed commands complete.
 * IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
   engine completes a /128 route command with BAD_COMMAND.
 

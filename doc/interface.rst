@@ -1264,6 +1264,16 @@ Writes honour ``s_axil_wstrb``. Every response is OKAY.
      - RW
      - 0
      - [15:0] cycles between scrub reads of each bank, 0 off
+   * - 0x0E4
+     - ``ACL_RULES_USED``
+     - RO
+     - 0
+     - rule IDs present in the rule table or waiting in deferred free
+   * - 0x0E8
+     - ``ACL_OVERFLOW_USED``
+     - RO
+     - 0
+     - ACL overflow entries holding a rule
    * - 0x0F0
      - ``ECC_INJECT``
      - RW
@@ -1344,7 +1354,8 @@ to 5 (8 to 32 pool words). A count is the number of free blocks of that class th
 a larger free block. After reset only the largest class is free: node bank depth / 16,
 result depth / 32 and group count + 8. Counts of classes an allocator does not have read as zero.
 After every route and group has been deleted and a fence has completed, every count is back at its
-reset value, unless ``ALLOC_LOST`` is set.
+reset value, unless ``ALLOC_LOST`` is set. In the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED``
+read zero once every rule has been deleted and a fence has completed.
 
 Ordering
 --------

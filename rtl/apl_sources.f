@@ -60,6 +60,14 @@ ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
 ecmp/apl_ecmp_manager.sv
+acl/apl_acl_command.sv
+acl/apl_acl_lane.sv
+acl/apl_acl_hash.sv
+acl/apl_acl_directory.sv
+acl/apl_acl_ports.sv
+acl/apl_acl_mover.sv
+acl/apl_acl_rule_update.sv
+acl/apl_acl_engine.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv
 ctrl/apl_axi_command.sv

@@ -54,6 +54,8 @@
 #define APL_ACL_DEFAULT_ACTION     0x0D8u
 #define APL_ACL_DEFAULT_INDEX      0x0DCu
 #define APL_SCRUB_INTERVAL         0x0E0u
+#define APL_ACL_RULES_USED         0x0E4u
+#define APL_ACL_OVERFLOW_USED      0x0E8u
 #define APL_ECC_INJECT             0x0F0u
 #define APL_ECC_INJECT_ADDR        0x0F4u
 #define APL_FREE_COUNT(allocator, size_class) \

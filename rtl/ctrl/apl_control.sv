@@ -7,7 +7,9 @@ module apl_control
     localparam int BlockAllocators = RuleAllocator,
     localparam int SizeClasses = 6,
     localparam int FreeCountWidth = 20,
-    localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1)
+    localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1),
+    localparam int RuleCountWidth = $clog2(AclRules + 1),
+    localparam int OverflowCountWidth = $clog2(AclOverflow + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -123,6 +125,10 @@ module apl_control
     input apl_table_t [ERROR_EVENTS-1:0] error_table,
     input logic [BlockAllocators-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count,
     input logic [BlockAllocators-1:0] alloc_lost,
+
+    // ACL use counts
+    input logic [    RuleCountWidth-1:0] acl_rules_used,
+    input logic [OverflowCountWidth-1:0] acl_overflow_used,
 
     // Error injection
     output logic                      ecc_inject_valid,
@@ -319,6 +325,8 @@ module apl_control
       .error_table         (error_table),
       .free_count          (free_count),
       .alloc_lost          (alloc_lost),
+      .acl_rules_used      (acl_rules_used),
+      .acl_overflow_used   (acl_overflow_used),
       .miss_action         (miss_action),
       .miss_data           (miss_data),
       .acl_default_action  (acl_default_action),

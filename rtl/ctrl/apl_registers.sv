@@ -9,7 +9,9 @@ module apl_registers
     localparam int FreeCountWidth = 20,
     localparam int CommandCountWidth = $clog2(CommandQueueDepth + 1),
     localparam int CompletionCountWidth = $clog2(CompletionQueueDepth + 1),
-    localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1)
+    localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1),
+    localparam int RuleCountWidth = $clog2(AclRules + 1),
+    localparam int OverflowCountWidth = $clog2(AclOverflow + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,6 +63,10 @@ module apl_registers
     input apl_table_t [ERROR_EVENTS-1:0] error_table,
     input logic [BlockAllocators-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count,
     input logic [BlockAllocators-1:0] alloc_lost,
+
+    // ACL use counts
+    input logic [    RuleCountWidth-1:0] acl_rules_used,
+    input logic [OverflowCountWidth-1:0] acl_overflow_used,
 
     // Lookup settings
     output apl_action_e                              miss_action,
@@ -122,6 +128,8 @@ module apl_registers
   localparam logic [WordWidth-1:0] AddrAclDefaultAction = WordWidth'(12'h0D8 >> 2);
   localparam logic [WordWidth-1:0] AddrAclDefaultIndex = WordWidth'(12'h0DC >> 2);
   localparam logic [WordWidth-1:0] AddrScrubInterval = WordWidth'(12'h0E0 >> 2);
+  localparam logic [WordWidth-1:0] AddrAclRulesUsed = WordWidth'(12'h0E4 >> 2);
+  localparam logic [WordWidth-1:0] AddrAclOverflowUsed = WordWidth'(12'h0E8 >> 2);
   localparam logic [WordWidth-1:0] AddrEccInject = WordWidth'(12'h0F0 >> 2);
   localparam logic [WordWidth-1:0] AddrEccInjectAddr = WordWidth'(12'h0F4 >> 2);
   localparam logic [WordWidth-1:0] AddrFreeCount = WordWidth'(12'h400 >> 2);
@@ -540,6 +548,8 @@ module apl_registers
       AddrAclDefaultAction: read_data = acl_action_reg;
       AddrAclDefaultIndex: read_data = acl_index_reg;
       AddrScrubInterval: read_data = 32'(scrub_reg);
+      AddrAclRulesUsed: read_data = 32'(acl_rules_used);
+      AddrAclOverflowUsed: read_data = 32'(acl_overflow_used);
       AddrEccInject: read_data = inject_word;
       AddrEccInjectAddr: read_data = 32'(inject_addr);
       default: ;

@@ -26,6 +26,11 @@ module apl_front_end
     input logic             [RANGE_INDEX_W-1:0] range_write_index,
     input apl_range_entry_t                     range_write_entry,
 
+    // Range table audit reads
+    input  apl_table_t                           range_read_table,
+    input  logic             [RANGE_INDEX_W-1:0] range_read_index,
+    output apl_range_entry_t                     range_read_entry,
+
     // ACL key
     output logic         acl_key_valid,
     output apl_acl_key_t acl_key,
@@ -51,6 +56,8 @@ module apl_front_end
   logic dst_swap;
   logic [RangeLabels-1:0] src_labels;
   logic [RangeLabels-1:0] dst_labels;
+  apl_range_entry_t src_read_entry;
+  apl_range_entry_t dst_read_entry;
 
   // Intake register and credits
   apl_intake u_intake (
@@ -104,6 +111,8 @@ module apl_front_end
       .write_valid(range_write_valid && range_write_table == TableSrcRange),
       .write_index(range_write_index),
       .write_entry(range_write_entry),
+      .read_index (range_read_index),
+      .read_entry (src_read_entry),
       .swap       (src_swap),
       .port       (entry_src_port),
       .labels     (src_labels)
@@ -115,10 +124,14 @@ module apl_front_end
       .write_valid(range_write_valid && range_write_table == TableDstRange),
       .write_index(range_write_index),
       .write_entry(range_write_entry),
+      .read_index (range_read_index),
+      .read_entry (dst_read_entry),
       .swap       (dst_swap),
       .port       (entry_dst_port),
       .labels     (dst_labels)
   );
+
+  assign range_read_entry = range_read_table == TableDstRange ? dst_read_entry : src_read_entry;
 
   // ACL key
   apl_acl_key #(

@@ -13,6 +13,10 @@ module apl_range_matcher
     input logic             [INDEX_W-1:0] write_index,
     input apl_range_entry_t               write_entry,
 
+    // Audit read of the active copy
+    input  logic             [INDEX_W-1:0] read_index,
+    output apl_range_entry_t               read_entry,
+
     // Commit token and lookup in the intake register
     input  logic                   swap,
     input  logic [  PortWidth-1:0] port,
@@ -45,6 +49,8 @@ module apl_range_matcher
       active <= shadow;
     end
   end
+
+  assign read_entry = active[read_index];
 
   // Compare with every boundary
   always_comb begin

@@ -154,19 +154,44 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
+  // ACL bank maintenance ports, bucket tables in ascending table id
+  apl_maint_if #(
+      .ADDR_W(width_of(AclRules)),
+      .DATA_W($bits(apl_rule_word_t))
+  ) acl_rule_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AclBuckets)),
+      .DATA_W($bits(apl_acl_bucket_word_t))
+  ) acl_bucket_maint[2*AclGroups] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AclOverflow)),
+      .DATA_W($bits(apl_acl_slot_t))
+  ) acl_overflow_maint ();
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
+  apl_table_t range_read_table;
+  logic [RangeIndexWidth-1:0] range_read_index;
+  apl_range_entry_t range_read_entry;
 
   // verilator lint_off UNUSEDSIGNAL
-  // The ACL units that take the key and the released rule IDs are not built yet.
+  // The ACL lookup unit that takes the key and the group patterns is not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
-  logic rule_release_valid;
-  logic [RuleIdWidth-1:0] rule_release_id;
+  logic pattern_write_valid;
+  logic [2:0] pattern_write_group;
+  logic [AclKeyWidth-1:0] pattern_write_value;
   // verilator lint_on UNUSEDSIGNAL
+  logic rule_release_valid;
+  logic rule_release_ready;
+  logic [RuleIdWidth-1:0] rule_release_id;
+  logic [$clog2(AclRules+1)-1:0] acl_rules_used;
+  logic [$clog2(AclOverflow+1)-1:0] acl_overflow_used;
 
   logic [WalkTables-1:0] walk_init_done;
   apl_bank_error_t [WalkTables-1:0] walk_error;
@@ -233,6 +258,9 @@ module apl_top
       .range_write_table(range_write_table),
       .range_write_index(range_write_index),
       .range_write_entry(range_write_entry),
+      .range_read_table (range_read_table),
+      .range_read_index (range_read_index),
+      .range_read_entry (range_read_entry),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key),
       .acl_token        (acl_token)
@@ -377,6 +405,8 @@ module apl_top
       .error_table         (error_table),
       .free_count          (free_count),
       .alloc_lost          (alloc_lost),
+      .acl_rules_used      (acl_rules_used),
+      .acl_overflow_used   (acl_overflow_used),
       .ecc_inject_valid    (ecc_inject_valid),
       .ecc_inject_bits     (ecc_inject_bits),
       .ecc_inject_lane     (ecc_inject_lane),
@@ -442,7 +472,7 @@ module apl_top
       .frees_pending     (frees_pending),
       .deferred_level    (deferred_level),
       .rule_release_valid(rule_release_valid),
-      .rule_release_ready(1'b1),
+      .rule_release_ready(rule_release_ready),
       .rule_release_id   (rule_release_id),
       .inject            (unit_inject[InjectAllocators]),
       .init_done         (alloc_init_done),
@@ -478,21 +508,95 @@ module apl_top
       .alloc         (bucket_alloc)
   );
 
-  // Hold the ACL engine's ports idle until that unit exists
-  // The dispatcher completes ACL commands with BAD_COMMAND while the engine is absent.
+  // ACL update engine
+  apl_acl_engine u_acl_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .command            (acl_command),
+      .commit             (acl_commit),
+      .rule_maint         (acl_rule_maint),
+      .bucket_maint       (acl_bucket_maint),
+      .overflow_maint     (acl_overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .range_write_valid  (range_write_valid),
+      .range_write_table  (range_write_table),
+      .range_write_index  (range_write_index),
+      .range_write_entry  (range_write_entry),
+      .range_read_table   (range_read_table),
+      .range_read_index   (range_read_index),
+      .range_read_entry   (range_read_entry),
+      .rule_release_valid (rule_release_valid),
+      .rule_release_ready (rule_release_ready),
+      .rule_release_id    (rule_release_id),
+      .rules_used         (acl_rules_used),
+      .overflow_used      (acl_overflow_used)
+  );
+
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
-      (Engines'(1) << EngineEcmp);
-  assign acl_command.ready = 1'b0;
-  assign acl_commit.free_valid = 1'b0;
-  assign acl_commit.free = '0;
-  assign acl_commit.req_valid = 1'b0;
-  assign acl_commit.req_table = TableNone;
-  assign acl_commit.req_unlinks = 1'b0;
-  assign acl_commit.req_last = 1'b1;
-  assign acl_commit.req_completion = '0;
-  assign range_write_valid = 1'b0;
-  assign range_write_table = TableSrcRange;
-  assign range_write_index = '0;
-  assign range_write_entry = '0;
+      (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
+
+  // Stand-in for the ACL lookup unit: its banks' maintenance ends stay idle
+  // The ACL lookup unit replaces this block and owns these banks. Until then an ACL command that
+  // reads or writes a rule, bucket or overflow word waits for its bank.
+  for (genvar bank = 0; bank < 2 * AclGroups; bank++) begin : gen_acl_bucket_idle
+    assign acl_bucket_maint[bank].req_ready = 1'b0;
+    assign acl_bucket_maint[bank].rsp_valid = 1'b0;
+    assign acl_bucket_maint[bank].rsp_op = MaintRead;
+    assign acl_bucket_maint[bank].rsp_tag = '0;
+    assign acl_bucket_maint[bank].rsp_data = '0;
+    assign acl_bucket_maint[bank].rsp_ecc = EccClean;
+    assign acl_bucket_maint[bank].staged = 1'b0;
+    assign acl_bucket_maint[bank].commit_done = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The idle bank ends never look at a request.
+    logic unused_request;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_request = ^{
+      acl_bucket_maint[bank].req_valid,
+      acl_bucket_maint[bank].req_op,
+      acl_bucket_maint[bank].req_addr,
+      acl_bucket_maint[bank].req_data,
+      acl_bucket_maint[bank].req_tag
+    };
+  end
+
+  assign acl_rule_maint.req_ready = 1'b0;
+  assign acl_rule_maint.rsp_valid = 1'b0;
+  assign acl_rule_maint.rsp_op = MaintRead;
+  assign acl_rule_maint.rsp_tag = '0;
+  assign acl_rule_maint.rsp_data = '0;
+  assign acl_rule_maint.rsp_ecc = EccClean;
+  assign acl_rule_maint.staged = 1'b0;
+  assign acl_rule_maint.commit_done = 1'b0;
+  assign acl_overflow_maint.req_ready = 1'b0;
+  assign acl_overflow_maint.rsp_valid = 1'b0;
+  assign acl_overflow_maint.rsp_op = MaintRead;
+  assign acl_overflow_maint.rsp_tag = '0;
+  assign acl_overflow_maint.rsp_data = '0;
+  assign acl_overflow_maint.rsp_ecc = EccClean;
+  assign acl_overflow_maint.staged = 1'b0;
+  assign acl_overflow_maint.commit_done = 1'b0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The idle bank ends never look at a request.
+  logic unused_acl_requests;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign unused_acl_requests = ^{
+      acl_rule_maint.req_valid,
+      acl_rule_maint.req_op,
+      acl_rule_maint.req_addr,
+      acl_rule_maint.req_data,
+      acl_rule_maint.req_tag,
+      acl_overflow_maint.req_valid,
+      acl_overflow_maint.req_op,
+      acl_overflow_maint.req_addr,
+      acl_overflow_maint.req_data,
+      acl_overflow_maint.req_tag
+    };
 
 endmodule

@@ -250,6 +250,8 @@ module apl_control_tb
       .error_table         (error_table),
       .free_count          (free_count),
       .alloc_lost          (alloc_lost),
+      .acl_rules_used      ('0),
+      .acl_overflow_used   ('0),
       .ecc_inject_valid    (ecc_inject_valid),
       .ecc_inject_bits     (ecc_inject_bits),
       .ecc_inject_lane     (ecc_inject_lane),

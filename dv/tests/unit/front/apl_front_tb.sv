@@ -90,6 +90,9 @@ module apl_front_tb
       .range_write_table(range_write_table),
       .range_write_index(range_write_index),
       .range_write_entry(range_write_entry),
+      .range_read_table (TableSrcRange),
+      .range_read_index ('0),
+      .range_read_entry (),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key_struct),
       .acl_token        (acl_token)

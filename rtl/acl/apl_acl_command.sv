@@ -1,0 +1,208 @@
+// ACL command decode
+
+module apl_acl_command
+  import apl_pkg::*;
+(
+    input logic clk,
+
+    // Accepted descriptor
+    input logic                       accept,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bytes that no ACL command defines are ignored.
+    input logic [DescriptorWidth-1:0] descriptor,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [       SeqWidth-1:0] command_seq,
+
+    // Fields
+    output logic             [                     7:0] opcode,
+    output logic             [            SeqWidth-1:0] seq,
+    output logic             [         RuleIdWidth-1:0] rule_id,
+    output apl_acl_slot_t                               rule_slot,
+    output apl_acl_action_t                             rule_action,
+    output logic             [         AclKeyWidth-1:0] rule_mask,
+    output logic             [                     2:0] group,
+    output logic             [         AclKeyWidth-1:0] pattern,
+    output apl_table_t                                  range_table,
+    output logic             [$clog2(RangeEntries)-1:0] range_index,
+    output apl_range_entry_t                            range_entry,
+    output apl_table_t                                  audit_table,
+    output logic             [                     4:0] audit_lane,
+    output logic             [      TableAddrWidth-1:0] audit_addr,
+    output logic             [                   127:0] audit_data,
+    output logic                                        zero_lanes,
+
+    // Decoded opcode and checks
+    output logic is_insert,
+    output logic is_delete,
+    output logic is_pattern,
+    output logic is_range_write,
+    output logic is_range_swap,
+    output logic is_audit_read,
+    output logic is_audit_write,
+    output logic is_audit_repair,
+    output logic command_bad
+);
+
+  localparam int unsigned FlagByte = 1;
+  localparam int unsigned TargetByte = 16;
+  localparam int unsigned PriorityByte = 18;
+  localparam int unsigned ActionByte = 20;
+  localparam int unsigned IndexFlagByte = 21;
+  localparam int unsigned RedirectByte = 22;
+  localparam int unsigned PolicerByte = 24;
+  localparam int unsigned CounterByte = 26;
+  localparam int unsigned ValueByte = 32;
+  localparam int unsigned MaskByte = 72;
+  localparam int unsigned RangeValidByte = 18;
+  localparam int unsigned AddressByte = 20;
+  localparam int unsigned AclActions = 4;
+  localparam int unsigned Policers = 1 << PolicerWidth;
+  localparam int unsigned Counters = 1 << CounterWidth;
+  localparam int unsigned BucketLanes = ($bits(apl_acl_bucket_word_t) + 127) / 128;
+  localparam int unsigned OverflowLanes = ($bits(apl_acl_slot_t) + 127) / 128;
+  localparam int unsigned FirstBucketTable = int'(TableAclBucket0);
+  localparam int unsigned BucketTables = 2 * AclGroups;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only bit 0 of the flags byte is defined.
+  logic [7:0] flag_field;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [15:0] target_field;
+  logic [15:0] priority_field;
+  logic [7:0] action_field;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only bits 0 and 1 of the index flags are defined.
+  logic [7:0] index_flag_field;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [15:0] redirect_field;
+  logic [15:0] policer_field;
+  logic [15:0] counter_field;
+  // verilator lint_off UNUSEDSIGNAL
+  // A one-bit field uses bit 0 of its byte.
+  logic [7:0] range_valid_field;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [31:0] word_field;
+  logic [AclKeyWidth-1:0] value_field;
+  logic [AclKeyWidth-1:0] mask_field;
+  logic [127:0] data_field;
+
+  logic insert_bad;
+  logic range_field_bad;
+  logic audit_table_bad;
+  logic audit_flop_table;
+  logic [31:0] audit_depth;
+  logic [7:0] audit_lanes;
+  logic audit_bad;
+
+  // Latch the fields
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      opcode <= descriptor[7:0];
+      seq <= command_seq;
+      flag_field <= descriptor[8*FlagByte+:8];
+      target_field <= descriptor[8*TargetByte+:16];
+      priority_field <= descriptor[8*PriorityByte+:16];
+      action_field <= descriptor[8*ActionByte+:8];
+      index_flag_field <= descriptor[8*IndexFlagByte+:8];
+      redirect_field <= descriptor[8*RedirectByte+:16];
+      policer_field <= descriptor[8*PolicerByte+:16];
+      counter_field <= descriptor[8*CounterByte+:16];
+      range_valid_field <= descriptor[8*RangeValidByte+:8];
+      word_field <= descriptor[8*AddressByte+:32];
+      value_field <= descriptor[8*ValueByte+:AclKeyWidth];
+      mask_field <= descriptor[8*MaskByte+:AclKeyWidth];
+    end
+  end
+
+  assign data_field = value_field[127:0];
+
+  // Decode the opcode
+  assign is_insert = opcode == 8'(OpRuleInsert);
+  assign is_delete = opcode == 8'(OpRuleDelete);
+  assign is_pattern = opcode == 8'(OpGroupPattern);
+  assign is_range_write = opcode == 8'(OpRangeWrite);
+  assign is_range_swap = opcode == 8'(OpRangeSwap);
+  assign is_audit_read = opcode == 8'(OpAuditRead);
+  assign is_audit_write = opcode == 8'(OpAuditWrite);
+  assign is_audit_repair = opcode == 8'(OpAuditRepair);
+
+  // Build the rule, storing the value already masked
+  assign rule_id = target_field[RuleIdWidth-1:0];
+  assign rule_mask = mask_field;
+
+  always_comb begin
+    rule_action.action = apl_acl_action_e'(action_field[1:0]);
+    rule_action.redirect = redirect_field;
+    rule_action.policer_valid = index_flag_field[0];
+    rule_action.policer = policer_field[PolicerWidth-1:0];
+    rule_action.counter_valid = index_flag_field[1];
+    rule_action.counter = counter_field[CounterWidth-1:0];
+    rule_slot.valid = 1'b1;
+    rule_slot.rule_id = target_field[RuleIdWidth-1:0];
+    rule_slot.prio = priority_field;
+    rule_slot.mask = mask_field;
+    rule_slot.value = value_field & mask_field;
+  end
+
+  assign group = target_field[2:0];
+  assign pattern = value_field;
+
+  // Range writes name a field and an entry
+  assign range_table = target_field[0] ? TableDstRange : TableSrcRange;
+  assign range_index = target_field[8+:$clog2(RangeEntries)];
+
+  always_comb begin
+    range_entry.valid = range_valid_field[0];
+    range_entry.boundary = word_field[15:0];
+    range_entry.labels = word_field[31:16];
+  end
+
+  // Audit fields
+  assign audit_table = apl_table_t'(target_field[7:0]);
+  assign audit_lane = target_field[12:8];
+  assign audit_addr = word_field[TableAddrWidth-1:0];
+  assign audit_data = data_field;
+  assign zero_lanes = flag_field[0];
+
+  // Check the fields at their full width
+  assign insert_bad = 32'(target_field) >= AclRules || 32'(action_field) >= AclActions ||
+      (action_field == 8'(AclRedirect) && 32'(redirect_field) >= NextHopDepth) ||
+      32'(policer_field) >= Policers || 32'(counter_field) >= Counters;
+  assign range_field_bad = target_field[7:0] > 8'd1;
+
+  always_comb begin
+    audit_table_bad = 1'b0;
+    audit_flop_table = 1'b0;
+    audit_depth = AclBuckets;
+    audit_lanes = 8'(BucketLanes);
+    if (target_field[7:0] == 8'(TableRule)) begin
+      audit_depth = AclRules;
+      audit_lanes = 8'd1;
+    end else if (target_field[7:0] == 8'(TableSrcRange) || target_field[7:0] == 8'(TableDstRange)) begin
+      audit_flop_table = 1'b1;
+      audit_depth = RangeEntries;
+      audit_lanes = 8'd1;
+    end else if (target_field[7:0] == 8'(TableOverflow)) begin
+      audit_flop_table = 1'b1;
+      audit_depth = AclOverflow;
+      audit_lanes = 8'(OverflowLanes);
+    end else if (32'(target_field[7:0]) < FirstBucketTable ||
+                 32'(target_field[7:0]) >= FirstBucketTable + BucketTables) begin
+      audit_table_bad = 1'b1;
+    end
+  end
+
+  assign audit_bad = audit_table_bad || target_field[15:8] >= audit_lanes ||
+      word_field >= audit_depth || ((is_audit_write || is_audit_repair) && audit_flop_table);
+
+  always_comb begin
+    command_bad = 1'b1;
+    if (is_insert) command_bad = insert_bad;
+    if (is_delete) command_bad = 32'(target_field) >= AclRules;
+    if (is_pattern) command_bad = 32'(target_field[7:0]) >= AclGroups;
+    if (is_range_write) command_bad = range_field_bad || target_field[15:8] >= 8'(RangeEntries);
+    if (is_range_swap) command_bad = range_field_bad;
+    if (is_audit_read || is_audit_write || is_audit_repair) command_bad = audit_bad;
+  end
+
+endmodule

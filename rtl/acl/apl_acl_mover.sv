@@ -1,0 +1,211 @@
+// ACL cuckoo move execution
+
+module apl_acl_mover
+  import apl_pkg::*;
+#(
+    parameter  int unsigned MAX_MOVES   = 8,
+    localparam int unsigned BucketWidth = width_of(AclBuckets),
+    localparam int unsigned SlotWidth   = $clog2(AclSlots),
+    localparam int unsigned MoveWidth   = $clog2(MAX_MOVES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Plan to execute
+    input  logic                                           start,
+    input  logic          [MoveWidth-1:0]                  moves,
+    input  logic          [  MAX_MOVES:0]                  plan_table,
+    input  logic          [  MAX_MOVES:0][BucketWidth-1:0] plan_bucket,
+    input  logic          [  MAX_MOVES:0][  SlotWidth-1:0] plan_slot,
+    input  apl_acl_slot_t                                  item,
+    output logic                                           busy,
+    output logic                                           error,
+
+    // Bucket table of the group
+    output logic                                   req_valid,
+    input  logic                                   req_ready,
+    output logic                                   req_table,
+    output apl_maint_op_e                          req_op,
+    output logic                 [BucketWidth-1:0] req_bucket,
+    output apl_acl_bucket_word_t                   req_data,
+    input  logic                                   rsp_valid,
+    input  apl_acl_bucket_word_t                   rsp_data,
+    input  apl_ecc_e                               rsp_ecc,
+
+    // Moved rules and their new slots
+    output logic                   moved_valid,
+    output logic [RuleIdWidth-1:0] moved_rule_id,
+    output logic                   moved_table,
+    output logic [BucketWidth-1:0] moved_bucket,
+    output logic [  SlotWidth-1:0] moved_slot
+);
+
+  typedef enum logic [2:0] {
+    StateIdle,
+    StateReadTarget,
+    StateReadSource,
+    StateWait,
+    StateWrite,
+    StateWriteWait,
+    StateStage,
+    StateStageWait
+  } state_e;
+
+  state_e state;
+  logic [MoveWidth-1:0] step;
+  logic [1:0] reads_open;
+  logic target_loaded;
+  logic fault;
+  apl_acl_bucket_word_t target_word;
+  apl_acl_bucket_word_t source_word;
+  apl_acl_bucket_word_t write_word;
+  apl_acl_slot_t moved_item;
+  logic req_fire;
+
+  assign req_fire = req_valid && req_ready;
+  assign busy = state != StateIdle;
+
+  // Copy the victim at position step - 1 into position step, or the item into position 0
+  assign moved_item = source_word[plan_slot[step-1'b1]];
+
+  always_comb begin
+    write_word = target_word;
+    if (state == StateStage) write_word[plan_slot[0]] = item;
+    else write_word[plan_slot[step]] = moved_item;
+  end
+
+  // Drive the bucket port
+  always_comb begin
+    req_valid = 1'b0;
+    req_op = MaintRead;
+    req_table = plan_table[step];
+    req_bucket = plan_bucket[step];
+    req_data = write_word;
+    case (state)
+      StateReadTarget: req_valid = 1'b1;
+      StateReadSource: begin
+        req_valid  = 1'b1;
+        req_table  = plan_table[step-1'b1];
+        req_bucket = plan_bucket[step-1'b1];
+      end
+      StateWrite: begin
+        req_valid = 1'b1;
+        req_op = MaintWrite;
+      end
+      StateStage: begin
+        req_valid = 1'b1;
+        req_op = MaintStage;
+        req_table = plan_table[0];
+        req_bucket = plan_bucket[0];
+      end
+      default: ;
+    endcase
+  end
+
+  // Report each move as its new copy is written
+  assign moved_valid = state == StateWrite && req_fire;
+  assign moved_rule_id = moved_item.rule_id;
+  assign moved_table = plan_table[step];
+  assign moved_bucket = plan_bucket[step];
+  assign moved_slot = plan_slot[step];
+
+  // Step from the free end towards the item's slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= StateIdle;
+      step <= '0;
+      reads_open <= '0;
+      fault <= 1'b0;
+      error <= 1'b0;
+    end else begin
+      case (state)
+        StateIdle: begin
+          if (start) begin
+            state <= StateReadTarget;
+            step <= moves;
+            reads_open <= '0;
+            fault <= 1'b0;
+            error <= 1'b0;
+          end
+        end
+
+        // Read the free end, and the first source while that read is in flight
+        StateReadTarget: begin
+          if (req_fire) begin
+            reads_open <= 2'd1;
+            state <= step == '0 ? StateWait : StateReadSource;
+          end
+        end
+
+        StateReadSource: begin
+          if (req_fire) begin
+            reads_open <= reads_open + 2'd1 - 2'(rsp_valid);
+            state <= StateWait;
+          end else if (rsp_valid) begin
+            reads_open <= reads_open - 2'd1;
+          end
+        end
+
+        StateWait: begin
+          if (rsp_valid) begin
+            reads_open <= reads_open - 2'd1;
+            if (reads_open == 2'd1) begin
+              error <= fault || rsp_ecc == EccUncorrectable;
+              if (fault || rsp_ecc == EccUncorrectable) state <= StateIdle;
+              else if (step == '0) state <= StateStage;
+              else state <= StateWrite;
+            end
+          end
+        end
+
+        StateWrite: begin
+          if (req_fire) state <= StateWriteWait;
+        end
+
+        // Let the old copy go only once the new one is acknowledged
+        StateWriteWait: begin
+          if (rsp_valid) begin
+            step  <= step - 1'b1;
+            state <= step == MoveWidth'(1) ? StateStage : StateReadSource;
+          end
+        end
+
+        StateStage: begin
+          if (req_fire) state <= StateStageWait;
+        end
+
+        StateStageWait: begin
+          if (rsp_valid) state <= StateIdle;
+        end
+
+        default: state <= StateIdle;
+      endcase
+
+      // Note an uncorrectable word among the reads
+      if (rsp_valid && rsp_ecc == EccUncorrectable && state != StateWriteWait &&
+          state != StateStageWait) begin
+        fault <= 1'b1;
+      end
+    end
+  end
+
+  // Load read data, the free end first, and make the source the next target after each move
+  always_ff @(posedge clk) begin
+    if (rsp_valid && (state == StateReadSource || state == StateWait)) begin
+      if (!target_loaded) target_word <= rsp_data;
+      else source_word <= rsp_data;
+    end
+    if (rsp_valid && state == StateWriteWait) target_word <= source_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_loaded <= 1'b0;
+    end else if (start && state == StateIdle) begin
+      target_loaded <= 1'b0;
+    end else if (rsp_valid && (state == StateReadSource || state == StateWait)) begin
+      target_loaded <= 1'b1;
+    end
+  end
+
+endmodule
