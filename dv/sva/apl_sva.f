@@ -18,6 +18,7 @@ apl_epoch_unit_chk.sv
 apl_route_engine_chk.sv
 apl_route_issue_chk.sv
 apl_acl_lookup_chk.sv
+apl_cuckoo_plan_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -28,3 +29,4 @@ apl_ecmp_binds.sv
 apl_alloc_binds.sv
 apl_route_binds.sv
 apl_acl_binds.sv
+apl_cuckoo_binds.sv

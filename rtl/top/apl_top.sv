@@ -155,21 +155,21 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
-  // ACL bank maintenance ports
+  // ACL bank maintenance ports, bucket tables in ascending table id
   apl_maint_if #(
-      .ADDR_W(apl_acl_pkg::AclBucketAddrWidth),
-      .DATA_W($bits(apl_acl_bucket_word_t))
-  ) acl_bucket_maint[apl_acl_pkg::AclTables] ();
-
-  apl_maint_if #(
-      .ADDR_W(apl_acl_pkg::AclRuleAddrWidth),
+      .ADDR_W(width_of(AclRules)),
       .DATA_W($bits(apl_rule_word_t))
-  ) rule_maint ();
+  ) acl_rule_maint ();
 
   apl_maint_if #(
-      .ADDR_W(apl_acl_pkg::AclOverflowAddrWidth),
+      .ADDR_W(width_of(AclBuckets)),
+      .DATA_W($bits(apl_acl_bucket_word_t))
+  ) acl_bucket_maint[2*AclGroups] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AclOverflow)),
       .DATA_W($bits(apl_acl_slot_t))
-  ) overflow_maint ();
+  ) acl_overflow_maint ();
 
   logic pattern_write_valid;
   logic [2:0] pattern_write_group;
@@ -179,16 +179,18 @@ module apl_top
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
+  apl_table_t range_read_table;
+  logic [RangeIndexWidth-1:0] range_read_index;
+  apl_range_entry_t range_read_entry;
 
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The ACL engine that takes the released rule IDs is not built yet.
   logic rule_release_valid;
+  logic rule_release_ready;
   logic [RuleIdWidth-1:0] rule_release_id;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(AclRules+1)-1:0] acl_rules_used;
+  logic [$clog2(AclOverflow+1)-1:0] acl_overflow_used;
 
   logic [WalkTables-1:0] walk_init_done;
   apl_bank_error_t [WalkTables-1:0] walk_error;
@@ -257,6 +259,9 @@ module apl_top
       .range_write_table(range_write_table),
       .range_write_index(range_write_index),
       .range_write_entry(range_write_entry),
+      .range_read_table (range_read_table),
+      .range_read_index (range_read_index),
+      .range_read_entry (range_read_entry),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key),
       .acl_token        (acl_token)
@@ -320,8 +325,8 @@ module apl_top
       .default_action     (acl_default_action),
       .side               (side),
       .bucket_maint       (acl_bucket_maint),
-      .rule_maint         (rule_maint),
-      .overflow_maint     (overflow_maint),
+      .rule_maint         (acl_rule_maint),
+      .overflow_maint     (acl_overflow_maint),
       .pattern_write_valid(pattern_write_valid),
       .pattern_write_group(pattern_write_group),
       .pattern_write_value(pattern_write_value),
@@ -417,6 +422,8 @@ module apl_top
       .error_table         (error_table),
       .free_count          (free_count),
       .alloc_lost          (alloc_lost),
+      .acl_rules_used      (acl_rules_used),
+      .acl_overflow_used   (acl_overflow_used),
       .ecc_inject_valid    (ecc_inject_valid),
       .ecc_inject_bits     (ecc_inject_bits),
       .ecc_inject_lane     (ecc_inject_lane),
@@ -488,7 +495,7 @@ module apl_top
       .frees_pending     (frees_pending),
       .deferred_level    (deferred_level),
       .rule_release_valid(rule_release_valid),
-      .rule_release_ready(1'b1),
+      .rule_release_ready(rule_release_ready),
       .rule_release_id   (rule_release_id),
       .inject            (unit_inject[InjectAllocators]),
       .init_done         (alloc_init_done),
@@ -524,80 +531,33 @@ module apl_top
       .alloc         (bucket_alloc)
   );
 
-  // Hold the ACL engine's ports idle until that unit exists
-  // The dispatcher completes ACL commands with BAD_COMMAND while the engine is absent.
+  // ACL update engine
+  apl_acl_engine u_acl_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .command            (acl_command),
+      .commit             (acl_commit),
+      .rule_maint         (acl_rule_maint),
+      .bucket_maint       (acl_bucket_maint),
+      .overflow_maint     (acl_overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .range_write_valid  (range_write_valid),
+      .range_write_table  (range_write_table),
+      .range_write_index  (range_write_index),
+      .range_write_entry  (range_write_entry),
+      .range_read_table   (range_read_table),
+      .range_read_index   (range_read_index),
+      .range_read_entry   (range_read_entry),
+      .rule_release_valid (rule_release_valid),
+      .rule_release_ready (rule_release_ready),
+      .rule_release_id    (rule_release_id),
+      .rules_used         (acl_rules_used),
+      .overflow_used      (acl_overflow_used)
+  );
+
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
-      (Engines'(1) << EngineEcmp);
-  assign acl_command.ready = 1'b0;
-  assign acl_commit.free_valid = 1'b0;
-  assign acl_commit.free = '0;
-  assign acl_commit.req_valid = 1'b0;
-  assign acl_commit.req_table = TableNone;
-  assign acl_commit.req_unlinks = 1'b0;
-  assign acl_commit.req_last = 1'b1;
-  assign acl_commit.req_completion = '0;
-  assign range_write_valid = 1'b0;
-  assign range_write_table = TableSrcRange;
-  assign range_write_index = '0;
-  assign range_write_entry = '0;
-
-  // ---- ACL engine side of the ACL maintenance ports, idle until apl_acl_engine replaces it ----
-  // verilator lint_off UNUSEDSIGNAL
-  // The engine is the reader of these answers, so they go unused while the block stands in.
-  logic [apl_acl_pkg::AclTables+1:0] acl_engine_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar bank = 0; bank < apl_acl_pkg::AclTables; bank++) begin : gen_acl_bucket_idle
-    assign acl_engine_unused[bank] = ^{
-      acl_bucket_maint[bank].req_ready,
-      acl_bucket_maint[bank].rsp_valid,
-      acl_bucket_maint[bank].rsp_op,
-      acl_bucket_maint[bank].rsp_tag,
-      acl_bucket_maint[bank].rsp_data,
-      acl_bucket_maint[bank].rsp_ecc,
-      acl_bucket_maint[bank].staged,
-      acl_bucket_maint[bank].commit_done
-    };
-    assign acl_bucket_maint[bank].req_valid = 1'b0;
-    assign acl_bucket_maint[bank].req_op = MaintRead;
-    assign acl_bucket_maint[bank].req_addr = '0;
-    assign acl_bucket_maint[bank].req_data = '0;
-    assign acl_bucket_maint[bank].req_tag = '0;
-  end
-
-  assign acl_engine_unused[apl_acl_pkg::AclTables] = ^{
-    rule_maint.req_ready,
-    rule_maint.rsp_valid,
-    rule_maint.rsp_op,
-    rule_maint.rsp_tag,
-    rule_maint.rsp_data,
-    rule_maint.rsp_ecc,
-    rule_maint.staged,
-    rule_maint.commit_done
-  };
-  assign acl_engine_unused[apl_acl_pkg::AclTables+1] = ^{
-    overflow_maint.req_ready,
-    overflow_maint.rsp_valid,
-    overflow_maint.rsp_op,
-    overflow_maint.rsp_tag,
-    overflow_maint.rsp_data,
-    overflow_maint.rsp_ecc,
-    overflow_maint.staged,
-    overflow_maint.commit_done
-  };
-  assign rule_maint.req_valid = 1'b0;
-  assign rule_maint.req_op = MaintRead;
-  assign rule_maint.req_addr = '0;
-  assign rule_maint.req_data = '0;
-  assign rule_maint.req_tag = '0;
-  assign overflow_maint.req_valid = 1'b0;
-  assign overflow_maint.req_op = MaintRead;
-  assign overflow_maint.req_addr = '0;
-  assign overflow_maint.req_data = '0;
-  assign overflow_maint.req_tag = '0;
-  assign pattern_write_valid = 1'b0;
-  assign pattern_write_group = '0;
-  assign pattern_write_value = '0;
-  // ---- end of the ACL engine tie-off ----
+      (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
 
 endmodule
