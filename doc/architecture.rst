@@ -729,10 +729,10 @@ the command's commit is granted. A range swap commits with table id 40 or 41, an
 a range table returns the front end's active entry.
 
 An audit of a bucket, rule or overflow word reads the whole word and selects or replaces the lane
-with the bank's lane split. The maintenance port reports one ECC status per word, so an audit read
-returns the word's status as the lane's status, and an audit write or repair of a bucket word with
-ZERO_LANES clear completes with ECC_ERROR whenever the word is uncorrectable, even when the
-uncorrectable lane is the one being written. Set ZERO_LANES to clear such a word.
+with the bank's lane split. Besides the word's status, a maintenance read returns the status of
+every lane (``rsp_lane_ecc``), so an audit read reports the addressed lane's own status, and an
+audit write or repair with ZERO_LANES clear gives ECC_ERROR only when a lane other than the
+addressed one is uncorrectable.
 
 The registers ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` count rule IDs that are present or
 pending and overflow entries in use. Both are zero after reset and again once every rule has been
@@ -947,8 +947,8 @@ scrubber off the port until it is done, and its write-back cancels a scrub write
 word. Each unit fans the injection request out to its banks by table id, and the fan-out at the top
 level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a cycle whose slot is
 used and until init is done. Maintenance responses return in request order ``BankReadLatency`` (2)
-cycles after the grant. Reads return corrected data and the status, and writes and stages return
-an acknowledgement.
+cycles after the grant. Reads return corrected data, the word's status and the status of each
+lane, and writes and stages return an acknowledgement.
 
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup
 port in the cycle after the read, unregistered. Maintenance and scrub reads still pass through the

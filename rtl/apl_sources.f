@@ -66,13 +66,13 @@ acl/apl_acl_group.sv
 acl/apl_acl_overflow.sv
 acl/apl_acl_priority.sv
 acl/apl_acl_lookup.sv
-acl/apl_acl_command.sv
-acl/apl_acl_lane.sv
+acl/apl_acl_engine_decode.sv
+acl/apl_acl_engine_lane.sv
 acl/apl_acl_hash.sv
-acl/apl_acl_directory.sv
-acl/apl_acl_ports.sv
-acl/apl_acl_mover.sv
-acl/apl_acl_rule_update.sv
+acl/apl_acl_engine_directory.sv
+acl/apl_acl_engine_ports.sv
+acl/apl_acl_engine_mover.sv
+acl/apl_acl_engine_rules.sv
 acl/apl_acl_engine.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv

@@ -111,6 +111,7 @@ module apl_acl_engine
     logic [BucketWidth-1:0]    home0;
     logic [BucketWidth-1:0]    home1;
     logic [127:0]              reply_data;
+    apl_ecc_e [MaintLanes-1:0] lane_ecc;
   } datapath_t;
 
   logic                                                           out_of_reset;
@@ -188,6 +189,8 @@ module apl_acl_engine
   logic                                                           rule_rsp_valid;
   apl_rule_word_t                                                 rule_rsp_data;
   apl_ecc_e                                                       rule_rsp_ecc;
+  apl_ecc_e             [        MaintLanes-1:0]                  rule_rsp_lane_ecc;
+  apl_ecc_e             [        MaintLanes-1:0]                  slot_rsp_lane_ecc;
   logic                                                           staged;
   logic                                                           commit_done;
 
@@ -252,7 +255,7 @@ module apl_acl_engine
   logic                                                           audit_rule;
   logic                                                           audit_overflow;
   logic                                                           audit_range;
-  logic                                                           audit_multi_lane;
+  logic                                                           other_lane_lost;
 
   // Placement results
   apl_rule_location_t                                             placed_location;
@@ -278,7 +281,7 @@ module apl_acl_engine
   // Latch and check the command
   assign command.ready = out_of_reset && now.state == StateIdle;
 
-  apl_acl_command u_command (
+  apl_acl_engine_decode u_command (
       .clk            (clk),
       .accept         (command.valid && command.ready),
       .descriptor     (command.descriptor),
@@ -311,7 +314,7 @@ module apl_acl_engine
   );
 
   // Patterns, rule counts, overflow use and pending rule IDs
-  apl_acl_directory u_directory (
+  apl_acl_engine_directory u_directory (
       .clk            (clk),
       .rst_n          (rst_n),
       .pattern_write  (pattern_write_valid),
@@ -398,11 +401,18 @@ module apl_acl_engine
   assign audit_rule = audit_table == TableRule;
   assign audit_overflow = audit_table == TableOverflow;
   assign audit_range = audit_table == TableSrcRange || audit_table == TableDstRange;
-  assign audit_multi_lane = !audit_rule;
+
+  // Find an uncorrectable lane other than the one an audit write replaces
+  always_comb begin
+    other_lane_lost = 1'b0;
+    for (int lane = 0; lane < MaintLanes; lane++) begin
+      if (path.lane_ecc[lane] == EccUncorrectable && 5'(lane) != audit_lane) other_lane_lost = 1'b1;
+    end
+  end
   assign range_read_table = audit_table;
   assign range_read_index = RangeIndexWidth'(audit_addr);
 
-  apl_acl_lane #(
+  apl_acl_engine_lane #(
       .WIDTH(BucketWordWidth)
   ) u_bucket_lane (
       .word       (path.word),
@@ -413,7 +423,7 @@ module apl_acl_engine
       .merged     (bucket_merged)
   );
 
-  apl_acl_lane #(
+  apl_acl_engine_lane #(
       .WIDTH(SlotWordWidth)
   ) u_overflow_lane (
       .word       (path.word[0]),
@@ -424,7 +434,7 @@ module apl_acl_engine
       .merged     (overflow_merged)
   );
 
-  apl_acl_lane #(
+  apl_acl_engine_lane #(
       .WIDTH(RuleWordWidth)
   ) u_rule_lane (
       .word       (path.rule_word),
@@ -640,6 +650,7 @@ module apl_acl_engine
         if (audit_rule ? rule_rsp_valid : slot_rsp_valid) begin
           path_next.word = slot_rsp_data;
           path_next.rule_word = rule_rsp_data;
+          path_next.lane_ecc = audit_rule ? rule_rsp_lane_ecc : slot_rsp_lane_ecc;
           next.ecc = audit_rule ? rule_rsp_ecc : slot_rsp_ecc;
           next.state = StateAuditDecide;
         end
@@ -649,6 +660,7 @@ module apl_acl_engine
       StateAuditDecide: begin
         next.state = StateCommit;
         if (is_audit_read) begin
+          next.ecc = path.lane_ecc[audit_lane];
           if (audit_rule) path_next.reply_data = rule_lane;
           else if (audit_overflow) path_next.reply_data = overflow_lane;
           else path_next.reply_data = bucket_lane;
@@ -656,7 +668,7 @@ module apl_acl_engine
           next.ecc = EccClean;
           if (is_audit_repair && now.ecc != EccUncorrectable) begin
             next.status = StatusNotRepaired;
-          end else if (!zero_lanes && audit_multi_lane && now.ecc == EccUncorrectable) begin
+          end else if (!zero_lanes && other_lane_lost) begin
             next.status = StatusEccError;
           end else begin
             next.table_id = audit_table;
@@ -780,7 +792,7 @@ module apl_acl_engine
   end
 
   // Move the victims and stage the new rule
-  apl_acl_mover #(
+  apl_acl_engine_mover #(
       .MAX_MOVES(MaxMoves)
   ) u_mover (
       .clk          (clk),
@@ -810,7 +822,7 @@ module apl_acl_engine
   );
 
   // Rule table writes run alongside the bucket moves
-  apl_acl_rule_update #(
+  apl_acl_engine_rules #(
       .DEPTH(MaxMoves + 1)
   ) u_rule_update (
       .clk          (clk),
@@ -901,34 +913,36 @@ module apl_acl_engine
     end
   end
 
-  apl_acl_ports u_ports (
-      .slot_req_valid(slot_req_valid),
-      .slot_req_ready(slot_req_ready),
-      .slot_req_bank (slot_req_bank),
-      .slot_req_op   (slot_req_op),
-      .slot_req_addr (slot_req_addr),
-      .slot_req_data (slot_req_data),
-      .slot_req_tag  (slot_req_tag),
-      .slot_rsp_valid(slot_rsp_valid),
-      .slot_rsp_op   (slot_rsp_op),
-      .slot_rsp_tag  (slot_rsp_tag),
-      .slot_rsp_data (slot_rsp_data),
-      .slot_rsp_ecc  (slot_rsp_ecc),
-      .rule_req_valid(rule_req_valid),
-      .rule_req_ready(rule_req_ready),
-      .rule_req_op   (rule_req_op),
-      .rule_req_addr (rule_req_addr),
-      .rule_req_data (rule_req_data),
-      .rule_rsp_valid(rule_rsp_valid),
-      .rule_rsp_op   (rule_rsp_op),
-      .rule_rsp_data (rule_rsp_data),
-      .rule_rsp_ecc  (rule_rsp_ecc),
-      .commit_table  (commit.req_table),
-      .staged        (staged),
-      .commit_done   (commit_done),
-      .rule_maint    (rule_maint),
-      .bucket_maint  (bucket_maint),
-      .overflow_maint(overflow_maint)
+  apl_acl_engine_ports u_ports (
+      .slot_req_valid   (slot_req_valid),
+      .slot_req_ready   (slot_req_ready),
+      .slot_req_bank    (slot_req_bank),
+      .slot_req_op      (slot_req_op),
+      .slot_req_addr    (slot_req_addr),
+      .slot_req_data    (slot_req_data),
+      .slot_req_tag     (slot_req_tag),
+      .slot_rsp_valid   (slot_rsp_valid),
+      .slot_rsp_op      (slot_rsp_op),
+      .slot_rsp_tag     (slot_rsp_tag),
+      .slot_rsp_data    (slot_rsp_data),
+      .slot_rsp_ecc     (slot_rsp_ecc),
+      .slot_rsp_lane_ecc(slot_rsp_lane_ecc),
+      .rule_req_valid   (rule_req_valid),
+      .rule_req_ready   (rule_req_ready),
+      .rule_req_op      (rule_req_op),
+      .rule_req_addr    (rule_req_addr),
+      .rule_req_data    (rule_req_data),
+      .rule_rsp_valid   (rule_rsp_valid),
+      .rule_rsp_op      (rule_rsp_op),
+      .rule_rsp_data    (rule_rsp_data),
+      .rule_rsp_ecc     (rule_rsp_ecc),
+      .rule_rsp_lane_ecc(rule_rsp_lane_ecc),
+      .commit_table     (commit.req_table),
+      .staged           (staged),
+      .commit_done      (commit_done),
+      .rule_maint       (rule_maint),
+      .bucket_maint     (bucket_maint),
+      .overflow_maint   (overflow_maint)
   );
 
   // File the deleted rule ID with the commit

@@ -157,5 +157,6 @@ module apl_acl_overflow
   assign maint.rsp_tag   = response_tag;
   assign maint.rsp_data  = SlotWidth'(response_entry);
   assign maint.rsp_ecc   = EccClean;
+  assign maint.rsp_lane_ecc = {MaintLanes{EccClean}};
 
 endmodule

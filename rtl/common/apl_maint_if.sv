@@ -21,6 +21,10 @@ interface apl_maint_if #(
   logic          [MaintTagWidth-1:0] rsp_tag;
   logic          [       DATA_W-1:0] rsp_data;
   apl_ecc_e                          rsp_ecc;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only engines that audit words of several lanes read the status per lane.
+  apl_ecc_e      [   MaintLanes-1:0] rsp_lane_ecc;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Staged commit word
   logic                              staged;
@@ -38,6 +42,7 @@ interface apl_maint_if #(
       input rsp_tag,
       input rsp_data,
       input rsp_ecc,
+      input rsp_lane_ecc,
       input staged,
       input commit_done
   );
@@ -53,6 +58,7 @@ interface apl_maint_if #(
       output rsp_tag,
       output rsp_data,
       output rsp_ecc,
+      output rsp_lane_ecc,
       output staged,
       output commit_done
   );

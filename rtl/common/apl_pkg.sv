@@ -341,6 +341,10 @@ package apl_pkg;
 
   typedef apl_acl_slot_t [AclSlots-1:0] apl_acl_bucket_word_t;
 
+  // SECDED lanes of the widest table word, an ACL bucket
+  localparam int unsigned LaneBits = 128;
+  localparam int unsigned MaintLanes = ($bits(apl_acl_bucket_word_t) + LaneBits - 1) / LaneBits;
+
   // Rule location: a bucket slot, or with overflow set an overflow index in bucket and slot
   typedef struct packed {
     logic       overflow;

@@ -107,6 +107,7 @@ module apl_table_bank
   logic              [       DATA_W-1:0] corrected;
   logic              [        Lanes-1:0] lane_single;
   logic              [        Lanes-1:0] lane_double;
+  apl_ecc_e          [   MaintLanes-1:0] response_lane_ecc;
   logic                                  word_single;
   logic                                  word_double;
 
@@ -125,6 +126,10 @@ module apl_table_bank
   // Check parameters
   if (DEPTH < 2 || BankAddrWidth > TableAddrWidth) begin : gen_depth_check
     $error("apl_table_bank needs DEPTH from 2 to 2**TableAddrWidth, got %0d", DEPTH);
+  end
+
+  if (Lanes > MaintLanes) begin : gen_lane_count_check
+    $error("apl_table_bank reports at most %0d lanes, got DATA_W %0d", MaintLanes, DATA_W);
   end
 
   if (lane_width(Lanes - 1) < 2) begin : gen_lane_check
@@ -363,6 +368,15 @@ module apl_table_bank
     end
   end
 
+  // Keep each lane's status for audits of one lane
+  always_ff @(posedge clk) begin
+    response_lane_ecc <= {MaintLanes{EccClean}};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (maint_read_p1 && lane_double[lane]) response_lane_ecc[lane] <= EccUncorrectable;
+      else if (maint_read_p1 && lane_single[lane]) response_lane_ecc[lane] <= EccCorrected;
+    end
+  end
+
   always_ff @(posedge clk) begin
     response_op  <= response_op_p1;
     response_tag <= response_tag_p1;
@@ -415,6 +429,7 @@ module apl_table_bank
   assign maint.rsp_tag      = response_tag;
   assign maint.rsp_data     = read_data;
   assign maint.rsp_ecc      = response_ecc;
+  assign maint.rsp_lane_ecc = response_lane_ecc;
 
   assign error.valid        = error_valid;
   assign error.double_error = error_double;

@@ -152,6 +152,7 @@ module apl_walk
     assign node_maint[stage].rsp_tag = maint.rsp_tag;
     assign node_maint[stage].rsp_data = maint.rsp_data;
     assign node_maint[stage].rsp_ecc = maint.rsp_ecc;
+    assign node_maint[stage].rsp_lane_ecc = maint.rsp_lane_ecc;
     assign node_maint[stage].staged = maint.staged;
     assign node_maint[stage].commit_done = maint.commit_done;
 

@@ -1,6 +1,6 @@
 // ACL command decode
 
-module apl_acl_command
+module apl_acl_engine_decode
   import apl_pkg::*;
 (
     input logic clk,

@@ -1,6 +1,6 @@
 // ACL rule table updates
 
-module apl_acl_rule_update
+module apl_acl_engine_rules
   import apl_pkg::*;
 #(
     parameter int unsigned DEPTH = 9,

@@ -1,6 +1,6 @@
 // SECDED lane select and merge
 
-module apl_acl_lane #(
+module apl_acl_engine_lane #(
     parameter int unsigned WIDTH = 670
 ) (
     input  logic [WIDTH-1:0] word,

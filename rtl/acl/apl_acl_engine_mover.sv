@@ -1,6 +1,6 @@
 // ACL cuckoo move execution
 
-module apl_acl_mover
+module apl_acl_engine_mover
   import apl_pkg::*;
 #(
     parameter  int unsigned MAX_MOVES   = 8,

@@ -1,6 +1,6 @@
 // ACL engine bank ports
 
-module apl_acl_ports
+module apl_acl_engine_ports
   import apl_pkg::*;
 #(
     localparam int unsigned BucketTables = 2 * AclGroups,
@@ -24,6 +24,7 @@ module apl_acl_ports
     output logic                 [ MaintTagWidth-1:0] slot_rsp_tag,
     output apl_acl_bucket_word_t                      slot_rsp_data,
     output apl_ecc_e                                  slot_rsp_ecc,
+    output apl_ecc_e             [    MaintLanes-1:0] slot_rsp_lane_ecc,
 
     // Rule table
     input  logic                               rule_req_valid,
@@ -35,6 +36,7 @@ module apl_acl_ports
     output apl_maint_op_e                      rule_rsp_op,
     output apl_rule_word_t                     rule_rsp_data,
     output apl_ecc_e                           rule_rsp_ecc,
+    output apl_ecc_e       [   MaintLanes-1:0] rule_rsp_lane_ecc,
 
     // Staged word of the table being committed
     input  apl_table_t commit_table,
@@ -54,6 +56,7 @@ module apl_acl_ports
   logic [BucketTables-1:0][MaintTagWidth-1:0] bucket_rsp_tag;
   apl_acl_bucket_word_t [BucketTables-1:0] bucket_rsp_data;
   apl_ecc_e [BucketTables-1:0] bucket_rsp_ecc;
+  apl_ecc_e [BucketTables-1:0][MaintLanes-1:0] bucket_rsp_lane_ecc;
   logic [BucketTables-1:0] bucket_staged;
   logic [BucketTables-1:0] bucket_commit_done;
 
@@ -75,6 +78,7 @@ module apl_acl_ports
     assign bucket_rsp_tag[bank] = bucket_maint[bank].rsp_tag;
     assign bucket_rsp_data[bank] = bucket_maint[bank].rsp_data;
     assign bucket_rsp_ecc[bank] = bucket_maint[bank].rsp_ecc;
+    assign bucket_rsp_lane_ecc[bank] = bucket_maint[bank].rsp_lane_ecc;
     assign bucket_staged[bank] = bucket_maint[bank].staged;
     assign bucket_commit_done[bank] = bucket_maint[bank].commit_done;
   end
@@ -101,6 +105,7 @@ module apl_acl_ports
     slot_rsp_data = '0;
     slot_rsp_data[0] = overflow_maint.rsp_data;
     slot_rsp_ecc = overflow_maint.rsp_ecc;
+    slot_rsp_lane_ecc = overflow_maint.rsp_lane_ecc;
     for (int bank = 0; bank < BucketTables; bank++) begin
       if (bucket_rsp_valid[bank]) begin
         slot_rsp_valid = 1'b1;
@@ -108,6 +113,7 @@ module apl_acl_ports
         slot_rsp_tag = bucket_rsp_tag[bank];
         slot_rsp_data = bucket_rsp_data[bank];
         slot_rsp_ecc = bucket_rsp_ecc[bank];
+        slot_rsp_lane_ecc = bucket_rsp_lane_ecc[bank];
       end
     end
   end
@@ -123,6 +129,7 @@ module apl_acl_ports
   assign rule_rsp_op = rule_maint.rsp_op;
   assign rule_rsp_data = rule_maint.rsp_data;
   assign rule_rsp_ecc = rule_maint.rsp_ecc;
+  assign rule_rsp_lane_ecc = rule_maint.rsp_lane_ecc;
   assign unused_rule_tag = rule_maint.rsp_tag;
 
   // Select the staging flags of the committed table

@@ -1,6 +1,6 @@
 // ACL group directory
 
-module apl_acl_directory
+module apl_acl_engine_directory
   import apl_pkg::*;
 #(
     localparam int unsigned GroupSelWidth = width_of(AclGroups),
