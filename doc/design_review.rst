@@ -38,9 +38,9 @@ advances far rarer than the pipeline drain.
        gives that.
      - high
      - A deleted rule ID passes through deferred free, and an insert of a pending ID waits for it.
-     - ``make model`` (protocol model, rule ID freed at once). Planned: top-level test that deletes
-       and re-inserts one rule ID with another action under traffic matching the old rule, once
-       the ACL units exist
+     - ``make model`` (protocol model, rule ID freed at once), ``unit/acl_engine/test_acl_engine.py``
+       (delete and re-insert back to back, the insert waits for the release). Planned: the same
+       at the top level under traffic matching the old rule
    * - 3
      - A cuckoo chain issued both moves at once. The bank holding the new copy was busy, the old
        copy was overwritten first, and the rule vanished for a cycle. A route commit could
@@ -50,7 +50,8 @@ advances far rarer than the pipeline drain.
        that removes an old copy is issued only after the new copy is acknowledged.
      - ``make model`` (commit before acknowledgement, old copy removed first),
        ``unit/route/test_route_engine.py`` (busy banks at commit, checker assertion that the
-       commit follows every acknowledgement). Planned: ACL two-move chain test, proof
+       commit follows every acknowledgement), ``unit/acl_engine/test_acl_engine.py`` (two-move
+       chain with the new copy's bank held busy, visibility checked in every cycle). Planned: proof
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a
@@ -121,9 +122,8 @@ advances far rarer than the pipeline drain.
      - high
      - A rule delete compares the rule ID in the slot with the requested one. On a mismatch or an
        empty slot it leaves the slot alone and releases only the rule table entry and the ID.
-     - planned: ACL test that injects a double-bit error in a bucket, clears it by audit write,
-       inserts a rule into the same slot, deletes the lost rule and checks that the new rule
-       still matches
+     - ``unit/acl_engine/test_acl_engine.py`` (double-bit error in a bucket, audit write, a new
+       rule in the cleared slot, delete of the lost rule leaving the new rule in place)
    * - 12
      - A double-bit error hit an allocator bitmap word that a deferred free needed. Waiting on the
        free blocked the epoch and hung every commit, and writing the corrected-looking word back

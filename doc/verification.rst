@@ -79,6 +79,20 @@ Unit tests
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset
+   * - ``unit/cuckoo/test_cuckoo_plan.py``
+     - the shared cuckoo planner against a Python model of the placement procedure with random
+       read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim
+       slot, the bound, the search from h1 after h0, uncorrectable buckets, and 300 random tables
+   * - ``unit/acl_engine/test_acl_engine.py``
+     - the ACL engine's own testbench: real table banks for the rule and bucket tables, a flop
+       model of the overflow array, lookups on a random 83% of every bank's cycles, and the commit
+       sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move
+       chain with the new copy's bank held busy, chains that fail at their bound, overflow and
+       TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
+       bucket followed by reuse of its slot and the delete of the lost rule, patterns, range
+       tables, use counts back at zero, and the rule change rate. After every command the bank
+       contents and rule table locations must equal the placement reference, and a checker fails
+       the test in any cycle in which a committed rule is in no slot
 
 Top-level tests
 ---------------
@@ -117,11 +131,8 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* ACL rule delete that finds another rule ID in the slot after an audit write cleared a corrupted
-  bucket: the delete must leave the slot alone and release only the rule-table entry and the ID.
 * Delete and re-insert of one rule ID with another action, back to back under traffic matching
-  the old rule.
-* ACL two-move cuckoo chain with the bank of the new copy kept busy (make-before-break).
+  the old rule, at the top level once the ACL lookup unit is connected.
 * A route delete that takes the allocator reserve, followed by a second delete that needs the
   largest block: the reserve must be whole again (rule of the Reserve section).
 * Audit repair queued behind an insert that makes the corrupted word live again, at the top

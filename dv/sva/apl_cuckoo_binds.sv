@@ -31,3 +31,13 @@ bind apl_cuckoo_plan apl_handshake_chk #(
     .ready(read_ready),
     .data ({read_table, read_bucket})
 );
+
+bind apl_cuckoo_plan apl_handshake_chk #(
+    .WIDTH(1)
+) u_start_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(start_valid),
+    .ready(start_ready),
+    .data (start_chain)
+);

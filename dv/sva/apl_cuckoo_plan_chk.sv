@@ -46,6 +46,10 @@ module apl_cuckoo_plan_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) done |-> outstanding == '0)
   else $error("plan reported with reads open");
 
+  // Be ready for the next request in the cycle a plan is reported
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) done |-> start_ready)
+  else $error("plan reported while the planner is busy");
+
   // Keep the chain within its bound
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) done |-> plan_moves <= ($bits(
       plan_moves

@@ -19,6 +19,7 @@ apl_route_engine_chk.sv
 apl_route_issue_chk.sv
 apl_acl_lookup_chk.sv
 apl_cuckoo_plan_chk.sv
+apl_acl_engine_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -30,3 +31,4 @@ apl_alloc_binds.sv
 apl_route_binds.sv
 apl_acl_binds.sv
 apl_cuckoo_binds.sv
+apl_acl_engine_binds.sv

@@ -41,8 +41,8 @@ class CuckooTables:
         return None
 
 
-def plan(tables, home0, home1, chain):
-    """Outcome ("found", moves, positions), ("fail",) or ("error",)"""
+def plan(tables, home0, home1, chain, reasons=None):
+    """Outcome ("found", moves, positions), ("fail",) or ("error",), with why each chain ended"""
     homes = (home0, home1)
 
     # Read both homes before deciding
@@ -72,10 +72,14 @@ def plan(tables, home0, home1, chain):
                 positions.append((other_table, other_bucket, slot))
                 return ("found", moves, positions)
             if moves == MAX_MOVES:
+                if reasons is not None:
+                    reasons.append("bound")
                 break
             table, bucket = other_table, other_bucket
             position = (table, bucket, moves % SLOTS)
             if position in positions:
+                if reasons is not None:
+                    reasons.append("repeat")
                 break
             positions.append(position)
     return ("fail",)

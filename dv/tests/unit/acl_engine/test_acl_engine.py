@@ -1,0 +1,475 @@
+"""ACL update engine against the placement reference, with lookups on 83% of bank cycles"""
+
+import copy
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[3]
+sys.path[:0] = [str(HERE), str(REPO / "dv"), str(REPO / "dv" / "model"), str(REPO / "dv" / "env")]
+
+import apl_model as model  # noqa: E402
+import apl_sim  # noqa: E402
+from acl_bench import TABLE_BUCKET0, TABLE_DST_RANGE, TABLE_OVERFLOW, TABLE_RULE, TABLE_SRC_RANGE, AclBench  # noqa: E402
+
+Command = model.Command
+AclAction = model.AclAction
+ZERO_LANES = 1
+CHANGE_TARGET_CYCLES = 18000
+UNUSED_KEY_BIT = 1 << 319
+
+
+def rule(rule_id, value=0, mask=0, priority=100, action=None):
+    return model.Rule(rule_id, priority, value, mask, action or AclAction(model.ACL_DENY))
+
+
+def insert_command(entry):
+    return Command(
+        model.OP_RULE_INSERT,
+        {
+            "rule_id": entry.rule_id,
+            "priority": entry.priority,
+            "action": entry.action,
+            "value": entry.value,
+            "mask": entry.mask,
+        },
+    )
+
+
+def delete_command(rule_id):
+    return Command(model.OP_RULE_DELETE, {"rule_id": rule_id})
+
+
+def pattern_command(group, pattern):
+    return Command(model.OP_GROUP_PATTERN, {"group": group, "pattern": pattern})
+
+
+def audit_command(opcode, table, address, lane=0, data=0, flags=0):
+    fields = {"table": table, "lane": lane, "address": address, "data": data}
+    return Command(opcode, fields, flags)
+
+
+async def expect(bench, command, status, what):
+    completion, cycles = await bench.run(command)
+    assert completion.status == status, f"{what}: status {completion.status}, expected {status}"
+    assert completion.opcode == command.opcode
+    return completion, cycles
+
+
+async def insert(bench, entry, what=None):
+    """Insert and check the status and the tables against the reference"""
+    expected = bench.placement.insert(entry)
+    completion, cycles = await bench.run(insert_command(entry))
+    if expected == "wait":
+        expected = bench.placement.insert(entry)
+    assert completion.status == expected, (
+        f"{what or 'insert'} of rule {entry.rule_id}: status {completion.status}, expected {expected}"
+    )
+    await bench.settle()
+    bench.check_tables()
+    return completion, cycles
+
+
+async def delete(bench, rule_id, what=None):
+    expected = bench.placement.delete(rule_id)
+    completion, cycles = await bench.run(delete_command(rule_id))
+    assert completion.status == expected, (
+        f"{what or 'delete'} of rule {rule_id}: status {completion.status}, expected {expected}"
+    )
+    await bench.settle()
+    bench.check_tables()
+    return completion, cycles
+
+
+async def set_pattern(bench, group, pattern):
+    expected = bench.placement.pattern(group, pattern)
+    await expect(bench, pattern_command(group, pattern), expected, f"pattern of group {group}")
+    if expected == model.STATUS_OK:
+        assert bench.patterns_written.get(group) == pattern, "pattern not written"
+
+
+async def check_counts(bench):
+    await FallingEdge(bench.dut.clk)
+    used = int(bench.dut.rules_used.value)
+    overflow = int(bench.dut.overflow_used.value)
+    assert used == bench.placement.rules_used(), f"rules used {used}, expected {bench.placement.rules_used()}"
+    assert overflow == bench.placement.overflow_used(), (
+        f"overflow used {overflow}, expected {bench.placement.overflow_used()}"
+    )
+
+
+async def delete_all(bench):
+    for rule_id in sorted(bench.placement.present):
+        await delete(bench, rule_id)
+    await bench.drain_releases()
+    await check_counts(bench)
+    assert int(bench.dut.rules_used.value) == 0 and int(bench.dut.overflow_used.value) == 0
+    bench.log("every rule deleted, use counts back at zero")
+
+
+async def inject_double(bench, table, address, lane=0):
+    dut = bench.dut
+    dut.inject_table.value = table
+    dut.inject_addr.value = address
+    dut.inject_lane.value = lane
+    dut.inject_flip_count.value = 2
+    dut.inject_valid.value = 1
+    while True:
+        await FallingEdge(dut.clk)
+        if dut.inject_done.value == 1:
+            break
+    assert dut.inject_skipped.value == 0, "injection skipped"
+
+    # Drop the request in the cycle after done
+    await FallingEdge(dut.clk)
+    dut.inject_valid.value = 0
+    await FallingEdge(dut.clk)
+
+
+async def start(dut, seed=1):
+    bench = AclBench(dut, seed=seed)
+    await bench.start()
+    return bench
+
+
+def spread_rules(rng, count, first_id, pattern_bits=0xFF):
+    """Rules that all cover a low-bit pattern, with random values in it"""
+    return [rule(first_id + n, rng.getrandbits(16) & pattern_bits, pattern_bits) for n in range(count)]
+
+
+@cocotb.test()
+async def acl_bad_commands(dut):
+    bench = await start(dut)
+    build = bench.placement.build
+    cases = [
+        (insert_command(rule(build.acl_rules)), "rule ID at the rule count"),
+        (insert_command(rule(1, action=AclAction(4))), "action above 3"),
+        (insert_command(rule(1, action=AclAction(model.ACL_REDIRECT, redirect=build.next_hop_depth))), "redirect"),
+        (insert_command(rule(1, action=AclAction(policer=4096))), "policer"),
+        (insert_command(rule(1, action=AclAction(counter=16384))), "counter"),
+        (delete_command(build.acl_rules), "delete rule ID"),
+        (pattern_command(bench.groups, 0), "pattern group"),
+        (Command(model.OP_RANGE_WRITE, {"field": 2, "entry": 0, "valid": 1, "boundary": 0, "labels": 0}), "range field"),
+        (Command(model.OP_RANGE_WRITE, {"field": 0, "entry": 64, "valid": 1, "boundary": 0, "labels": 0}), "range entry"),
+        (Command(model.OP_RANGE_SWAP, {"field": 2}), "swap field"),
+        (audit_command(model.OP_AUDIT_READ, 22, 0), "table of another engine"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0 + 2 * bench.groups, 0), "absent bucket table"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, bench.placement.buckets), "bucket address"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, 0, lane=21), "bucket lane"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_RULE, 0, lane=1), "rule lane"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_OVERFLOW, 0, lane=6), "overflow lane"),
+        (audit_command(model.OP_AUDIT_WRITE, TABLE_SRC_RANGE, 0), "audit write of a range table"),
+        (audit_command(model.OP_AUDIT_REPAIR, TABLE_OVERFLOW, 0), "audit repair of the overflow array"),
+    ]
+    for command, what in cases:
+        await expect(bench, command, model.STATUS_BAD_COMMAND, what)
+    await bench.settle()
+    bench.check_tables()
+    bench.log(f"{len(cases)} malformed commands complete with BAD_COMMAND and change nothing")
+
+
+@cocotb.test()
+async def acl_statuses(dut):
+    bench = await start(dut, seed=2)
+
+    # Insert, then EXISTS, NOT_FOUND and GROUP_NOT_EMPTY
+    await insert(bench, rule(3, 0x11, 0xFF))
+    await insert(bench, rule(3, 0x22, 0xFF), "second insert")
+    await delete(bench, 9, "delete of an absent rule")
+    await set_pattern(bench, 0, 0)
+    await check_counts(bench)
+
+    # Delete twice while the first delete is still in deferred free
+    bench.release_hold = True
+    await delete(bench, 3)
+    await delete(bench, 3, "delete of a pending rule")
+    bench.release_hold = False
+    await bench.drain_releases()
+
+    # Find a clean word NOT_REPAIRED
+    await expect(bench, audit_command(model.OP_AUDIT_REPAIR, TABLE_BUCKET0, 0), model.STATUS_NOT_REPAIRED, "repair")
+    await check_counts(bench)
+    bench.log("OK, EXISTS, NOT_FOUND, NOT_REPAIRED match the reference")
+
+
+@cocotb.test()
+async def acl_free_slots_overflow_full(dut):
+    bench = await start(dut, seed=3)
+    placement = bench.placement
+
+    # With zero patterns every rule has the same two homes in each group
+    per_group = 8
+    total = per_group * bench.groups + placement.build.acl_overflow
+    for rule_id in range(total):
+        await insert(bench, rule(rule_id, rule_id, 0xFFFF))
+        location = placement.locations[rule_id]
+        if rule_id < 4:
+            assert location[:3] == ("group", 0, 0) and location[4] == rule_id, f"rule {rule_id} at {location}"
+        elif rule_id < 8:
+            assert location[:3] == ("group", 0, 1), f"rule {rule_id} at {location}"
+        elif rule_id < per_group * bench.groups:
+            assert location[:2] == ("group", 1), f"rule {rule_id} at {location}"
+        else:
+            assert location == ("overflow", rule_id - per_group * bench.groups), f"rule {rule_id} at {location}"
+    await check_counts(bench)
+    bench.log(f"h0, h1, second group and {placement.build.acl_overflow} overflow entries filled in order")
+
+    # Fail every chain and find the overflow full, changing nothing
+    writes = bench.move_writes
+    await insert(bench, rule(total, 0x5A, 0xFFFF), "insert into full tables")
+    assert bench.move_writes == writes, "a failed insert wrote a bank"
+    assert "repeat" in placement.chain_ends
+    await check_counts(bench)
+    bench.log(f"TABLE_FULL after chains ended by {sorted(set(placement.chain_ends))}, nothing written")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_two_move_chain(dut):
+    bench = await start(dut, seed=4)
+    rng = random.Random(44)
+    placement = bench.placement
+
+    # Keep group 1 out of the way with a pattern bit no rule masks
+    await set_pattern(bench, 0, 0xFF)
+    await set_pattern(bench, 1, UNUSED_KEY_BIT)
+
+    # Fill with rules that place in the group until the next one needs exactly two moves
+    chain_rule = None
+    next_id = 0
+    for _ in range(2000):
+        candidate = rule(next_id, rng.getrandbits(8), 0xFF)
+        trial = copy.deepcopy(placement)
+        trial.insert(candidate)
+        if trial.last_moves == 2:
+            chain_rule = candidate
+            positions = trial.last_positions
+            break
+        if trial.last_moves is not None:
+            await insert(bench, candidate)
+            next_id += 1
+    assert chain_rule is not None, "no two-move chain found"
+
+    # Hold the bank of the first new copy busy while the moves run
+    group, table = positions[2][0], positions[2][1]
+    bench.force_busy(1 + 2 * group + table, 400)
+    writes = bench.move_writes
+    _, cycles = await insert(bench, chain_rule, "two-move chain")
+    assert bench.move_writes - writes == 2, f"{bench.move_writes - writes} move writes"
+    bench.log(f"two-move chain through {positions} done in {cycles} cycles, every rule visible throughout")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_move_read_error(dut):
+    bench = await start(dut, seed=11)
+    rng = random.Random(111)
+    placement = bench.placement
+    await set_pattern(bench, 0, 0xFF)
+    await set_pattern(bench, 1, UNUSED_KEY_BIT)
+
+    # Fill until the next rule needs a chain
+    chain_rule = None
+    next_id = 0
+    for _ in range(2000):
+        candidate = rule(next_id, rng.getrandbits(8), 0xFF)
+        trial = copy.deepcopy(placement)
+        trial.insert(candidate)
+        if trial.last_moves:
+            chain_rule = candidate
+            positions = trial.last_positions
+            break
+        if trial.last_moves is not None:
+            await insert(bench, candidate)
+            next_id += 1
+    assert chain_rule is not None, "no chain found"
+
+    # Once the plan is made, hold the free end's bank and break the first source bucket
+    moves = len(positions) - 1
+    free_end = positions[moves]
+    source = positions[moves - 1]
+    seq = bench.submit(insert_command(chain_rule))
+    while dut.u_engine.u_plan.done.value != 1:
+        await FallingEdge(dut.clk)
+    bench.force_busy(1 + 2 * free_end[0] + free_end[1], 200)
+    await inject_double(bench, TABLE_BUCKET0 + 2 * source[0] + source[1], source[2])
+    completion, _ = await bench.wait(seq)
+    assert completion.status == model.STATUS_ECC_ERROR, f"status {completion.status}, expected ECC_ERROR"
+
+    # Find every placement as it was
+    placement.broken.add((source[0], source[1], source[2]))
+    await bench.settle()
+    bench.check_tables()
+    bench.log(f"an uncorrectable source bucket found by the mover after a {moves}-move plan changes nothing")
+
+
+@cocotb.test()
+async def acl_chain_bound(dut):
+    bench = await start(dut, seed=5)
+    rng = random.Random(7)
+    placement = bench.placement
+    await set_pattern(bench, 0, 0xFFFF)
+    await set_pattern(bench, 1, UNUSED_KEY_BIT)
+
+    # Fill one group until chains fail at their bound and rules go to the overflow array
+    bound_failures = 0
+    for rule_id in range(placement.build.acl_rules):
+        await insert(bench, rule(rule_id, rng.getrandbits(16), 0xFFFF))
+        if "bound" in placement.chain_ends and placement.locations.get(rule_id, ("group",))[0] == "overflow":
+            bound_failures += 1
+    assert bound_failures, "no chain failed at its bound"
+    await check_counts(bench)
+    bench.log(f"{bound_failures} inserts failed a chain at its bound and kept every placement intact")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_delete_reinsert(dut):
+    bench = await start(dut, seed=6)
+    first = rule(5, 0x40, 0xFF, action=AclAction(model.ACL_PERMIT))
+    second = rule(5, 0x40, 0xFF, action=AclAction(model.ACL_TRAP, counter=7, counter_valid=1))
+    await insert(bench, first)
+
+    # Issue the delete and the insert back to back, so the insert waits for the release
+    delete_status = bench.placement.delete(5)
+    delete_seq = bench.submit(delete_command(5))
+    _, cycles = await insert(bench, second, "re-insert")
+    completion, _ = await bench.wait(delete_seq)
+    assert completion.status == delete_status
+    word = bench.words[(0, 5)]
+    assert word & 0x3 == model.ACL_TRAP and word >> 31 & 0x3FFF == 7, f"rule word {word:#x}"
+    bench.log(f"re-insert waited for the release and completed {cycles} cycles after issue")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_audit_repair(dut):
+    bench = await start(dut, seed=7)
+    placement = bench.placement
+    for rule_id in range(4):
+        await insert(bench, rule(rule_id, rule_id, 0xFFFF))
+    home = placement.locations[0][3]
+
+    # Corrupt the bucket and find ECC_ERROR on an insert that reads it
+    await inject_double(bench, TABLE_BUCKET0, home)
+    placement.broken.add((0, 0, home))
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, home, lane=0))
+    assert completion.status == model.STATUS_OK and completion.ecc == 2, "audit read of the broken lane"
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, home, lane=3))
+    assert completion.status == model.STATUS_OK and completion.ecc == 0, "audit read of a clean lane"
+    await insert(bench, rule(10, 10, 0xFFFF), "insert reading a broken bucket")
+
+    # Refuse to keep a broken lane that an audit write of another lane would preserve
+    await expect(
+        bench,
+        audit_command(model.OP_AUDIT_WRITE, TABLE_BUCKET0, home, lane=3),
+        model.STATUS_ECC_ERROR,
+        "audit write beside a broken lane",
+    )
+
+    # Clear the bucket, delete a lost rule and reuse its slot
+    await expect(
+        bench,
+        audit_command(model.OP_AUDIT_WRITE, TABLE_BUCKET0, home, flags=ZERO_LANES),
+        model.STATUS_OK,
+        "audit write",
+    )
+    placement.clear_bucket(0, 0, home)
+    await bench.settle()
+    bench.check_tables()
+    await insert(bench, rule(11, 11, 0xFFFF), "insert into the cleared bucket")
+    assert placement.locations[11] == ("group", 0, 0, home, 0), f"rule 11 at {placement.locations[11]}"
+
+    # Delete the lost rule whose slot rule 11 now holds, leaving rule 11 in place
+    await delete(bench, 0, "delete of a lost rule")
+    assert bench.slot_ids(1, bench.words[(1, home)]) == [11], "the delete of the lost rule changed its slot"
+
+    # Read a rule table entry back and repair a clean word
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_RULE, 11))
+    assert completion.data == bench.words[(0, 11)], "rule table audit read"
+    await expect(bench, audit_command(model.OP_AUDIT_REPAIR, TABLE_RULE, 11), model.STATUS_NOT_REPAIRED, "repair")
+    bench.log("audit write cleared the broken bucket, its slot was reused and the lost rule deleted")
+    for rule_id in (1, 2, 3):
+        placement.present.discard(rule_id)
+        placement.rules.pop(rule_id)
+        placement.pending.add(rule_id)
+        await bench.run(delete_command(rule_id))
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_patterns(dut):
+    bench = await start(dut, seed=8)
+    await set_pattern(bench, 0, 0xF0)
+    await insert(bench, rule(1, 0x30, 0xFF))
+    assert bench.placement.locations[1][1] == 0
+    await set_pattern(bench, 0, 0x0F)
+    await set_pattern(bench, 1, 0x0F)
+    await insert(bench, rule(2, 0x07, 0x0F))
+    assert bench.placement.locations[2][1] == 1, "a rule that does not cover group 0 goes to group 1"
+    await delete(bench, 1)
+    await set_pattern(bench, 0, 0x0F)
+    bench.log("patterns change on empty groups only")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_ranges(dut):
+    bench = await start(dut, seed=9)
+
+    # Write the shadow, then swap it in and read it back
+    for entry, (boundary, labels) in enumerate([(0, 1), (1024, 2), (49152, 4)]):
+        fields = {"field": 1, "entry": entry, "valid": 1, "boundary": boundary, "labels": labels}
+        await expect(bench, Command(model.OP_RANGE_WRITE, fields), model.STATUS_OK, "range write")
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_DST_RANGE, 1))
+    assert completion.data == 0, "a range write changed the active copy"
+    await expect(bench, Command(model.OP_RANGE_SWAP, {"field": 1}), model.STATUS_OK, "range swap")
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_DST_RANGE, 1))
+    assert completion.data == (2 | 1024 << 16 | 1 << 32), f"active entry {completion.data:#x}"
+    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_SRC_RANGE, 1))
+    assert completion.data == 0, "the swap changed the other field"
+    bench.log("range writes reach the shadow copy and a swap makes them active")
+
+
+@cocotb.test()
+async def acl_change_rate(dut):
+    bench = await start(dut, seed=10)
+    rng = random.Random(1010)
+    placement = bench.placement
+    await set_pattern(bench, 0, 0xFFFF)
+    await set_pattern(bench, 1, 0xFF00)
+
+    # Run a random insert and delete mix with lookups on 83% of cycles
+    cycles = []
+    next_id = 0
+    for _ in range(160):
+        if placement.present and (rng.random() < 0.4 or len(placement.present) > 40):
+            _, spent = await delete(bench, rng.choice(sorted(placement.present)))
+        else:
+            while next_id in placement.present or next_id in placement.pending:
+                next_id = (next_id + 1) % placement.build.acl_rules
+            _, spent = await insert(bench, rule(next_id, rng.getrandbits(16), 0xFFFF))
+            next_id = (next_id + 1) % placement.build.acl_rules
+        cycles.append(spent)
+    mean = sum(cycles) / len(cycles)
+    bench.log(f"rule change rate: mean {mean:.0f} cycles, max {max(cycles)} cycles over {len(cycles)} changes")
+    assert max(cycles) <= CHANGE_TARGET_CYCLES, f"a change took {max(cycles)} cycles"
+    await delete_all(bench)
+
+
+def test_acl_engine():
+    apl_sim.run(
+        "apl_acl_engine_tb",
+        "test_acl_engine",
+        build="small",
+        sources=[
+            "dv/tests/unit/acl_engine/apl_acl_overflow_model.sv",
+            "dv/tests/unit/acl_engine/apl_acl_engine_tb.sv",
+        ],
+        seed=3,
+        name="acl_engine_small",
+    )
