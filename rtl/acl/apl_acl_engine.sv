@@ -256,6 +256,7 @@ module apl_acl_engine
   logic                                                           audit_overflow;
   logic                                                           audit_range;
   logic                                                           other_lane_lost;
+  apl_ecc_e                                                       lane_status;
 
   // Placement results
   apl_rule_location_t                                             placed_location;
@@ -402,11 +403,13 @@ module apl_acl_engine
   assign audit_overflow = audit_table == TableOverflow;
   assign audit_range = audit_table == TableSrcRange || audit_table == TableDstRange;
 
-  // Find an uncorrectable lane other than the one an audit write replaces
+  // Take the addressed lane's status, and find any other uncorrectable lane
   always_comb begin
+    lane_status = EccClean;
     other_lane_lost = 1'b0;
     for (int lane = 0; lane < MaintLanes; lane++) begin
-      if (path.lane_ecc[lane] == EccUncorrectable && 5'(lane) != audit_lane) other_lane_lost = 1'b1;
+      if (5'(lane) == audit_lane) lane_status = path.lane_ecc[lane];
+      else if (path.lane_ecc[lane] == EccUncorrectable) other_lane_lost = 1'b1;
     end
   end
   assign range_read_table = audit_table;
@@ -660,7 +663,7 @@ module apl_acl_engine
       StateAuditDecide: begin
         next.state = StateCommit;
         if (is_audit_read) begin
-          next.ecc = path.lane_ecc[audit_lane];
+          next.ecc = lane_status;
           if (audit_rule) path_next.reply_data = rule_lane;
           else if (audit_overflow) path_next.reply_data = overflow_lane;
           else path_next.reply_data = bucket_lane;

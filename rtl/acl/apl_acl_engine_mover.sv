@@ -60,33 +60,61 @@ module apl_acl_engine_mover
   apl_acl_bucket_word_t source_word;
   apl_acl_bucket_word_t write_word;
   apl_acl_slot_t moved_item;
+  logic current_table;
+  logic [BucketWidth-1:0] current_bucket;
+  logic [SlotWidth-1:0] current_slot;
+  logic previous_table;
+  logic [BucketWidth-1:0] previous_bucket;
+  logic [SlotWidth-1:0] previous_slot;
   logic req_fire;
 
   assign req_fire = req_valid && req_ready;
   assign busy = state != StateIdle;
 
+  // Select the positions at and before the step without indexing past the chain
+  always_comb begin
+    current_table = plan_table[0];
+    current_bucket = plan_bucket[0];
+    current_slot = plan_slot[0];
+    previous_table = plan_table[0];
+    previous_bucket = plan_bucket[0];
+    previous_slot = plan_slot[0];
+    for (int index = 0; index <= MAX_MOVES; index++) begin
+      if (MoveWidth'(index) == step) begin
+        current_table  = plan_table[index];
+        current_bucket = plan_bucket[index];
+        current_slot   = plan_slot[index];
+      end
+      if (MoveWidth'(index + 1) == step) begin
+        previous_table  = plan_table[index];
+        previous_bucket = plan_bucket[index];
+        previous_slot   = plan_slot[index];
+      end
+    end
+  end
+
   // Copy the victim at position step - 1 into position step, or the item into position 0
-  assign moved_item = source_word[plan_slot[step-1'b1]];
+  assign moved_item = source_word[previous_slot];
 
   always_comb begin
     write_word = target_word;
     if (state == StateStage) write_word[plan_slot[0]] = item;
-    else write_word[plan_slot[step]] = moved_item;
+    else write_word[current_slot] = moved_item;
   end
 
   // Drive the bucket port
   always_comb begin
     req_valid = 1'b0;
     req_op = MaintRead;
-    req_table = plan_table[step];
-    req_bucket = plan_bucket[step];
+    req_table = current_table;
+    req_bucket = current_bucket;
     req_data = write_word;
     case (state)
       StateReadTarget: req_valid = 1'b1;
       StateReadSource: begin
         req_valid  = 1'b1;
-        req_table  = plan_table[step-1'b1];
-        req_bucket = plan_bucket[step-1'b1];
+        req_table  = previous_table;
+        req_bucket = previous_bucket;
       end
       StateWrite: begin
         req_valid = 1'b1;
@@ -105,9 +133,9 @@ module apl_acl_engine_mover
   // Report each move as its new copy is written
   assign moved_valid = state == StateWrite && req_fire;
   assign moved_rule_id = moved_item.rule_id;
-  assign moved_table = plan_table[step];
-  assign moved_bucket = plan_bucket[step];
-  assign moved_slot = plan_slot[step];
+  assign moved_table = current_table;
+  assign moved_bucket = current_bucket;
+  assign moved_slot = current_slot;
 
   // Step from the free end towards the item's slot
   always_ff @(posedge clk) begin

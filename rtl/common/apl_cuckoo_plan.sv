@@ -72,6 +72,8 @@ module apl_cuckoo_plan #(
   logic                       repeated;
   logic                       read_fire;
   logic                       next_table;
+  logic                       previous_table;
+  logic       [SlotWidth-1:0] previous_slot;
 
   // Find the lowest free slot of a bucket
   function automatic logic [SlotWidth-1:0] first_free(input logic [Slots-1:0] used);
@@ -91,7 +93,19 @@ module apl_cuckoo_plan #(
 
   // Take the victim slot of the step after this one
   assign victim_slot = SlotWidth'(step);
-  assign next_table = ~plan_table[step-1'b1];
+  // Select the position before the step without indexing past the chain
+  always_comb begin
+    previous_table = 1'b0;
+    previous_slot  = '0;
+    for (int index = 0; index < MAX_MOVES; index++) begin
+      if (MoveWidth'(index + 1) == step) begin
+        previous_table = plan_table[index];
+        previous_slot  = plan_slot[index];
+      end
+    end
+  end
+
+  assign next_table = ~previous_table;
 
   // Compare the next victim with every position already in the chain
   always_comb begin
@@ -116,7 +130,7 @@ module apl_cuckoo_plan #(
     end else if (state == StateChain) begin
       read_valid  = !read_pending;
       read_table  = next_table;
-      read_bucket = victim_homes[plan_slot[step-1'b1]];
+      read_bucket = victim_homes[previous_slot];
     end
   end
 
