@@ -61,6 +61,7 @@ ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
 ecmp/apl_ecmp_manager.sv
+acl/apl_acl_hash.sv
 acl/apl_acl_bucket_table.sv
 acl/apl_acl_group.sv
 acl/apl_acl_overflow.sv
@@ -68,7 +69,6 @@ acl/apl_acl_priority.sv
 acl/apl_acl_lookup.sv
 acl/apl_acl_command.sv
 acl/apl_acl_lane.sv
-acl/apl_acl_hash.sv
 acl/apl_acl_directory.sv
 acl/apl_acl_ports.sv
 acl/apl_acl_mover.sv

@@ -35,7 +35,6 @@ module apl_acl_group
   localparam apl_table_t Table1 = bucket_table(GROUP, 1);
 
   logic [       AclKeyWidth-1:0] pattern;
-  logic [       AclKeyWidth-1:0] masked_key;
   logic [AclBucketAddrWidth-1:0] hash0;
   logic [AclBucketAddrWidth-1:0] hash1;
   logic [AclBucketAddrWidth-1:0] index0;
@@ -53,25 +52,12 @@ module apl_acl_group
     end
   end
 
-  // Hash the masked key
-  assign masked_key = hash_key & pattern;
-
-  apl_crc #(
-      .DATA_W(AclKeyWidth),
-      .POLY  (Crc32Poly),
-      .OUT_W (AclBucketAddrWidth)
-  ) u_hash0 (
-      .data(masked_key),
-      .crc (hash0)
-  );
-
-  apl_crc #(
-      .DATA_W(AclKeyWidth),
-      .POLY  (Crc32cPoly),
-      .OUT_W (AclBucketAddrWidth)
-  ) u_hash1 (
-      .data(masked_key),
-      .crc (hash1)
+  // Hash the masked key with the engine's own hash, so both agree on every home bucket
+  apl_acl_hash u_hash (
+      .value  (hash_key),
+      .pattern(pattern),
+      .home0  (hash0),
+      .home1  (hash1)
   );
 
   always_ff @(posedge clk) begin

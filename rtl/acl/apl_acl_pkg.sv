@@ -20,9 +20,6 @@ package apl_acl_pkg;
   localparam int unsigned AclOverflowAddrWidth = width_of(AclOverflow);
   localparam int unsigned AclCandidates = AclTables * AclSlots + AclOverflow;
 
-  localparam logic [31:0] Crc32Poly = 32'h04C11DB7;
-  localparam logic [31:0] Crc32cPoly = 32'h1EDC6F41;
-
   // One matching slot, ordered by priority and then rule ID as one number
   typedef struct packed {
     logic                    valid;
