@@ -14,7 +14,14 @@ sys.path[:0] = [str(HERE), str(REPO / "dv"), str(REPO / "dv" / "model"), str(REP
 
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
-from acl_bench import TABLE_BUCKET0, TABLE_DST_RANGE, TABLE_OVERFLOW, TABLE_RULE, TABLE_SRC_RANGE, AclBench  # noqa: E402
+from acl_engine_bench import (  # noqa: E402
+    TABLE_BUCKET0,
+    TABLE_DST_RANGE,
+    TABLE_OVERFLOW,
+    TABLE_RULE,
+    TABLE_SRC_RANGE,
+    AclBench,
+)
 
 Command = model.Command
 AclAction = model.AclAction
