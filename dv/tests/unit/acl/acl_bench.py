@@ -276,7 +276,12 @@ class AclBench:
             dut.maint_req_data.value = request.data
             dut.maint_req_tag.value = request.tag
         else:
+            # Fill the idle request fields with noise, because only valid qualifies them
             dut.maint_req_valid.value = 0
+            dut.maint_req_op.value = self.rng.randrange(3)
+            dut.maint_req_addr.value = self.rng.getrandbits(16)
+            dut.maint_req_data.value = self.rng.getrandbits(model.BUCKET_WORD_BITS)
+            dut.maint_req_tag.value = self.rng.getrandbits(8)
             if self.in_flight is not None:
                 dut.maint_select.value = self.in_flight.port
 
