@@ -163,7 +163,7 @@ is read by a lookup at most once, in a fixed cycle.
      - none
 
 The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
-hashes are formed before cycle 26, and the bucket candidates are resolved by priority in cycles 28
+hashes are formed in cycle 25, and the bucket candidates are resolved by priority in cycles 28
 to 33. The host hash is formed in the cycles before 26, and the host
 result reaches the result stage in cycle 30. Cycle 36 is the last table read, and a lookup leaves
 its epoch count there.
@@ -665,6 +665,63 @@ redirect with a next-hop index, or trap, plus optional policer and counter indic
 the action bits whatever the rule table entry's valid bit says. A lookup with no match takes the
 default action from a register.
 
+Lookup path
+~~~~~~~~~~~
+
+``apl_acl_lookup`` takes the key, its valid bit and the token from the front end in cycle 2 and
+drives ``side.acl`` in cycle 36, where the next-hop step samples it. The units and their cycles
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Module
+     - Cycles
+     - Function
+   * - ``apl_acl_lookup``
+     - 2 to 36
+     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 24) and
+       the valid bits and tokens in flops, reads the rule table, drives the result
+   * - ``apl_acl_group`` (one per group)
+     - 25
+     - Holds the pattern and registers both bucket indices, CRC-32 and CRC-32C of the masked key
+   * - ``apl_acl_bucket_table`` (two per group)
+     - 26, 27
+     - Reads its bank in cycle 26, compares the four corrected slots with the key in cycle 27
+   * - ``apl_acl_overflow``
+     - 27
+     - Compares every overflow entry with the key, serves the overflow maintenance port
+   * - ``apl_acl_priority``
+     - 28 to 33
+     - Keeps the best of each four candidates per cycle, six stages for up to 4,096 candidates
+
+The bucket banks are built with ``EARLY_SLOT`` set, so the corrected word reaches the compare in
+the cycle after the read without a register. That cycle holds the RAM output (about 220 ps), the
+SECDED correction of a 128-bit lane (a syndrome tree of about eight XOR levels, the syndrome
+decode and the correcting XOR) and the masked compare (an AND, an XOR and an OR tree over 320
+bits, about nine two-input levels), roughly 25 gate levels in all. This estimate fits 2.78 ns at
+the slow corner, but it has not yet been confirmed by synthesis of the unit. If it fails, the
+compare moves into a second cycle and one priority stage is dropped, which keeps the latency.
+
+The candidates are ordered by {priority, rule ID} as one 29-bit number. Each priority stage
+compares two pairs and then the two winners, so two comparator levels sit in each cycle. A
+rule that appears twice during a cuckoo move gives two equal candidates, and either one yields the
+same result.
+
+A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 27, and
+its slots in that word are dropped from the candidates. A double-bit error in the rule table entry
+sets the flag in cycle 36. The rule table is read only for lookups with a hit, so it has many
+free cycles. Each bank reports every error on its own sideband.
+
+The overflow array keeps its 670-bit entries in flops. Its maintenance port follows the bank
+protocol. Reads return the entry with ``EccClean`` two cycles after the grant, ``MaintStage``
+holds one entry that the token for table 42 writes in cycle 27, and the port is closed in that
+cycle. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
+cycle, the engine must use it only on an entry that no lookup can match, and it must make every
+other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
+then raises its ``init_done``.
+
 Rule placement
 ~~~~~~~~~~~~~~
 
@@ -703,6 +760,97 @@ were, so a lookup that matched the slot before the commit still reads the right 
 
 A group pattern can be changed only while the group holds no rule, which the engine tracks with a
 rule count per group.
+
+Cuckoo planner
+~~~~~~~~~~~~~~
+
+Steps 1 and 2 of the placement run in ``apl_cuckoo_plan``, which the ACL engine and the host table
+share. It owns no RAM. For one group it asks its client to read buckets and takes back, for each
+slot, the used bit and the home bucket of the slot's item in the other table, which the client
+computes by hashing the item. A request in free-slot mode reads h0 and h1 (both reads in flight
+at once) and reports the lowest free slot or failure. A request in chain mode does the same and
+then walks the chain from h0 and from h1 with one read per move, reusing the contents of h0 and h1
+from the first two reads. An uncorrectable bucket ends the plan with an error once every read has
+been answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Port
+     - Direction
+     - Function
+   * - ``start_valid``, ``start_ready``
+     - in, out
+     - request, taken while the planner is idle
+   * - ``start_chain``
+     - in
+     - 0 runs step 1 only, 1 runs step 1 and then step 2
+   * - ``start_home0``, ``start_home1``
+     - in
+     - the item's home buckets h0 and h1
+   * - ``read_valid``, ``read_ready``, ``read_table``, ``read_bucket``
+     - out, in, out, out
+     - one bucket read, held until taken
+   * - ``rsp_valid``, ``rsp_error``
+     - in
+     - contents of the next bucket in read order, and whether the word was uncorrectable
+   * - ``rsp_used``, ``rsp_other_home``
+     - in
+     - per slot, the used bit and the item's home bucket in the other table
+   * - ``done``
+     - out
+     - one-cycle pulse when the plan is ready. The results below hold until the next request
+   * - ``plan_found``, ``plan_error``
+     - out
+     - a free slot or chain was found, or a read was uncorrectable. Neither means failure
+   * - ``plan_moves``
+     - out
+     - number of moves k, 0 for a free slot in h0 or h1
+   * - ``plan_table``, ``plan_bucket``, ``plan_slot``
+     - out
+     - positions 0 to k, from the item's slot to the free slot. Position j + 1 is where the item
+       at position j moves
+
+ACL update engine
+~~~~~~~~~~~~~~~~~
+
+``apl_acl_engine`` serves rule, pattern, range and audit commands one at a time. It keeps the group
+patterns, a rule count per group and an in-use bit per overflow entry in flops, and it keeps the
+rule IDs filed for deferred free in a list of 66 entries (the deferred-free queue plus the release
+path), so an insert can tell whether its rule ID is pending by comparing it with every entry.
+Rule IDs come back on ``rule_release`` in filing order and leave the list from its head.
+
+An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
+It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
+free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
+from the free end. It reads the bucket of the free slot and the bucket of the last victim, writes
+the victim into the free slot, and waits for the acknowledgement before it reads the next source
+bucket and overwrites the old copy. Each read is issued only after the previous write has been
+acknowledged, so a bucket that appears twice in a chain is always read with its latest contents.
+The item goes into position 0 with ``MaintStage``, and that word is the commit. The rule table
+locations of the moved rules are rewritten by a queue that reads each entry and writes it back with
+the new location while the bucket moves continue, and the new rule's entry is written last. The
+engine requests the commit only when the staged word and every rule table write have been
+acknowledged. An insert into the overflow array writes the rule table entry and stages the entry
+at the lowest free index.
+
+A delete that finds its slot stages the bucket word with that slot cleared (an overflow delete
+stages a zero entry) and clears the valid bit of the rule table entry. Its commit files the rule ID
+as ``apl_free_t`` with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A
+pattern change is written to the lookup unit and a range entry to the front end's shadow copy when
+the command's commit is granted. A range swap commits with table id 40 or 41, and an audit read of
+a range table returns the front end's active entry.
+
+An audit of a bucket, rule or overflow word reads the whole word and selects or replaces the lane
+with the bank's lane split. Besides the word's status, a maintenance read returns the status of
+every lane (``rsp_lane_ecc``), so an audit read reports the addressed lane's own status, and an
+audit write or repair with ZERO_LANES clear gives ECC_ERROR only when a lane other than the
+addressed one is uncorrectable.
+
+The registers ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` count rule IDs that are present or
+pending and overflow entries in use. Both are zero after reset and again once every rule has been
+deleted and a fence has completed.
 
 IPv6 host table
 ---------------
@@ -913,8 +1061,12 @@ scrubber off the port until it is done, and its write-back cancels a scrub write
 word. Each unit fans the injection request out to its banks by table id, and the fan-out at the top
 level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a cycle whose slot is
 used and until init is done. Maintenance responses return in request order ``BankReadLatency`` (2)
-cycles after the grant. Reads return corrected data and the status, and writes and stages return
-an acknowledgement.
+cycles after the grant. Reads return corrected data, the word's status and the status of each
+lane, and writes and stages return an acknowledgement.
+
+A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup
+port in the cycle after the read, unregistered. Maintenance and scrub reads still pass through the
+read register, which is then loaded only for them. The ACL bucket tables use this option.
 
 The commit stage holds one (address, data) word. ``staged`` stays high until the token's commit
 writes it, and ``commit_done`` pulses in the write cycle.
@@ -960,16 +1112,12 @@ Build status
 The following units exist in RTL and are connected in ``apl_top``: the shared package and
 interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber and error
 injection, the request front end, the root and walk stages, the result stage with merge and output
-FIFO, the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
+FIFO, the ACL lookup path (groups, overflow array, priority and rule table read), the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
 the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
-registers and error log).
+registers and error log), the shared cuckoo planner and the ACL update engine.
 
 The following units are specified here and not yet built:
 
-* ACL groups, overflow array, priority and rule table read. ``apl_top`` answers every lookup as
-  an ACL miss, so the default ACL action applies, and the dispatcher completes rule, pattern and
-  range commands with BAD_COMMAND.
-* ACL update engine.
 * IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
   engine completes a /128 route command with BAD_COMMAND.
 

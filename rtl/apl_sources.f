@@ -3,6 +3,7 @@ walk/apl_walk_pkg.sv
 update/apl_route_pkg.sv
 result/apl_result_pkg.sv
 ecmp/apl_ecmp_pkg.sv
+acl/apl_acl_pkg.sv
 common/apl_lookup_if.sv
 common/apl_maint_if.sv
 common/apl_entry_if.sv
@@ -23,6 +24,7 @@ common/apl_ram_1r1w.sv
 common/apl_fifo.sv
 common/apl_skid.sv
 common/apl_crc.sv
+common/apl_cuckoo_plan.sv
 common/apl_popcount.sv
 common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
@@ -59,6 +61,19 @@ ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
 ecmp/apl_ecmp_manager.sv
+acl/apl_acl_hash.sv
+acl/apl_acl_bucket_table.sv
+acl/apl_acl_group.sv
+acl/apl_acl_overflow.sv
+acl/apl_acl_priority.sv
+acl/apl_acl_lookup.sv
+acl/apl_acl_engine_decode.sv
+acl/apl_acl_engine_lane.sv
+acl/apl_acl_engine_directory.sv
+acl/apl_acl_engine_ports.sv
+acl/apl_acl_engine_mover.sv
+acl/apl_acl_engine_rules.sv
+acl/apl_acl_engine.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv
 ctrl/apl_axi_command.sv

@@ -6,7 +6,10 @@ module apl_table_bank
     parameter apl_table_t TABLE_ID = TableNone,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned DATA_W = 64,
-    parameter int unsigned LANE_W = 128
+    parameter int unsigned LANE_W = 128,
+    // Give lookups the corrected word in the cycle after the read, unregistered, so a wide bank
+    // can compare in that cycle instead of registering the whole word.
+    parameter bit EARLY_SLOT = 1'b0
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -99,16 +102,16 @@ module apl_table_bank
   logic              [MaintTagWidth-1:0] response_tag_p1;
   logic              [BankAddrWidth-1:0] read_addr_p1;
   logic                                  any_read_p1;
+  logic                                  hold_read;
 
   logic              [       DATA_W-1:0] corrected;
   logic              [        Lanes-1:0] lane_single;
   logic              [        Lanes-1:0] lane_double;
+  apl_ecc_e          [   MaintLanes-1:0] response_lane_ecc;
   logic                                  word_single;
   logic                                  word_double;
 
   logic              [       DATA_W-1:0] read_data;
-  logic                                  lookup_single;
-  logic                                  lookup_double;
   logic                                  response_valid;
   apl_maint_op_e                         response_op;
   logic              [MaintTagWidth-1:0] response_tag;
@@ -123,6 +126,10 @@ module apl_table_bank
   // Check parameters
   if (DEPTH < 2 || BankAddrWidth > TableAddrWidth) begin : gen_depth_check
     $error("apl_table_bank needs DEPTH from 2 to 2**TableAddrWidth, got %0d", DEPTH);
+  end
+
+  if (Lanes > MaintLanes) begin : gen_lane_count_check
+    $error("apl_table_bank reports at most %0d lanes, got DATA_W %0d", MaintLanes, DATA_W);
   end
 
   if (lane_width(Lanes - 1) < 2) begin : gen_lane_check
@@ -339,27 +346,34 @@ module apl_table_bank
   assign word_single = |lane_single && !word_double;
 
   // Register corrected data and status
+  assign hold_read   = maint_read_p1 || scrub_read_p1 || (lookup_read_p1 && !EARLY_SLOT);
+
   always_ff @(posedge clk) begin
-    if (any_read_p1) read_data <= corrected;
+    if (hold_read) read_data <= corrected;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_single   <= 1'b0;
-      lookup_double   <= 1'b0;
       response_valid  <= 1'b0;
       scrub_result    <= 1'b0;
       scrub_corrected <= 1'b0;
       error_valid     <= 1'b0;
       error_double    <= 1'b0;
     end else begin
-      lookup_single   <= lookup_read_p1 && word_single;
-      lookup_double   <= lookup_read_p1 && word_double;
       response_valid  <= response_p1;
       scrub_result    <= scrub_read_p1;
       scrub_corrected <= scrub_read_p1 && word_single;
       error_valid     <= any_read_p1 && (word_single || word_double);
       error_double    <= any_read_p1 && word_double;
+    end
+  end
+
+  // Keep each lane's status for audits of one lane
+  always_ff @(posedge clk) begin
+    response_lane_ecc <= {MaintLanes{EccClean}};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (maint_read_p1 && lane_double[lane]) response_lane_ecc[lane] <= EccUncorrectable;
+      else if (maint_read_p1 && lane_single[lane]) response_lane_ecc[lane] <= EccCorrected;
     end
   end
 
@@ -387,14 +401,35 @@ module apl_table_bank
   end
 
   // Drive the read ports
-  assign slot.data          = read_data;
-  assign slot.single_error  = lookup_single;
-  assign slot.double_error  = lookup_double;
+  if (EARLY_SLOT) begin : gen_early_slot
+    assign slot.data         = corrected;
+    assign slot.single_error = lookup_read_p1 && word_single;
+    assign slot.double_error = lookup_read_p1 && word_double;
+  end else begin : gen_late_slot
+    logic lookup_single;
+    logic lookup_double;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_single <= 1'b0;
+        lookup_double <= 1'b0;
+      end else begin
+        lookup_single <= lookup_read_p1 && word_single;
+        lookup_double <= lookup_read_p1 && word_double;
+      end
+    end
+
+    assign slot.data         = read_data;
+    assign slot.single_error = lookup_single;
+    assign slot.double_error = lookup_double;
+  end
+
   assign maint.rsp_valid    = response_valid;
   assign maint.rsp_op       = response_op;
   assign maint.rsp_tag      = response_tag;
   assign maint.rsp_data     = read_data;
   assign maint.rsp_ecc      = response_ecc;
+  assign maint.rsp_lane_ecc = response_lane_ecc;
 
   assign error.valid        = error_valid;
   assign error.double_error = error_double;

@@ -79,7 +79,7 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned BankEvents = WalkTables + 4;
+  localparam int unsigned BankEvents = WalkTables + 4 + apl_acl_pkg::AclBanks;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -87,7 +87,8 @@ module apl_top
   localparam int unsigned InjectWalk = 0;
   localparam int unsigned InjectResult = 1;
   localparam int unsigned InjectAllocators = 2;
-  localparam int unsigned InjectUnits = 3;
+  localparam int unsigned InjectAcl = 3;
+  localparam int unsigned InjectUnits = 4;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -154,19 +155,42 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
+  // ACL bank maintenance ports, bucket tables in ascending table id
+  apl_maint_if #(
+      .ADDR_W(width_of(AclRules)),
+      .DATA_W($bits(apl_rule_word_t))
+  ) acl_rule_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AclBuckets)),
+      .DATA_W($bits(apl_acl_bucket_word_t))
+  ) acl_bucket_maint[2*AclGroups] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AclOverflow)),
+      .DATA_W($bits(apl_acl_slot_t))
+  ) acl_overflow_maint ();
+
+  logic pattern_write_valid;
+  logic [2:0] pattern_write_group;
+  logic [AclKeyWidth-1:0] pattern_write_value;
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
+  apl_table_t range_read_table;
+  logic [RangeIndexWidth-1:0] range_read_index;
+  apl_range_entry_t range_read_entry;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The ACL units that take the key and the released rule IDs are not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
   logic rule_release_valid;
+  logic rule_release_ready;
   logic [RuleIdWidth-1:0] rule_release_id;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(AclRules+1)-1:0] acl_rules_used;
+  logic [$clog2(AclOverflow+1)-1:0] acl_overflow_used;
 
   logic [WalkTables-1:0] walk_init_done;
   apl_bank_error_t [WalkTables-1:0] walk_error;
@@ -178,6 +202,8 @@ module apl_top
   apl_bank_error_t group_error;
   apl_bank_error_t bucket_error;
   apl_bank_error_t next_hop_error;
+  logic acl_init_done;
+  apl_bank_error_t [apl_acl_pkg::AclBanks-1:0] acl_error;
   logic init_done;
   logic [Engines-1:0] engine_present;
   logic free_valid;
@@ -213,7 +239,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && alloc_init_done;
+          && next_hop_init_done && acl_init_done && alloc_init_done;
     end
   end
 
@@ -233,6 +259,9 @@ module apl_top
       .range_write_table(range_write_table),
       .range_write_index(range_write_index),
       .range_write_entry(range_write_entry),
+      .range_read_table (range_read_table),
+      .range_read_index (range_read_index),
+      .range_read_entry (range_read_entry),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key),
       .acl_token        (acl_token)
@@ -283,13 +312,29 @@ module apl_top
       .m_axis_res_tdata  (m_axis_res_tdata)
   );
 
-  // Answer host and ACL lookups as misses until those units exist
-  // A miss still applies the default ACL action.
+  // Answer host lookups as misses until that unit exists
   assign side.host = '0;
-  always_comb begin
-    side.acl = '0;
-    side.acl.action = acl_default_action;
-  end
+
+  // ACL groups, overflow array, priority and rule table
+  apl_acl_lookup u_acl_lookup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .key_valid          (acl_key_valid),
+      .key                (acl_key),
+      .token              (acl_token),
+      .default_action     (acl_default_action),
+      .side               (side),
+      .bucket_maint       (acl_bucket_maint),
+      .rule_maint         (acl_rule_maint),
+      .overflow_maint     (acl_overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .inject             (unit_inject[InjectAcl]),
+      .scrub_interval     (scrub_interval),
+      .init_done          (acl_init_done),
+      .error              (acl_error)
+  );
 
   // Control, command queue and registers
   apl_control #(
@@ -377,6 +422,8 @@ module apl_top
       .error_table         (error_table),
       .free_count          (free_count),
       .alloc_lost          (alloc_lost),
+      .acl_rules_used      (acl_rules_used),
+      .acl_overflow_used   (acl_overflow_used),
       .ecc_inject_valid    (ecc_inject_valid),
       .ecc_inject_bits     (ecc_inject_bits),
       .ecc_inject_lane     (ecc_inject_lane),
@@ -420,6 +467,12 @@ module apl_top
   assign error_event[WalkTables+3] = next_hop_error;
   assign error_table[WalkTables+3] = TableNextHop;
 
+  // The rule table comes first, then the bucket tables from table 24 up
+  for (genvar bank = 0; bank < apl_acl_pkg::AclBanks; bank++) begin : gen_acl_error
+    assign error_event[WalkTables+4+bank] = acl_error[bank];
+    assign error_table[WalkTables+4+bank] = TableRule + apl_table_t'(bank);
+  end
+
   // Allocator errors come last and name the allocator
   for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
     assign error_event[BankEvents+allocator] = alloc_error[allocator];
@@ -442,7 +495,7 @@ module apl_top
       .frees_pending     (frees_pending),
       .deferred_level    (deferred_level),
       .rule_release_valid(rule_release_valid),
-      .rule_release_ready(1'b1),
+      .rule_release_ready(rule_release_ready),
       .rule_release_id   (rule_release_id),
       .inject            (unit_inject[InjectAllocators]),
       .init_done         (alloc_init_done),
@@ -478,21 +531,33 @@ module apl_top
       .alloc         (bucket_alloc)
   );
 
-  // Hold the ACL engine's ports idle until that unit exists
-  // The dispatcher completes ACL commands with BAD_COMMAND while the engine is absent.
+  // ACL update engine
+  apl_acl_engine u_acl_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .command            (acl_command),
+      .commit             (acl_commit),
+      .rule_maint         (acl_rule_maint),
+      .bucket_maint       (acl_bucket_maint),
+      .overflow_maint     (acl_overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .range_write_valid  (range_write_valid),
+      .range_write_table  (range_write_table),
+      .range_write_index  (range_write_index),
+      .range_write_entry  (range_write_entry),
+      .range_read_table   (range_read_table),
+      .range_read_index   (range_read_index),
+      .range_read_entry   (range_read_entry),
+      .rule_release_valid (rule_release_valid),
+      .rule_release_ready (rule_release_ready),
+      .rule_release_id    (rule_release_id),
+      .rules_used         (acl_rules_used),
+      .overflow_used      (acl_overflow_used)
+  );
+
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
-      (Engines'(1) << EngineEcmp);
-  assign acl_command.ready = 1'b0;
-  assign acl_commit.free_valid = 1'b0;
-  assign acl_commit.free = '0;
-  assign acl_commit.req_valid = 1'b0;
-  assign acl_commit.req_table = TableNone;
-  assign acl_commit.req_unlinks = 1'b0;
-  assign acl_commit.req_last = 1'b1;
-  assign acl_commit.req_completion = '0;
-  assign range_write_valid = 1'b0;
-  assign range_write_table = TableSrcRange;
-  assign range_write_index = '0;
-  assign range_write_entry = '0;
+      (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
 
 endmodule
