@@ -1,6 +1,7 @@
 # Antipolo-LPM checks
 
 BUILDS := default scale16 small
+SYNTH_BUILDS := scale16 default
 NPROC := $(shell nproc)
 PYTHON ?= python3
 SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
@@ -8,8 +9,8 @@ SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | s
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test elab model mutants format sv-files
-.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format
+.PHONY: ci lint test elab model mutants synth format sv-files
+.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Run the test suite last so that its summary closes the log
 ci:
@@ -42,6 +43,39 @@ $(BUILDS:%=elab-%): elab-%:
 	@mkdir -p build/elab
 	APL_BUILD=$* yosys -q -l build/elab/$*.log -c syn/elab.tcl
 	@echo "elab: $* build clean"
+
+# ASAP7 slow-corner libraries, RVT cells and the fakeram macros of the RAM wrappers
+ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACROS = $(patsubst macros/%.sv,%,$(filter macros/%,$(shell cat rtl/apl_macros.f)))
+export APL_SEQ_LIB = $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export APL_CELL_LIBS = $(APL_SEQ_LIB) \
+	$(foreach group,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+	SIMPLE_RVT_SS_nldm_211120,$(ASAP7_LIB)/asap7sc7p5t_$(group).lib.gz)
+export APL_MACRO_LIBS = $(MACROS:%=$(ASAP7_LIB)/%.lib)
+export APL_PERIOD_PS = 2780
+export APL_SYNTH_DIR = build/synth
+
+synth: $(SYNTH_BUILDS:%=synth-%)
+
+# Fail on a missing library, a missing slack line or a negative slack
+$(SYNTH_BUILDS:%=synth-%): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@for lib in $(APL_CELL_LIBS) $(APL_MACRO_LIBS); do \
+	  test -f $$lib || { echo "synth: $$lib is missing" >&2; exit 1; }; done
+	@mkdir -p $(APL_SYNTH_DIR)
+	@echo "synth: yosys $* build"
+	APL_BUILD=$* yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/synth.tcl
+	@sed -n '/=== design hierarchy ===/,$$p' $(APL_SYNTH_DIR)/$*.stat
+	@echo "synth: opensta $* build"
+	APL_BUILD=$* sta -no_splash -exit syn/sta.tcl > $(APL_SYNTH_DIR)/$*.sta 2>&1 || \
+	  { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
+	@cat $(APL_SYNTH_DIR)/$*.sta
+	@grep -q '=== design hierarchy ===' $(APL_SYNTH_DIR)/$*.stat || \
+	  { echo "synth: $* cell report is missing" >&2; exit 1; }
+	@awk '/^worst setup slack/ { found = 1; if ($$(NF - 1) + 0 < 0) bad = 1 } \
+	  END { if (!found) { print "synth: $* slack report is missing"; exit 1 } \
+	  if (bad) { print "synth: $* build misses 360 MHz"; exit 1 } }' $(APL_SYNTH_DIR)/$*.sta
+	@echo "synth: $* build meets 360 MHz"
 
 ifneq ($(wildcard dv/murphi/Makefile.inc),)
 include dv/murphi/Makefile.inc

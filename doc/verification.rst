@@ -106,6 +106,25 @@ deliberate test bug planted only in a copy under ``build/mutants``. ``make mutan
 against its named test. Only a failing test or the cycle watchdog counts as a kill. One row is
 waived as equivalent, with its reason in the table.
 
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the 1/16-scale build and then the default build with Yosys, reading the
+sources through its slang front end with the unit hierarchy kept. The fakeram macros that the RAM
+wrappers place are read from their Liberty files as black boxes, and the logic is mapped to the
+ASAP7 RVT cells of the slow corner (SS). The cells that the platform keeps out of use
+(fractional drive strengths, scan flops and clock gates) are left out here too. OpenSTA then times the netlist at 360 MHz (2780 ps)
+with the constraints in ``syn/constraints.sdc``, which give every data port a fifth of the period
+outside the block. You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the platform
+files.
+
+Paths from ``rst_n`` are not timed, because the reset net has no buffer tree before placement and
+its delay would mean nothing. Every other path is, with ideal clocks and without wire load. The
+target prints the cell count and area of every unit, the ten worst endpoints and the three worst
+paths in full. It fails when a library or either report is missing or when the worst setup slack
+is negative. One build can be run alone with ``make synth-scale16`` or ``make synth-default``.
+Netlists, logs and reports are written to ``build/synth``.
+
 Planned tests
 -------------
 
