@@ -765,19 +765,19 @@ A single-bit error in a bitmap word is corrected, counted and written back by th
 uncorrectable error in a bitmap word, found by an allocation, a free or a merge, is handled as
 follows.
 
-* The allocator writes the word back with no free block and fresh check bits, marks it lost in
-  flops and clears its summary bit. Every block that the word covers counts as allocated until
-  reset.
+* The allocator writes the word back with every block taken and fresh check bits, and clears its
+  summary bit. The allocator keeps no other record of the word.
 * The error is logged with source allocator, the allocator id and the word address {class, word
   index}, and counted as uncorrectable.
-* A free that needed the word, and any later free or merge that would need it, is retired without
-  returning its block, so the deferred-free queue never waits on the word.
+* A free whose merge chain reaches the word is retired without returning its block.
 * An allocation that found the error searches again without the word.
 
-The capacity lost is at most the span of the word, 64 blocks of its size class (64 x 2^class
-table words), until reset. The allocator's bit in ``ALLOC_LOST`` is set. Its free counts then
-still include the free blocks that the lost word held, and the guarantee that a delete never
-fails for space no longer holds for that allocator until reset.
+The blocks that were free in the word stay out of use until reset, which loses at most the span of
+the word, 64 blocks of its size class (64 x 2^class table words). A block of the word that was
+taken is returned by its own free later, because the rewritten word shows it taken, so the buddy
+rules hold for it. The allocator's bit in ``ALLOC_LOST`` is set. Its free counts then still
+include the free blocks that the word held, and the guarantee that a delete never fails for space
+no longer holds for that allocator until reset.
 
 Table bank
 ----------

@@ -128,10 +128,13 @@ advances far rarer than the pipeline drain.
        free blocked the epoch and hung every commit, and writing the corrected-looking word back
        made live blocks look free.
      - high
-     - The word's blocks count as allocated until reset (at most 64 blocks of its size class), the
-       summary is updated, the error is logged with source allocator, and the free is retired.
+     - The word is rewritten with every block taken, so its free blocks stay out of use until reset
+       (at most 64 blocks of its size class). The summary is updated, the error is logged with
+       source allocator, and the free is retired. A later free of a taken block of the word
+       returns it.
      - ``unit/alloc/test_buddy_allocator.py`` (double-bit error in a bitmap word: the word is lost,
-       the pending free is retired, the search skips it)
+       the pending free is retired, the search skips it, a later free into the word returns its
+       block)
    * - 13
      - Software repaired a logged node error with an audit write, but a queued insert had meanwhile
        reallocated that node and made it live, and the audit write wiped it.

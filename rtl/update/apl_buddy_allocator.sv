@@ -131,11 +131,9 @@ module apl_buddy_allocator
   logic       [WordIndexWidth-1:0] word_index        [OrderSlots];
   logic       [    OrderSlots-1:0] read_single;
   logic       [    OrderSlots-1:0] read_double;
-  logic       [    OrderSlots-1:0] read_lost;
   logic       [     CodeWidth-1:0] read_code         [OrderSlots];
   logic       [        Orders-1:0] write_enable;
   logic       [      WordBits-1:0] write_free        [    Orders];
-  logic       [        Orders-1:0] write_lose;
   logic       [        Orders-1:0] write_raw;
   logic       [     CodeWidth-1:0] raw_code;
   logic       [        Orders-1:0] count_up;
@@ -292,8 +290,7 @@ module apl_buddy_allocator
       logic [BitWidth-1:0] buddy_bit;
       buddy_bit = BitWidth'(unit_q >> order) ^ BitWidth'(1);
       chain_stop[order] = order_t'(order) >= op_order
-          && (read_double[order] || read_lost[order] || order == MAX_ORDER
-              || !read_free[order][buddy_bit]);
+          && (read_double[order] || order == MAX_ORDER || !read_free[order][buddy_bit]);
     end
   end
 
@@ -305,7 +302,7 @@ module apl_buddy_allocator
       .index  (chain_end)
   );
 
-  assign chain_retire = !chain_found || read_double[chain_end] || read_lost[chain_end];
+  assign chain_retire = !chain_found || read_double[chain_end];
 
   // Drive the bitmap ports and counts for the current step
   assign raw_code = read_code[op_order] ^ (inject_two ? CodeWidth'(3) : CodeWidth'(1));
@@ -314,7 +311,6 @@ module apl_buddy_allocator
     read_enable = '0;
     read_first = '0;
     write_enable = '0;
-    write_lose = '0;
     write_raw = '0;
     count_up = '0;
     count_down = '0;
@@ -325,12 +321,10 @@ module apl_buddy_allocator
       logic [BitWidth-1:0] own_bit;
       logic in_request;
       logic in_split;
-      logic bad;
 
       own_bit = BitWidth'(unit_q >> order);
       in_request = order_t'(order) >= op_order;
       in_split = in_request && order_t'(order) < find_order;
-      bad = read_double[order] || read_lost[order];
       write_free[order] = read_free[order];
 
       case (state)
@@ -342,7 +336,6 @@ module apl_buddy_allocator
           if (order_t'(order) == find_order) begin
             write_enable[order] = pick_lose;
             write_free[order] = '0;
-            write_lose[order] = pick_lose;
             report_set[order] = pick_lose || read_single[order];
             report_set_double[order] = pick_lose;
           end
@@ -358,10 +351,9 @@ module apl_buddy_allocator
         StateSplitWrite: begin
           if (in_split) begin
             write_enable[order] = 1'b1;
-            write_lose[order]   = read_double[order];
-            if (bad) write_free[order] = '0;
+            if (read_double[order]) write_free[order] = '0;
             else write_free[order][own_bit|BitWidth'(1)] = 1'b1;
-            count_up[order] = !bad;
+            count_up[order] = !read_double[order];
             report_set[order] = read_single[order] || read_double[order];
             report_set_double[order] = read_double[order];
           end
@@ -370,8 +362,7 @@ module apl_buddy_allocator
         StateFreeWrite: begin
           if (in_request) begin
             write_enable[order] = 1'b1;
-            write_lose[order]   = read_double[order];
-            if (bad) begin
+            if (read_double[order]) begin
               write_free[order] = '0;
             end else if (!chain_retire && order_t'(order) < chain_end) begin
               write_free[order][own_bit^BitWidth'(1)] = 1'b0;
@@ -420,11 +411,9 @@ module apl_buddy_allocator
         .read_index (read_index),
         .read_single(read_single[order]),
         .read_double(read_double[order]),
-        .read_lost  (read_lost[order]),
         .read_code  (read_code[order]),
         .write      (write_enable[order]),
         .write_free (write_free[order]),
-        .write_lose (write_lose[order]),
         .write_raw  (write_raw[order]),
         .raw_code   (raw_code)
     );
@@ -449,7 +438,6 @@ module apl_buddy_allocator
     assign word_index[order]  = '0;
     assign read_single[order] = 1'b0;
     assign read_double[order] = 1'b0;
-    assign read_lost[order]   = 1'b0;
     assign read_code[order]   = '0;
   end
 

@@ -27,24 +27,19 @@ module apl_buddy_bitmap
     output logic [WordWidth-1:0] read_index,
     output logic                 read_single,
     output logic                 read_double,
-    output logic                 read_lost,
     output logic [CodeWidth-1:0] read_code,
 
     // Write of the word read last
     input logic                 write,
     input logic [ WordBits-1:0] write_free,
-    input logic                 write_lose,
     input logic                 write_raw,
     input logic [CodeWidth-1:0] raw_code
 );
 
   localparam int unsigned Groups = (Words + WordBits - 1) / WordBits;
-  localparam int unsigned WordSlots = 2 ** WordWidth;
   localparam int unsigned TailBlocks = BLOCKS % WordBits;
 
   logic [    Words-1:0] summary;
-  logic [    Words-1:0] lost;
-  logic [WordSlots-1:0] lost_slots;
 
   logic                 sweep;
   logic [WordWidth-1:0] sweep_word;
@@ -79,13 +74,6 @@ module apl_buddy_bitmap
   end
 
   assign sweep = !sweep_done;
-
-  // Pad the lost flags to every index value, so that a word index never selects past them
-  if (WordSlots == Words) begin : gen_lost_full
-    assign lost_slots = lost;
-  end else begin : gen_lost_pad
-    assign lost_slots = {{(WordSlots - Words) {1'b0}}, lost};
-  end
 
   assign any_free = |summary;
 
@@ -221,19 +209,16 @@ module apl_buddy_bitmap
       read_index  <= read_word_p1;
       read_single <= single_error;
       read_double <= double_error;
-      read_lost   <= lost_slots[read_word_p1];
       read_code   <= ram_rdata;
     end
   end
 
-  // Keep one summary bit per word, cleared for good once the word is lost
+  // Keep one summary bit per word
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       summary <= {Words{INIT_FREE}};
-      lost    <= '0;
     end else if (write && !write_raw) begin
-      summary[read_index] <= |write_free && !write_lose && !lost_slots[read_index];
-      if (write_lose) lost[read_index] <= 1'b1;
+      summary[read_index] <= |write_free;
     end
   end
 

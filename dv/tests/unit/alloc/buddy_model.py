@@ -3,8 +3,9 @@
 Free blocks are kept as sets of block indices per order (order = size class - smallest class),
 which shares nothing with the bitmap and summary layout of the RTL. The model also follows the
 bitmap words only as far as errors need them: a word is 64 blocks of one order, injected bit
-flips sit on a word until something writes it, and a word lost to an uncorrectable error stays
-lost until reset.
+flips sit on a word until something writes it, and a word with an uncorrectable error is
+rewritten with every block taken. The free blocks it held stay out of use until reset, while a
+later free of a block it covers is returned as usual.
 """
 
 WORD_BLOCKS = 64
@@ -45,8 +46,8 @@ class BuddyModel:
     # Bitmap words
 
     def _read(self, order, word, events):
-        """Read one word the way the allocator does. Returns True when the word is unusable
-        (lost now or before). Every word read is written back, which clears its flips."""
+        """Read one word the way the allocator does. Returns True when this read found an
+        uncorrectable error. Every word read is written back, which clears its flips."""
         flips = self.flips.pop((order, word), 0)
         weight = bin(flips).count("1")
         if weight == 1:
@@ -54,7 +55,7 @@ class BuddyModel:
         elif weight == 2:
             events.append((self.min_class + order, word, True))
             self._lose(order, word)
-        return (order, word) in self.lost
+        return weight == 2
 
     def _lose(self, order, word):
         self.lost.add((order, word))
@@ -127,7 +128,7 @@ class BuddyModel:
             unusable[above] = self._read(above, index // WORD_BLOCKS, events)
         events.sort()
 
-        # Find how far the merge goes before changing anything, because a lost word on the way
+        # Find how far the merge goes before changing anything, because a word lost on the way
         # retires the whole free
         top = order
         while not unusable[top]:

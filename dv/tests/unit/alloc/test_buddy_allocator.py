@@ -605,6 +605,15 @@ async def bitmap_errors(dut):
     assert bench.stats["releases retired"] == 1 and bench.stats["double events"] == 1
     assert (0, 0) in model.lost
 
+    # A later free into the lost word returns its block, because the word was rewritten taken
+    frees = bench.stats["frees"]
+    status, addr, _, _ = await bench.alloc(bench.min_class)
+    assert status == OK and addr // 64 == 0
+    await bench.free(addr, bench.min_class, "free")
+    await bench.settle()
+    bench.check_counts()
+    assert bench.stats["frees"] == frees + 1 and bench.stats["double events"] == 1
+
     # A double error in the word the search finds loses it, and the search goes on
     await bench.inject(bench.max_class, 0, True)
     status, addr, _, latency = await bench.alloc(bench.max_class, reserve=True)
