@@ -58,6 +58,7 @@ result/apl_result_stage.sv
 ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
+ecmp/apl_ecmp_ports.sv
 ecmp/apl_ecmp_manager.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv

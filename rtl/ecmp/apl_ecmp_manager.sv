@@ -547,86 +547,31 @@ module apl_ecmp_manager
     endcase
   end
 
-  assign group_maint.req_valid = maint_valid && now.port == PortGroup;
-  assign group_maint.req_op = maint_op;
-  assign group_maint.req_addr = maint_addr[GroupWidth-1:0];
-  assign group_maint.req_data = maint_data[GroupWordWidth-1:0];
-  assign group_maint.req_tag = maint_tag;
-
-  assign bucket_maint.req_valid = maint_valid && now.port == PortBucket;
-  assign bucket_maint.req_op = maint_op;
-  assign bucket_maint.req_addr = maint_addr[PoolPtrWidth-1:0];
-  assign bucket_maint.req_data = maint_data;
-  assign bucket_maint.req_tag = maint_tag;
-
-  assign next_hop_maint.req_valid = maint_valid && now.port == PortNextHop;
-  assign next_hop_maint.req_op = maint_op;
-  assign next_hop_maint.req_addr = maint_addr[NextHopAddrWidth-1:0];
-  assign next_hop_maint.req_data = maint_data[NextHopWordWidth-1:0];
-  assign next_hop_maint.req_tag = maint_tag;
-
-  // Take the response of the port in use
-  // Only that port answers, so the responses are merged without looking at the port.
-  always_comb begin
-    case (now.port)
-      PortGroup: maint_ready = group_maint.req_ready;
-      PortBucket: maint_ready = bucket_maint.req_ready;
-      default: maint_ready = next_hop_maint.req_ready;
-    endcase
-  end
-
-  assign rsp_valid = group_maint.rsp_valid || bucket_maint.rsp_valid || next_hop_maint.rsp_valid;
-
-  always_comb begin
-    rsp_op   = MaintRead;
-    rsp_tag  = '0;
-    rsp_data = '0;
-    rsp_ecc  = EccClean;
-    if (group_maint.rsp_valid) begin
-      rsp_op   = group_maint.rsp_op;
-      rsp_tag  = group_maint.rsp_tag;
-      rsp_data = StageDataWidth'(group_maint.rsp_data);
-      rsp_ecc  = group_maint.rsp_ecc;
-    end
-    if (bucket_maint.rsp_valid) begin
-      rsp_op   = bucket_maint.rsp_op;
-      rsp_tag  = bucket_maint.rsp_tag;
-      rsp_data = bucket_maint.rsp_data;
-      rsp_ecc  = bucket_maint.rsp_ecc;
-    end
-    if (next_hop_maint.rsp_valid) begin
-      rsp_op   = next_hop_maint.rsp_op;
-      rsp_tag  = next_hop_maint.rsp_tag;
-      rsp_data = StageDataWidth'(next_hop_maint.rsp_data);
-      rsp_ecc  = next_hop_maint.rsp_ecc;
-    end
-  end
+  apl_ecmp_ports u_ports (
+      .group_maint   (group_maint),
+      .bucket_maint  (bucket_maint),
+      .next_hop_maint(next_hop_maint),
+      .port          (now.port),
+      .table_id      (now.table_id),
+      .maint_valid   (maint_valid),
+      .maint_ready   (maint_ready),
+      .maint_op      (maint_op),
+      .maint_addr    (maint_addr),
+      .maint_data    (maint_data),
+      .maint_tag     (maint_tag),
+      .rsp_valid     (rsp_valid),
+      .rsp_op        (rsp_op),
+      .rsp_tag       (rsp_tag),
+      .rsp_data      (rsp_data),
+      .rsp_ecc       (rsp_ecc),
+      .staged        (staged),
+      .commit_done   (commit_done)
+  );
 
   assign maint_fire   = maint_valid && maint_ready;
   assign read_answer  = rsp_valid && rsp_op == MaintRead;
   assign write_answer = rsp_valid && rsp_op == MaintWrite;
   assign stage_answer = rsp_valid && rsp_op == MaintStage;
-
-  always_comb begin
-    case (now.table_id)
-      TableGroup: begin
-        staged = group_maint.staged;
-        commit_done = group_maint.commit_done;
-      end
-      TableBucket: begin
-        staged = bucket_maint.staged;
-        commit_done = bucket_maint.commit_done;
-      end
-      TableNextHop: begin
-        staged = next_hop_maint.staged;
-        commit_done = next_hop_maint.commit_done;
-      end
-      default: begin
-        staged = 1'b1;
-        commit_done = 1'b0;
-      end
-    endcase
-  end
 
   // Bucket map and member table
   apl_ecmp_map u_map (

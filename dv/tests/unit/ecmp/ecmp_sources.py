@@ -9,6 +9,7 @@ ECMP_FILES = [
     "rtl/ecmp/apl_ecmp_command.sv",
     "rtl/ecmp/apl_ecmp_members.sv",
     "rtl/ecmp/apl_ecmp_map.sv",
+    "rtl/ecmp/apl_ecmp_ports.sv",
     "rtl/ecmp/apl_ecmp_manager.sv",
     "dv/sva/apl_handshake_chk.sv",
     "dv/sva/apl_ecmp_chk.sv",
