@@ -50,6 +50,10 @@ module apl_ecmp_members
   logic                                                        insert;
   logic                                                        take;
   logic                                                        append;
+  logic           [         Entries-1:0]                       touched;
+  logic                                                        step_up;
+  logic           [MemberCountWidth-1:0]                       touched_count;
+  logic           [MemberCountWidth-1:0]                       stepped_count;
 
   pick_state_e                                                 pick_state;
   logic                                                        raise;
@@ -112,13 +116,26 @@ module apl_ecmp_members
     end
   end
 
+  // Step the one count that a key operation or a pick changes
+  // Key operations and picks never meet, so a single adder serves every entry.
+  assign touched = insert ? equal : take ? kept : pick_fire ? picked : '0;
+  assign step_up = insert || (pick_fire && raise);
+
+  always_comb begin
+    touched_count = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      touched_count |= touched[entry] ? counts[entry] : '0;
+    end
+  end
+
+  assign stepped_count = step_up ? touched_count + MemberCountWidth'(1) :
+      touched_count - MemberCountWidth'(1);
+
   // Insert by shifting the entries above the key up by one
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_cell
     logic                        shift;
     logic [    NextHopWidth-1:0] below_key;
     logic [MemberCountWidth-1:0] below_count;
-    logic                        up;
-    logic                        down;
 
     if (entry == 0) begin : gen_bottom
       assign shift       = 1'b0;
@@ -130,17 +147,12 @@ module apl_ecmp_members
       assign below_count = counts[entry-1];
     end
 
-    assign up   = (insert && equal[entry]) || (pick_fire && raise && picked[entry]);
-    assign down = (take && kept[entry]) || (pick_fire && !raise && picked[entry]);
-
     always_ff @(posedge clk) begin
       if (append && above[entry]) begin
         keys[entry]   <= shift ? below_key : key;
         counts[entry] <= shift ? below_count : MemberCountWidth'(1);
-      end else if (up) begin
-        counts[entry] <= counts[entry] + MemberCountWidth'(1);
-      end else if (down) begin
-        counts[entry] <= counts[entry] - MemberCountWidth'(1);
+      end else if (touched[entry]) begin
+        counts[entry] <= stepped_count;
       end
     end
   end
