@@ -255,9 +255,6 @@ module apl_control
   );
 
   // Commit in queue order
-  // The own commits of the dispatcher always end their command.
-  assign dispatcher_commit.req_last = 1'b1;
-
   apl_commit_sequencer u_commit_sequencer (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -156,6 +156,7 @@ module apl_dispatcher
 
   assign commit.req_table = TableNone;
   assign commit.req_unlinks = 1'b0;
+  assign commit.req_last = 1'b1;
   assign commit.req_completion = '{
           data: '0,
           reserved: '0,
