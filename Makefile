@@ -65,7 +65,9 @@ $(SYNTH_BUILDS:%=synth-%): synth-%:
 	@mkdir -p $(APL_SYNTH_DIR)
 	@echo "synth: yosys $* build"
 	APL_BUILD=$* yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/synth.tcl
-	@sed -n '/=== design hierarchy ===/,$$p' $(APL_SYNTH_DIR)/$*.stat
+	@awk '/=== design hierarchy ===/ { tree = 1; next } tree && /Count including/ && ++headers > 1 { exit } \
+	  tree && /^ *[0-9]+ +[0-9-]+ +[^ ]/ { name = $$0; sub(/^ *[0-9]+ +[0-9-]+ /, "", name); \
+	  if (match(name, /[^ ]/) <= 3) print }' $(APL_SYNTH_DIR)/$*.stat
 	@echo "synth: opensta $* build"
 	APL_BUILD=$* sta -no_splash -exit syn/sta.tcl > $(APL_SYNTH_DIR)/$*.sta 2>&1 || \
 	  { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }

@@ -35,6 +35,6 @@ set stat_args {}
 foreach lib [concat $cell_libs $macro_libs] {
   lappend stat_args -liberty $lib
 }
-yosys tee -o $out/$build.stat stat -top apl_top {*}$stat_args
+yosys tee -o $out/$build.stat stat -top apl_top -hierarchy {*}$stat_args
 
 yosys write_verilog -noattr -noexpr $out/$build.v
