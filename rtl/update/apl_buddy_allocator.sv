@@ -131,7 +131,8 @@ module apl_buddy_allocator
   logic       [WordIndexWidth-1:0] word_index        [OrderSlots];
   logic       [    OrderSlots-1:0] read_single;
   logic       [    OrderSlots-1:0] read_double;
-  logic       [     CodeWidth-1:0] read_code         [OrderSlots];
+  logic       [     CodeWidth-1:0] stored_code       [OrderSlots];
+  logic       [     CodeWidth-1:0] inject_code;
   logic       [        Orders-1:0] write_enable;
   logic       [      WordBits-1:0] write_free        [    Orders];
   logic       [        Orders-1:0] write_raw;
@@ -305,7 +306,12 @@ module apl_buddy_allocator
   assign chain_retire = !chain_found || read_double[chain_end];
 
   // Drive the bitmap ports and counts for the current step
-  assign raw_code = read_code[op_order] ^ (inject_two ? CodeWidth'(3) : CodeWidth'(1));
+  // Keep the stored word of the injected class only, as the other classes are never injected
+  always_ff @(posedge clk) begin
+    if (state == StateInjectDecode) inject_code <= stored_code[op_order];
+  end
+
+  assign raw_code = inject_code ^ (inject_two ? CodeWidth'(3) : CodeWidth'(1));
 
   always_comb begin
     read_enable = '0;
@@ -411,7 +417,7 @@ module apl_buddy_allocator
         .read_index (read_index),
         .read_single(read_single[order]),
         .read_double(read_double[order]),
-        .read_code  (read_code[order]),
+        .stored_code(stored_code[order]),
         .write      (write_enable[order]),
         .write_free (write_free[order]),
         .write_raw  (write_raw[order]),
@@ -438,7 +444,7 @@ module apl_buddy_allocator
     assign word_index[order]  = '0;
     assign read_single[order] = 1'b0;
     assign read_double[order] = 1'b0;
-    assign read_code[order]   = '0;
+    assign stored_code[order] = '0;
   end
 
   // Report counts by size class

@@ -27,7 +27,9 @@ module apl_buddy_bitmap
     output logic [WordWidth-1:0] read_index,
     output logic                 read_single,
     output logic                 read_double,
-    output logic [CodeWidth-1:0] read_code,
+
+    // Stored word with its check bits, in the cycle after the read
+    output logic [CodeWidth-1:0] stored_code,
 
     // Write of the word read last
     input logic                 write,
@@ -194,6 +196,8 @@ module apl_buddy_bitmap
       .double_error(double_error)
   );
 
+  assign stored_code = ram_rdata;
+
   always_ff @(posedge clk) begin
     if (!rst_n) read_p1 <= 1'b0;
     else read_p1 <= read && !sweep;
@@ -209,7 +213,6 @@ module apl_buddy_bitmap
       read_index  <= read_word_p1;
       read_single <= single_error;
       read_double <= double_error;
-      read_code   <= ram_rdata;
     end
   end
 
