@@ -60,6 +60,7 @@ result/apl_result_stage.sv
 ecmp/apl_ecmp_command.sv
 ecmp/apl_ecmp_members.sv
 ecmp/apl_ecmp_map.sv
+ecmp/apl_ecmp_ports.sv
 ecmp/apl_ecmp_manager.sv
 acl/apl_acl_hash.sv
 acl/apl_acl_bucket_table.sv
