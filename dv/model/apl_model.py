@@ -91,13 +91,9 @@ OPCODES = frozenset(
     STATUS_NOT_REPAIRED,
 ) = range(9)
 
-# Failures that depend on state the model does not keep (capacity, rule placement)
+# Failures that depend on state the model does not keep (capacity)
 DEVICE_DECIDES = frozenset(
-    [
-        (op, STATUS_TABLE_FULL)
-        for op in (OP_ROUTE_INSERT, OP_GROUP_CREATE, OP_MEMBER_ADD, OP_MEMBER_SWAP, OP_RULE_INSERT)
-    ]
-    + [(OP_GROUP_PATTERN, STATUS_GROUP_NOT_EMPTY)]
+    (op, STATUS_TABLE_FULL) for op in (OP_ROUTE_INSERT, OP_GROUP_CREATE, OP_MEMBER_ADD, OP_MEMBER_SWAP)
 )
 
 MAX_GROUP_MEMBERS = 48
@@ -419,6 +415,7 @@ class Tables:
     ranges: tuple = (EMPTY_RANGE, EMPTY_RANGE)
     shadows: tuple = (EMPTY_RANGE, EMPTY_RANGE)
     broken: frozenset = frozenset()
+    acl: object = None
 
     # Routes, keyed (vrf, family) -> {length: {prefix bits: (kind, index)}}
     def route(self, vrf, family, address, length):
@@ -616,8 +613,8 @@ class Model:
             return STATUS_OK, tables.with_next_hop(fields["index"], entry)
         if op in (OP_GROUP_CREATE, OP_GROUP_DELETE, OP_MEMBER_ADD, OP_MEMBER_REMOVE, OP_MEMBER_SWAP):
             return self._group_command(command, tables)
-        if op in (OP_RULE_INSERT, OP_RULE_DELETE, OP_GROUP_PATTERN, OP_RANGE_WRITE, OP_RANGE_SWAP):
-            return self._acl_command(command, tables)
+        if acl_model.owns(command):
+            return acl_model.command(build, command, tables)
         return self._audit_status(command), None
 
     def _route_command(self, command, tables):
@@ -698,61 +695,6 @@ class Model:
             return STATUS_BAD_COMMAND, None
         return STATUS_OK, tables.with_group(index, group.remove(member))
 
-    def _acl_command(self, command, tables):
-        build = self.build
-        op = command.opcode
-        fields = command.fields
-        if op == OP_RULE_INSERT:
-            action = fields["action"]
-            if (
-                fields["rule_id"] >= build.acl_rules
-                or action.action > 3
-                or (action.action == ACL_REDIRECT and action.redirect >= build.next_hop_depth)
-                or action.policer >= POLICERS
-                or action.counter >= COUNTERS
-            ):
-                return STATUS_BAD_COMMAND, None
-            if fields["rule_id"] in tables.rules:
-                return STATUS_EXISTS, None
-            rule = Rule(
-                fields["rule_id"],
-                fields["priority"],
-                fields["value"] & fields["mask"],
-                fields["mask"],
-                action,
-            )
-            return STATUS_OK, tables.with_rule(rule.rule_id, rule)
-        if op == OP_RULE_DELETE:
-            if fields["rule_id"] >= build.acl_rules:
-                return STATUS_BAD_COMMAND, None
-            if fields["rule_id"] not in tables.rules:
-                return STATUS_NOT_FOUND, None
-            return STATUS_OK, tables.with_rule(fields["rule_id"], None)
-        if op == OP_GROUP_PATTERN:
-            group = fields["group"]
-            if group >= build.acl_groups:
-                return STATUS_BAD_COMMAND, None
-            # Rules are not placed here, so GROUP_NOT_EMPTY comes from the device status
-            patterns = list(tables.patterns)
-            patterns[group] = fields["pattern"] & mask(ACL_KEY_BITS)
-            return STATUS_OK, replace(tables, patterns=tuple(patterns))
-        if fields["field"] > 1:
-            return STATUS_BAD_COMMAND, None
-        which = fields["field"]
-        if op == OP_RANGE_WRITE:
-            if fields["entry"] >= RANGE_ENTRIES:
-                return STATUS_BAD_COMMAND, None
-            shadow = list(tables.shadows[which])
-            shadow[fields["entry"]] = RangeEntry(
-                fields["valid"] & 1, fields["boundary"], fields["labels"]
-            )
-            shadows = list(tables.shadows)
-            shadows[which] = tuple(shadow)
-            return STATUS_OK, replace(tables, shadows=tuple(shadows))
-        ranges = list(tables.ranges)
-        ranges[which] = tables.shadows[which]
-        return STATUS_OK, replace(tables, ranges=tuple(ranges))
-
     @staticmethod
     def _audit_status(command):
         # Audits change no version, and their status depends on stored words the model does not keep
@@ -779,14 +721,7 @@ class Model:
 
     def acl_winner(self, request, tables):
         """Matching rule with the lowest priority, then the lowest rule ID"""
-        key = self.acl_key(request, tables)
-        best = None
-        for rule in tables.rules.values():
-            if rule.matches(key) and (
-                best is None or (rule.priority, rule.rule_id) < (best.priority, best.rule_id)
-            ):
-                best = rule
-        return best
+        return acl_model.winner(self.acl_key(request, tables), tables, self.build)
 
     def walk_reads(self, request, tables):
         """Route words the walk reads, in walk order, ending at the first uncorrectable one"""
@@ -844,6 +779,7 @@ class Model:
 
         # Apply the winning rule or the default action
         winner = self.acl_winner(request, tables)
+        reads += acl_model.bucket_reads(self.acl_key(request, tables), tables, build)
         if winner is not None:
             reads.append(word_rule(winner.rule_id))
         applied = winner.action if winner is not None else registers.acl_default
@@ -921,3 +857,7 @@ class Command:
     opcode: int
     fields: dict = field(default_factory=dict)
     flags: int = 0
+
+
+# The ACL part imports this module, so it comes last
+import acl_model  # noqa: E402
