@@ -38,9 +38,8 @@ advances far rarer than the pipeline drain.
        gives that.
      - high
      - A deleted rule ID passes through deferred free, and an insert of a pending ID waits for it.
-     - ``make model`` (protocol model, rule ID freed at once). Planned: top-level test that deletes
-       and re-inserts one rule ID with another action under traffic matching the old rule, once
-       the ACL units exist
+     - ``make model`` (protocol model, rule ID freed at once), ``top/test_top_acl.py`` (delete and
+       re-insert of one rule ID with another action under traffic matching the old rule)
    * - 3
      - A cuckoo chain issued both moves at once. The bank holding the new copy was busy, the old
        copy was overwritten first, and the rule vanished for a cycle. A route commit could
@@ -50,7 +49,8 @@ advances far rarer than the pipeline drain.
        that removes an old copy is issued only after the new copy is acknowledged.
      - ``make model`` (commit before acknowledgement, old copy removed first),
        ``unit/route/test_route_engine.py`` (busy banks at commit, checker assertion that the
-       commit follows every acknowledgement). Planned: ACL two-move chain test, proof
+       commit follows every acknowledgement), ``top/test_top_acl.py`` (two-move chain at 97% load
+       with lookups on the moved rules). Planned: proof
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a
@@ -120,9 +120,8 @@ advances far rarer than the pipeline drain.
      - high
      - A rule delete compares the rule ID in the slot with the requested one. On a mismatch or an
        empty slot it leaves the slot alone and releases only the rule table entry and the ID.
-     - planned: ACL test that injects a double-bit error in a bucket, clears it by audit write,
-       inserts a rule into the same slot, deletes the lost rule and checks that the new rule
-       still matches
+     - ``top/test_top_acl.py`` (double-bit error injected in a bucket, cleared by audit write, the
+       slot re-used, the lost rules deleted, the new rule still matching)
    * - 12
      - A double-bit error hit an allocator bitmap word that a deferred free needed. Waiting on the
        free blocked the epoch and hung every commit, and writing the corrected-looking word back

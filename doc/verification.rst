@@ -19,6 +19,14 @@ and the outcome precedence. It records a version at every completed command. It 
 with the trie: ``dv/model/trie_image.py`` builds table images only as stimulus for the lookup tests
 that load tables by backdoor.
 
+The ACL part is kept in ``dv/model/acl_model.py``. A lookup takes the matching slot with the lowest
+priority and then the lowest rule ID among the buckets its key hashes to and the overflow array,
+and reads the action from the rule table, so a rule lost to an audit write drops out of the scan
+while its ID stays present. The model decides every ACL status itself, TABLE_FULL and
+GROUP_NOT_EMPTY included. Where a status depends on placement, ``dv/model/acl_placement.py``
+places the rule by the rule placement procedure and the hashes of the specification, which also
+gives the rule table locations and bucket words that audit reads are compared with.
+
 ``dv/env`` holds the pyuvm components: the request driver on ``s_axis_req`` (random gaps at a set
 offered load, 83% by default, and bursts), the result consumer on ``m_axis_res`` with random
 backpressure, the AXI4 and AXI4-Lite agents, a monitor and the scoreboard. The scoreboard checks
@@ -90,6 +98,20 @@ Top-level tests
      - lookups of both families at every prefix depth, outcomes and ECMP, ECC traps from
        backdoor corruption, random traffic at 83% load with backpressure, the miss and default
        ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic
+   * - ``top/test_acl_model.py``
+     - the ACL part of the model and the placement procedure against hand-worked cases, and the
+       generated rule set on the 1/16-scale geometry
+   * - ``top/test_top_acl.py``
+     - rules of every action against routes, ECMP groups, bad VRFs and an uncorrectable rule
+       table entry, every ACL status, port ranges and swaps under traffic, the default action
+       register, delete and re-insert of one rule ID with another action under matching traffic,
+       a two-move cuckoo chain at 97% load with lookups on the moved rules, a chain that fails at
+       its bound with placements and free counts read back unchanged, a double-bit error injected
+       in a bucket (trap results, error log) cleared by audit write with the slot re-used before
+       the lost rules are deleted, 1,100 random rule inserts and deletes with route changes at 83%
+       load and output backpressure, the rule change rate, free counts after every rule is
+       deleted, and the generated 512-rule set (``dv/tests/cases/acl_rule_set.py``) placed at the
+       1/16-scale build
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
@@ -112,11 +134,6 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* ACL rule delete that finds another rule ID in the slot after an audit write cleared a corrupted
-  bucket: the delete must leave the slot alone and release only the rule-table entry and the ID.
-* Delete and re-insert of one rule ID with another action, back to back under traffic matching
-  the old rule.
-* ACL two-move cuckoo chain with the bank of the new copy kept busy (make-before-break).
 * A route delete that takes the allocator reserve, followed by a second delete that needs the
   largest block: the reserve must be whole again (rule of the Reserve section).
 * Audit repair queued behind an insert that makes the corrupted word live again, at the top
