@@ -362,7 +362,7 @@ class AclChurnTest(AclTest):
 
     seed_offset = 20
     ready = 0.7
-    changes = 1100
+    changes = 1200
 
     async def scenario(self):
         rng = self.rng
@@ -565,6 +565,12 @@ class AclRepairTest(AclTest):
             )
         doubles = await self.env.registers.read("ECC_DOUBLE_COUNT")
         self.logger.info(f"repair: ERRLOG_HEAD {head:#010x}, ECC_DOUBLE_COUNT {doubles}")
+
+        # Read a clean lane and the corrupted lane of the word, each with its own status
+        await self.runner.run_all(
+            [audit(model.OP_AUDIT_READ, table_id, bucket, lane=0), audit(model.OP_AUDIT_READ, table_id, bucket, lane=3)],
+            strict=True,
+        )
 
         # Clear the bucket by audit write, re-use its first slot, then delete the lost rules
         await self.runner.run(audit(model.OP_AUDIT_WRITE, table_id, bucket, zero_lanes=True), strict=True)
