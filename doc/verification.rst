@@ -108,8 +108,9 @@ Top-level tests
        a two-move cuckoo chain at 97% load with lookups on the moved rules, a chain that fails at
        its bound with placements and free counts read back unchanged, a double-bit error injected
        in a bucket (trap results, error log) cleared by audit write with the slot re-used before
-       the lost rules are deleted, 1,200 random rule commands (over a thousand inserts and deletes that succeed) and deletes with route changes at 83%
-       load and output backpressure, the rule change rate, free counts after every rule is
+       the lost rules are deleted, 1,200 random rule commands (over a thousand inserts and
+       deletes that succeed) with route changes at 83% load and output backpressure, the rule
+       change rate, free counts after every rule is
        deleted, and the generated 512-rule set (``dv/tests/cases/acl_rule_set.py``) placed at the
        1/16-scale build
    * - ``top/test_top_routes.py``
