@@ -168,7 +168,9 @@ class Placement:
             for slot, entry in enumerate(slots):
                 if entry is not None and entry.rule_id == rule_id:
                     found.append(("bucket", group, table, bucket, slot))
-        found += [("overflow", index) for index, entry in enumerate(self.overflow) if entry and entry.rule_id == rule_id]
+        for index, entry in enumerate(self.overflow):
+            if entry is not None and entry.rule_id == rule_id:
+                found.append(("overflow", index))
         return found
 
     def in_overflow(self):

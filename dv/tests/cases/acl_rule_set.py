@@ -93,7 +93,9 @@ def generate(vrf_count=16, seed=SEED, count=RULE_COUNT):
 
 def summary(rules):
     shapes = Counter(mask for _, _, _, mask, _ in rules)
-    covered = Counter(sum(1 for pattern in PATTERNS if mask & pattern == pattern) for _, _, _, mask, _ in rules)
+    covered = Counter(
+        sum(1 for pattern in PATTERNS if mask & pattern == pattern) for _, _, _, mask, _ in rules
+    )
     lines = [f"{len(rules)} rules in {len(shapes)} mask shapes"]
     lines.append("patterns covered per rule: " + ", ".join(f"{k}: {v}" for k, v in sorted(covered.items())))
     return lines

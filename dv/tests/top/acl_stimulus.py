@@ -218,7 +218,8 @@ class RuleSet:
         action = random_action(rng, self.build, self.redirects)
         self.flows[rule_id] = target
         self.masks[rule_id] = mask
-        return rule_insert(rule_id, priority, key & mask | rng.getrandbits(320) & ~mask & model.mask(320), mask, action)
+        value = key & mask | rng.getrandbits(320) & ~mask & model.mask(320)
+        return rule_insert(rule_id, priority, value, mask, action)
 
     def aimed(self, rule_id):
         """A request that the rule matches, with new random fields outside the mask"""

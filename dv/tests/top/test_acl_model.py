@@ -75,10 +75,12 @@ def test_priority_and_actions():
     assert (result.reason, result.rule_id) == (model.REASON_ACL_TRAP, 9)
     assert run(reference, stimulus.rule_delete(9)) == model.STATUS_OK
     result = reference.lookup(request)
-    assert (result.reason, result.rule_id, result.next_hop, result.policer_valid) == (model.REASON_NEXT_HOP, 3, 9, 1)
+    seen = (result.reason, result.rule_id, result.next_hop, result.policer_valid)
+    assert seen == (model.REASON_NEXT_HOP, 3, 9, 1)
     assert run(reference, stimulus.rule_delete(3)) == model.STATUS_OK
     result = reference.lookup(request)
-    assert (result.action, result.reason, result.counter, result.counter_valid) == (model.ACTION_DROP, model.REASON_ACL_DENY, 7, 1)
+    seen = (result.action, result.reason, result.counter, result.counter_valid)
+    assert seen == (model.ACTION_DROP, model.REASON_ACL_DENY, 7, 1)
 
     # Check that the stored value is ANDed with the mask
     garbage = host_insert(6, 0x0A000002)
@@ -130,7 +132,8 @@ def test_audit_clear_and_lost_rule():
     assert run(reference, stimulus.rule_delete(1)) == model.STATUS_ECC_ERROR
     write = stimulus.audit(model.OP_AUDIT_WRITE, table, bucket, lane=0)
     assert run(reference, write) == model.STATUS_ECC_ERROR
-    assert run(reference, stimulus.audit(model.OP_AUDIT_WRITE, table, bucket, zero_lanes=True)) == model.STATUS_OK
+    clear = stimulus.audit(model.OP_AUDIT_WRITE, table, bucket, zero_lanes=True)
+    assert run(reference, clear) == model.STATUS_OK
     assert reference.lookup(Request(vrf=0, dst_addr=0x0A000000, protocol=6)).acl_hit == 0
 
     # Reuse slot 0, then delete the lost rules 0 and 1: rule 7 stays
@@ -148,7 +151,9 @@ def test_rule_word_layout():
     print("acl model: rule table and slot words")
     build = model.BUILDS["small"]
     reference = model.Model("small")
-    action = AclAction(action=2, redirect=0xAB, policer=0xABC, policer_valid=1, counter=0x2345, counter_valid=1)
+    action = AclAction(
+        action=2, redirect=0xAB, policer=0xABC, policer_valid=1, counter=0x2345, counter_valid=1
+    )
     run(reference, host_insert(4, 0x0A000004, action=action))
     data, care, _ = acl_model.audit_expected(build, reference.tables(), acl_model.TABLE_RULE, 4, 0)
     assert care == model.mask(63)

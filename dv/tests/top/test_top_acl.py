@@ -116,7 +116,8 @@ class AclTest(AplTest):
         await self.clear_tables()
         if traffic is not None:
             await self.stop_traffic(traffic)
-        await self.compare_free_counts(self.free_reset, "after every rule and route was deleted and a fence completed")
+        when = "after every rule and route was deleted and a fence completed"
+        await self.compare_free_counts(self.free_reset, when)
         self.logger.info(f"commands: {self.runner.status_summary()}")
 
     async def scenario(self):
@@ -177,16 +178,17 @@ class AclTest(AplTest):
             if seen[key] != expected[key]
         ]
         if differences:
-            self.runner.fail(f"fence, then read the free counts {when}", "unchanged", "; ".join(differences[:8]))
+            text = "; ".join(differences[:8])
+            self.runner.fail(f"fence, then read the free counts {when}", "unchanged", text)
         else:
             self.logger.info(f"free counts {when}: as expected")
         return seen
 
     # Commands
     async def set_patterns(self, patterns):
-        commands_ = [group_pattern(group, pattern) for group, pattern in enumerate(patterns)]
-        commands_ += [group_pattern(group, PATTERN_UNUSED) for group in range(len(patterns), self.build.acl_groups)]
-        await self.runner.run_all(commands_, strict=True)
+        patterns = tuple(patterns) + (PATTERN_UNUSED,) * (self.build.acl_groups - len(patterns))
+        writes = [group_pattern(group, pattern) for group, pattern in enumerate(patterns)]
+        await self.runner.run_all(writes, strict=True)
 
     async def clear_tables(self):
         rules = sorted(self.model.tables().rules)
@@ -199,7 +201,9 @@ class AclTest(AplTest):
         await self.runner.run(fence(), strict=True)
         self.traffic.live = []
         self.traffic.hot = []
-        self.logger.info(f"deleted {len(rules)} rules, {len(routes)} routes and {len(groups)} groups by cycle {self.cycle}")
+        self.logger.info(
+            f"deleted {len(rules)} rules, {len(routes)} routes and {len(groups)} groups by cycle {self.cycle}"
+        )
 
     async def insert_rules(self, inserts):
         tickets = await self.runner.run_all(inserts, strict=True)
@@ -270,8 +274,10 @@ class AclActionTest(AclTest):
         await self.cycles(600)
         ticket = await self.runner.run(rule_delete(victim), strict=True)
         data, _ = acl_model.word(self.build, self.model.tables(), acl_model.TABLE_RULE, victim)
-        await self.runner.run(audit(model.OP_AUDIT_WRITE, acl_model.TABLE_RULE, victim, data=data), strict=True)
-        self.logger.info(f"actions: rule {victim} corrupted, delete gave {commands.status_name(ticket.status)}, rewritten")
+        rewrite = audit(model.OP_AUDIT_WRITE, acl_model.TABLE_RULE, victim, data=data)
+        await self.runner.run(rewrite, strict=True)
+        status = commands.status_name(ticket.status)
+        self.logger.info(f"actions: rule {victim} corrupted, delete gave {status}, entry rewritten")
         await self.cycles(600)
 
         # Write a new port layout into the shadow, which changes nothing until the swap
@@ -353,7 +359,8 @@ class AclActionTest(AclTest):
         missing = sorted(wanted - reasons)
         self.logger.info(f"outcomes: {len(reasons)} reasons seen")
         if missing:
-            self.runner.fail("lookups on rules of every action and routes of every kind", "every reason", f"missing {missing}")
+            stimulus_text = "lookups on rules of every action and routes of every kind"
+            self.runner.fail(stimulus_text, "every reason", f"missing {missing}")
 
 
 @pyuvm.test()
@@ -411,9 +418,10 @@ class AclChurnTest(AclTest):
         await self.runner.settle()
         count = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
         figures = self.scoreboard.figures
+        accepted = 100 * figures.accepted_cycles / max(1, figures.active_cycles)
         self.logger.info(
-            f"targets: {count} successful rule changes of {len(tickets)} in {self.cycle - start} cycles at "
-            f"{100 * figures.accepted_cycles / max(1, figures.active_cycles):.1f}% accepted, lost {figures.lost}"
+            f"targets: {count} successful rule changes of {len(tickets)} in {self.cycle - start} cycles, "
+            f"requests accepted in {accepted:.1f}% of cycles, lost {figures.lost}"
         )
 
 
@@ -471,9 +479,11 @@ class AclChainTest(AclTest):
         self.traffic.live = []
         self.traffic.hot = []
 
-    def action_for(self, item):
-        return AclAction(action=model.ACL_REDIRECT, redirect=route_stimulus.FORWARD_HOPS[item.rule_id % 24],
-                         counter=item.rule_id, counter_valid=1)
+    def command_for(self, item):
+        """Insert of a planned rule, redirecting to its own next hop and counter"""
+        hop = route_stimulus.FORWARD_HOPS[item.rule_id % len(route_stimulus.FORWARD_HOPS)]
+        action = AclAction(action=model.ACL_REDIRECT, redirect=hop, counter=item.rule_id, counter_valid=1)
+        return stimulus.slot_rule_command(item, action)
 
     async def two_move_chain(self):
         setup = stimulus.chain_setup(self.seed, self.build, PATTERN_PROTOCOL, 2, 200)
@@ -487,7 +497,7 @@ class AclChainTest(AclTest):
         )
         for item in items[:-1]:
             self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
-        await self.insert_rules([stimulus.slot_rule_command(item, self.action_for(item)) for item in items[:-1]])
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
 
         # Keep every bucket bank busy with lookups of the moved rules and the new one
         last = items[-1]
@@ -496,7 +506,7 @@ class AclChainTest(AclTest):
         self.traffic.hot_share = 0.95
         self.driver.set_load(0.97, mean_burst=60)
         await self.cycles(400)
-        ticket = await self.runner.run(stimulus.slot_rule_command(last, self.action_for(last)), strict=True)
+        ticket = await self.runner.run(self.command_for(last), strict=True)
         self.traffic.live.append(last.rule_id)
         self.logger.info(
             f"chain: insert of rule {last.rule_id} completed with {commands.status_name(ticket.status)} "
@@ -510,18 +520,18 @@ class AclChainTest(AclTest):
     async def bound_failure(self):
         items = stimulus.bound_setup(self.seed + 1000, self.build, PATTERN_PROTOCOL, 400)
         if items is None:
-            self.runner.fail("search for a chain that fails at its bound", "a rule set that has one", "none found")
+            self.runner.fail("search for a chain that fails at its bound", "a rule set with one", "none")
             return
         for item in items:
             self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
-        await self.insert_rules([stimulus.slot_rule_command(item, self.action_for(item)) for item in items[:-1]])
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
         before = await self.compare_free_counts({}, "at the full table")
         present = sorted(self.model.tables().rules)
         await self.read_locations(present)
 
         # The refused insert must change nothing: placements, lookups and free counts
         self.traffic.hot = present[-12:] + [items[-1].rule_id]
-        ticket = await self.runner.run(stimulus.slot_rule_command(items[-1], self.action_for(items[-1])), strict=True)
+        ticket = await self.runner.run(self.command_for(items[-1]), strict=True)
         self.logger.info(
             f"bound: insert of rule {items[-1].rule_id} after {len(items) - 1} rules gave "
             f"{commands.status_name(ticket.status)}"
@@ -541,7 +551,11 @@ class AclRepairTest(AclTest):
     async def scenario(self):
         await self.insert_rules([self.rules.host_rule(rule_id) for rule_id in range(24)])
         state = acl_model.state_of(self.model.tables(), self.build)
-        shared = [(key, slots) for key, slots in state.slots.items() if key[0] == 0 and sum(map(bool, slots)) >= 2]
+        shared = [
+            (key, slots)
+            for key, slots in state.slots.items()
+            if key[0] == 0 and sum(entry is not None for entry in slots) >= 2
+        ]
         if not shared:
             self.runner.fail("24 host rules in group 0", "a bucket holding two of them", "none")
             return
@@ -568,8 +582,7 @@ class AclRepairTest(AclTest):
 
         # Read a clean lane and the corrupted lane of the word, each with its own status
         await self.runner.run_all(
-            [audit(model.OP_AUDIT_READ, table_id, bucket, lane=0), audit(model.OP_AUDIT_READ, table_id, bucket, lane=3)],
-            strict=True,
+            [audit(model.OP_AUDIT_READ, table_id, bucket, lane=lane) for lane in (0, 3)], strict=True
         )
 
         # Clear the bucket by audit write, re-use its first slot, then delete the lost rules
@@ -655,9 +668,10 @@ class AclRateTest(AclTest):
             f"s_axis_req_tready low while m_axis_res_tready high in {low} cycles"
         )
         if rate < 1:
-            self.runner.fail("rule changes at 83% load", f"one per {RULE_CHANGE_BUDGET} cycles", f"{rate:.2f}")
+            budget = f"one per {RULE_CHANGE_BUDGET} cycles"
+            self.runner.fail("rule changes at 83% load", budget, f"{rate:.2f}")
         if low:
-            self.runner.fail("rule changes at 83% load, output ready", "tready never low", f"low in {low} cycles")
+            self.runner.fail("rule changes at 83% load, output ready", "tready never low", f"low {low}")
 
 
 @pyuvm.test()
@@ -673,18 +687,19 @@ class AclPlacementTest(AclTest):
         rules = acl_rule_set.generate(self.build.vrf_count)
         writes = []
         for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
-            writes += [range_write(1, 2 * entry, boundary, 1 << label), range_write(1, 2 * entry + 1, boundary + 1, 0)]
+            writes.append(range_write(1, 2 * entry, boundary, 1 << label))
+            writes.append(range_write(1, 2 * entry + 1, boundary + 1, 0))
         await self.runner.run_all(writes + [range_swap(1)], strict=True)
         inserts = []
         for rule_id, priority, value, mask, action in rules:
             redirect = route_stimulus.FORWARD_HOPS[rule_id % 24] if action == model.ACL_REDIRECT else 0
-            inserts.append(rule_insert(rule_id, priority, value, mask, AclAction(action=action, redirect=redirect)))
+            action = AclAction(action=action, redirect=redirect)
+            inserts.append(rule_insert(rule_id, priority, value, mask, action))
         tickets = await self.runner.run_all(inserts, strict=True)
         accepted = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
-        reads = await self.runner.run_all(
-            [audit(model.OP_AUDIT_READ, acl_model.TABLE_OVERFLOW, entry, lane=5) for entry in range(self.build.acl_overflow)],
-            strict=True,
-        )
+        entries = range(self.build.acl_overflow)
+        reads = [audit(model.OP_AUDIT_READ, acl_model.TABLE_OVERFLOW, entry, lane=5) for entry in entries]
+        reads = await self.runner.run_all(reads, strict=True)
         valid_bit = 1 << (acl_model.SLOT_BITS - 1 - acl_model.lane_span(acl_model.SLOT_BITS, 5)[0])
         overflow = sum(1 for ticket in reads if getattr(ticket, "data", 0) & valid_bit)
         counts = await self.compare_free_counts({}, "after the rule set was inserted")
@@ -705,17 +720,23 @@ class AclPlacementTest(AclTest):
                 f"{100 * PLACEMENT_TARGET:.0f}% outside the overflow array",
                 f"{100 * placed:.1f}%",
             )
-        self.traffic.live = [ticket.command.fields["rule_id"] for ticket in tickets if ticket.status == model.STATUS_OK]
+        self.traffic.live = [
+            ticket.command.fields["rule_id"] for ticket in tickets if ticket.status == model.STATUS_OK
+        ]
         for rule_id, _, value, mask, _ in rules:
             self.rules.flows[rule_id] = self.flow_for(value)
         await self.cycles(3000)
 
     def flow_for(self, value):
         """A request whose key equals the value in every field the request carries"""
-        fields = {name: value >> low & model.mask(width) for name, (low, width) in stimulus.KEY_FIELDS.items()}
+        fields = {
+            name: value >> low & model.mask(width) for name, (low, width) in stimulus.KEY_FIELDS.items()
+        }
         target = stimulus.flow(self.rng, fields["vrf"], fields["dst_addr"])
         target.src_addr = fields["src_addr"]
-        target.protocol, target.dscp, target.tcp_flags = fields["protocol"], fields["dscp"], fields["tcp_flags"]
+        target.protocol = fields["protocol"]
+        target.dscp = fields["dscp"]
+        target.tcp_flags = fields["tcp_flags"]
         labels = fields["dst_labels"]
         regions = [boundary for boundary, label in acl_rule_set.PORT_REGIONS if labels == 1 << label]
         if regions:
@@ -728,7 +749,9 @@ SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRepairTes
 
 def run(build, testcase, name):
     os.environ["APL_BUILD"] = build
-    apl_sim.run("apl_top", "test_top_acl", build=build, seed=SEED, name=f"verif-acl/{name}", testcase=testcase)
+    apl_sim.run(
+        "apl_top", "test_top_acl", build=build, seed=SEED, name=f"verif-acl/{name}", testcase=testcase
+    )
 
 
 def test_top_acl_small():
