@@ -79,7 +79,7 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned BankEvents = WalkTables + 4;
+  localparam int unsigned BankEvents = WalkTables + 4 + apl_acl_pkg::AclBanks;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -87,7 +87,8 @@ module apl_top
   localparam int unsigned InjectWalk = 0;
   localparam int unsigned InjectResult = 1;
   localparam int unsigned InjectAllocators = 2;
-  localparam int unsigned InjectUnits = 3;
+  localparam int unsigned InjectAcl = 3;
+  localparam int unsigned InjectUnits = 4;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -170,6 +171,10 @@ module apl_top
       .DATA_W($bits(apl_acl_slot_t))
   ) acl_overflow_maint ();
 
+  logic pattern_write_valid;
+  logic [2:0] pattern_write_group;
+  logic [AclKeyWidth-1:0] pattern_write_value;
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
@@ -178,15 +183,9 @@ module apl_top
   logic [RangeIndexWidth-1:0] range_read_index;
   apl_range_entry_t range_read_entry;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The ACL lookup unit that takes the key and the group patterns is not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
-  logic pattern_write_valid;
-  logic [2:0] pattern_write_group;
-  logic [AclKeyWidth-1:0] pattern_write_value;
-  // verilator lint_on UNUSEDSIGNAL
   logic rule_release_valid;
   logic rule_release_ready;
   logic [RuleIdWidth-1:0] rule_release_id;
@@ -203,6 +202,8 @@ module apl_top
   apl_bank_error_t group_error;
   apl_bank_error_t bucket_error;
   apl_bank_error_t next_hop_error;
+  logic acl_init_done;
+  apl_bank_error_t [apl_acl_pkg::AclBanks-1:0] acl_error;
   logic init_done;
   logic [Engines-1:0] engine_present;
   logic free_valid;
@@ -238,7 +239,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && alloc_init_done;
+          && next_hop_init_done && acl_init_done && alloc_init_done;
     end
   end
 
@@ -311,13 +312,29 @@ module apl_top
       .m_axis_res_tdata  (m_axis_res_tdata)
   );
 
-  // Answer host and ACL lookups as misses until those units exist
-  // A miss still applies the default ACL action.
+  // Answer host lookups as misses until that unit exists
   assign side.host = '0;
-  always_comb begin
-    side.acl = '0;
-    side.acl.action = acl_default_action;
-  end
+
+  // ACL groups, overflow array, priority and rule table
+  apl_acl_lookup u_acl_lookup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .key_valid          (acl_key_valid),
+      .key                (acl_key),
+      .token              (acl_token),
+      .default_action     (acl_default_action),
+      .side               (side),
+      .bucket_maint       (acl_bucket_maint),
+      .rule_maint         (acl_rule_maint),
+      .overflow_maint     (acl_overflow_maint),
+      .pattern_write_valid(pattern_write_valid),
+      .pattern_write_group(pattern_write_group),
+      .pattern_write_value(pattern_write_value),
+      .inject             (unit_inject[InjectAcl]),
+      .scrub_interval     (scrub_interval),
+      .init_done          (acl_init_done),
+      .error              (acl_error)
+  );
 
   // Control, command queue and registers
   apl_control #(
@@ -450,6 +467,12 @@ module apl_top
   assign error_event[WalkTables+3] = next_hop_error;
   assign error_table[WalkTables+3] = TableNextHop;
 
+  // The rule table comes first, then the bucket tables from table 24 up
+  for (genvar bank = 0; bank < apl_acl_pkg::AclBanks; bank++) begin : gen_acl_error
+    assign error_event[WalkTables+4+bank] = acl_error[bank];
+    assign error_table[WalkTables+4+bank] = TableRule + apl_table_t'(bank);
+  end
+
   // Allocator errors come last and name the allocator
   for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
     assign error_event[BankEvents+allocator] = alloc_error[allocator];
@@ -536,67 +559,5 @@ module apl_top
 
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
       (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
-
-  // Stand-in for the ACL lookup unit: its banks' maintenance ends stay idle
-  // The ACL lookup unit replaces this block and owns these banks. Until then an ACL command that
-  // reads or writes a rule, bucket or overflow word waits for its bank.
-  for (genvar bank = 0; bank < 2 * AclGroups; bank++) begin : gen_acl_bucket_idle
-    assign acl_bucket_maint[bank].req_ready = 1'b0;
-    assign acl_bucket_maint[bank].rsp_valid = 1'b0;
-    assign acl_bucket_maint[bank].rsp_op = MaintRead;
-    assign acl_bucket_maint[bank].rsp_tag = '0;
-    assign acl_bucket_maint[bank].rsp_data = '0;
-    assign acl_bucket_maint[bank].rsp_ecc = EccClean;
-    assign acl_bucket_maint[bank].staged = 1'b0;
-    assign acl_bucket_maint[bank].commit_done = 1'b0;
-
-    // verilator lint_off UNUSEDSIGNAL
-    // The idle bank ends never look at a request.
-    logic unused_request;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign unused_request = ^{
-      acl_bucket_maint[bank].req_valid,
-      acl_bucket_maint[bank].req_op,
-      acl_bucket_maint[bank].req_addr,
-      acl_bucket_maint[bank].req_data,
-      acl_bucket_maint[bank].req_tag
-    };
-  end
-
-  assign acl_rule_maint.req_ready = 1'b0;
-  assign acl_rule_maint.rsp_valid = 1'b0;
-  assign acl_rule_maint.rsp_op = MaintRead;
-  assign acl_rule_maint.rsp_tag = '0;
-  assign acl_rule_maint.rsp_data = '0;
-  assign acl_rule_maint.rsp_ecc = EccClean;
-  assign acl_rule_maint.staged = 1'b0;
-  assign acl_rule_maint.commit_done = 1'b0;
-  assign acl_overflow_maint.req_ready = 1'b0;
-  assign acl_overflow_maint.rsp_valid = 1'b0;
-  assign acl_overflow_maint.rsp_op = MaintRead;
-  assign acl_overflow_maint.rsp_tag = '0;
-  assign acl_overflow_maint.rsp_data = '0;
-  assign acl_overflow_maint.rsp_ecc = EccClean;
-  assign acl_overflow_maint.staged = 1'b0;
-  assign acl_overflow_maint.commit_done = 1'b0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The idle bank ends never look at a request.
-  logic unused_acl_requests;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign unused_acl_requests = ^{
-      acl_rule_maint.req_valid,
-      acl_rule_maint.req_op,
-      acl_rule_maint.req_addr,
-      acl_rule_maint.req_data,
-      acl_rule_maint.req_tag,
-      acl_overflow_maint.req_valid,
-      acl_overflow_maint.req_op,
-      acl_overflow_maint.req_addr,
-      acl_overflow_maint.req_data,
-      acl_overflow_maint.req_tag
-    };
 
 endmodule
