@@ -305,11 +305,16 @@ class AclActionTest(AclTest):
         await self.runner.run_all(writes, strict=True)
 
     async def write_default(self, action_word, index_word):
+        """Two register writes, each its own change, because a lookup can fall between them"""
         registers = self.env.registers
+        current = self.scoreboard.registers
+        old_index = current.acl_default.policer | current.acl_default.counter << 16
         issued = self.cycle
         await registers.write("ACL_DEFAULT_ACTION", action_word)
+        halfway = model.Registers.from_words(current.miss_action, current.miss_data, action_word, old_index)
+        self.scoreboard.register_written(halfway, issued, self.cycle)
+        issued = self.cycle
         await registers.write("ACL_DEFAULT_INDEX", index_word)
-        current = self.scoreboard.registers
         updated = model.Registers.from_words(current.miss_action, current.miss_data, action_word, index_word)
         self.scoreboard.register_written(updated, issued, self.cycle)
 
