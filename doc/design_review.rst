@@ -39,8 +39,8 @@ advances far rarer than the pipeline drain.
      - high
      - A deleted rule ID passes through deferred free, and an insert of a pending ID waits for it.
      - ``make model`` (protocol model, rule ID freed at once), ``unit/acl_engine/test_acl_engine.py``
-       (delete and re-insert back to back, the insert waits for the release). Planned: the same
-       at the top level under traffic matching the old rule
+       (delete and re-insert back to back, the insert waits for the release), ``top/test_top_acl.py``
+       (delete and re-insert of one rule ID with another action under traffic matching the old rule)
    * - 3
      - A cuckoo chain issued both moves at once. The bank holding the new copy was busy, the old
        copy was overwritten first, and the rule vanished for a cycle. A route commit could
@@ -51,7 +51,9 @@ advances far rarer than the pipeline drain.
      - ``make model`` (commit before acknowledgement, old copy removed first),
        ``unit/route/test_route_engine.py`` (busy banks at commit, checker assertion that the
        commit follows every acknowledgement), ``unit/acl_engine/test_acl_engine.py`` (two-move
-       chain with the new copy's bank held busy, visibility checked in every cycle). Planned: proof
+       chain with the new copy's bank held busy, visibility checked in every cycle),
+       ``top/test_top_acl.py`` (two-move chain at 97% load with lookups on the moved rules).
+       Planned: proof
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a
@@ -123,7 +125,9 @@ advances far rarer than the pipeline drain.
      - A rule delete compares the rule ID in the slot with the requested one. On a mismatch or an
        empty slot it leaves the slot alone and releases only the rule table entry and the ID.
      - ``unit/acl_engine/test_acl_engine.py`` (double-bit error in a bucket, audit write, a new
-       rule in the cleared slot, delete of the lost rule leaving the new rule in place)
+       rule in the cleared slot, delete of the lost rule leaving the new rule in place),
+       ``top/test_top_acl.py`` (the same at the top level, with the lost rules deleted and the new
+       rule still matching)
    * - 12
      - A double-bit error hit an allocator bitmap word that a deferred free needed. Waiting on the
        free blocked the epoch and hung every commit, and writing the corrected-looking word back
