@@ -758,6 +758,16 @@ including the piece of the reserve, go to deferred free, and the engine waits un
 in their allocators. The reserve is whole again before the next command, so a delete never fails
 for space.
 
+The route engine waits ``LastReadCycle`` (36) cycles after the first commit is written before it
+writes the old block again. The pipeline never stalls, so by then every lookup that entered ahead
+of the token has passed its last read, which is the release condition of the epoch the token
+closed. The first commit carries the epoch advance and files no frees. The unused part of an old
+block is returned as buddy halves from the top down, so a block of class k that now holds an array
+of class j gives back one block of each class from k - 1 down to j. The second commit files every
+block the delete unlinked, with each replaced old block swapped for the new block that was written
+first, and the engine starts its next command only when no free of the node or result allocators
+is left in deferred free or on its way back.
+
 Errors in allocator words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -858,6 +868,3 @@ The following units are specified here and not yet built:
 * ACL update engine.
 * IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
   engine completes a /128 route command with BAD_COMMAND.
-
-The route engine takes the allocator reserve on a delete but does not yet restore it with the
-second commit described under Reserve.

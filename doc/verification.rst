@@ -70,7 +70,10 @@ Unit tests
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit
        per command, block ownership, TABLE_FULL changing nothing, free counts back at reset
-       values, busy banks at commit time, audits, and the rate per command
+       values, busy banks at commit time, audits, and the rate per command. Two deletes at a full
+       node bank each take the reserve and restore it: two commits at one word, the rewrite only
+       after the lookups ahead of the first token have left, the old block's unused half given
+       back, and the reserve whole before the next command
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset
@@ -117,8 +120,6 @@ that need more than the units built so far:
 * Delete and re-insert of one rule ID with another action, back to back under traffic matching
   the old rule.
 * ACL two-move cuckoo chain with the bank of the new copy kept busy (make-before-break).
-* A route delete that takes the allocator reserve, followed by a second delete that needs the
-  largest block: the reserve must be whole again (rule of the Reserve section).
 * Audit repair queued behind an insert that makes the corrupted word live again, at the top
   level: the repair completes with NOT_REPAIRED and the node stays.
 * A double-bit error injected in a node during a commit under traffic, repaired with an audit

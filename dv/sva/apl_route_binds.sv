@@ -12,6 +12,7 @@ bind apl_route_engine apl_route_engine_chk u_route_engine_chk (
     .commit_req_ready(commit.req_ready),
     .commit_req_table(commit.req_table),
     .commit_req_unlinks(commit.req_unlinks),
+    .commit_req_last(commit.req_last),
     .commit_req_completion(commit.req_completion),
     .bank_req_valid({
       result_maint.req_valid,
@@ -160,7 +161,11 @@ bind apl_route_engine apl_route_engine_chk u_route_engine_chk (
     .free_valid(free_valid),
     .free_ready(free_ready),
     .free_addr(free_addr),
-    .free_size(free_size)
+    .free_size(free_size),
+    .restoring(u_control.restoring),
+    .restore(restore),
+    .old_addr(unlink_addr),
+    .old_class(unlink_class)
 );
 
 bind apl_route_port apl_handshake_chk #(

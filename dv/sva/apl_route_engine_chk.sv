@@ -17,6 +17,7 @@ module apl_route_engine_chk
     input logic            commit_req_ready,
     input apl_table_t      commit_req_table,
     input logic            commit_req_unlinks,
+    input logic            commit_req_last,
     input apl_completion_t commit_req_completion,
 
     input logic          [    RouteBanks-1:0]                   bank_req_valid,
@@ -38,7 +39,12 @@ module apl_route_engine_chk
     input logic       [RouteAllocators-1:0]                     free_valid,
     input logic       [RouteAllocators-1:0]                     free_ready,
     input logic       [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr,
-    input logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size
+    input logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size,
+
+    input logic                                           restoring,
+    input logic                                           restore,
+    input logic [RouteAllocators-1:0][RouteAddrWidth-1:0] old_addr,
+    input logic [RouteAllocators-1:0][SizeClassWidth-1:0] old_class
 );
 
   localparam int unsigned CountWidth = 8;
@@ -66,6 +72,8 @@ module apl_route_engine_chk
   logic [RouteAllocators-1:0][SizeClassWidth-1:0] asked_class;
   logic [RouteAllocators-1:0]                     write_inside;
   logic [RouteAllocators-1:0][RouteAddrWidth-1:0] write_addr;
+  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] piece_addr;
+  logic                                           first_committed;
 
   default clocking @(posedge clk);
   endclocking
@@ -107,7 +115,7 @@ module apl_route_engine_chk
       writes <= '0;
       stages <= '0;
     end else begin
-      if (command_accept) begin
+      if (command_accept || (request_fire && !commit_req_last)) begin
         committed <= 1'b0;
         writes <= '0;
         stages <= '0;
@@ -115,7 +123,7 @@ module apl_route_engine_chk
         writes <= writes + CountWidth'($countones(write_grant));
         stages <= stages + CountWidth'($countones(stage_grant));
       end
-      if (request_fire) committed <= 1'b1;
+      if (request_fire && commit_req_last) committed <= 1'b1;
       if (request_fire && table_commit) begin
         awaiting <= 1'b1;
         awaiting_bank <= commit_req_table[BankIdWidth-1:0];
@@ -128,6 +136,15 @@ module apl_route_engine_chk
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < RouteBanks; bank++) begin
       if (stage_grant[bank]) stage_bank <= BankIdWidth'(bank);
+    end
+  end
+
+  // Note a restore between the two commits of a delete
+  always_ff @(posedge clk) begin
+    if (!rst_n || command_accept) begin
+      first_committed <= 1'b0;
+    end else if (request_fire && !commit_req_last) begin
+      first_committed <= 1'b1;
     end
   end
 
@@ -164,9 +181,19 @@ module apl_route_engine_chk
   assert property (request_fire && table_commit |-> commit_req_completion.status == StatusOk)
   else $error("route engine: a failed command requests a table commit");
 
-  // Frees are filed only ahead of a table commit
+  // Frees are filed only ahead of a table commit, and a restore files them with its second
   assert property (commit_free_valid |-> !committed)
   else $error("route engine: free filed outside a command");
+
+  assert property (commit_free_valid && restoring |-> first_committed)
+  else $error("route engine: free filed with the first commit of a restore");
+
+  assert property (request_fire && !commit_req_last |-> table_commit && commit_req_unlinks &&
+      commit_req_completion.status == StatusOk)
+  else $error("route engine: first commit of a restore does not advance the epoch");
+
+  assert property (restore |-> first_committed && !awaiting)
+  else $error("route engine: restore before the first commit was written");
 
   // Keep track of the blocks granted to this command
   always_ff @(posedge clk) begin
@@ -180,8 +207,12 @@ module apl_route_engine_chk
           held[index] <= 1'b1;
           held_base[index] <= grant_addr[index];
           held_class[index] <= asked_class[index];
+        end else if (restore && held[index]) begin
+          held_base[index]  <= old_addr[index];
+          held_class[index] <= old_class[index];
         end else if (free_valid[index] && free_ready[index]) begin
-          held[index] <= 1'b0;
+          if (free_addr[index] == held_base[index]) held[index] <= 1'b0;
+          else held_class[index] <= held_class[index] - 1'b1;
         end
         if (alloc_valid[index] && alloc_ready[index]) asked_class[index] <= alloc_size[index];
       end
@@ -197,6 +228,9 @@ module apl_route_engine_chk
     end
     write_addr[ResultAllocator] = from_result(result_req_addr);
     for (int index = 0; index < RouteAllocators; index++) begin
+      piece_addr[index] = held_base[index] + (RouteAddrWidth'(1) << (held_class[index] - 1'b1));
+    end
+    for (int index = 0; index < RouteAllocators; index++) begin
       write_inside[index] = held[index] && write_addr[index] >= held_base[index] &&
           (write_addr[index] - held_base[index]) < (RouteAddrWidth'(1) << held_class[index]);
     end
@@ -209,8 +243,9 @@ module apl_route_engine_chk
           "route engine: write to table %0d outside the blocks of this command", BankNode1 + index
       );
 
-    assert property (  free_valid[index] |-> held[index] && free_addr[index] == held_base[index] &&
-        free_size[index] == held_class[index])
+    assert property (free_valid[index] |-> held[index] && ((free_addr[index] == held_base[index] &&
+        free_size[index] == held_class[index]) || (first_committed &&
+        free_addr[index] == piece_addr[index] && free_size[index] == held_class[index] - 1'b1)))
     else $error("route engine: allocator %0d given back a block it did not grant", index);
 
     assert property (alloc_valid[index] |-> !held[index])

@@ -192,6 +192,7 @@ module apl_top
   apl_table_t [ErrorEvents-1:0] error_table;
   logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
   logic [RuleAllocator-1:0] alloc_lost;
+  logic [ResultAllocator:0] route_frees_pending;
   logic ecc_inject_valid;
   logic [1:0] ecc_inject_bits;
   logic [4:0] ecc_inject_lane;
@@ -428,27 +429,28 @@ module apl_top
 
   // Allocators and epoch reclamation
   apl_alloc_set u_alloc_set (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .node_alloc        (node_alloc),
-      .result_alloc      (result_alloc),
-      .bucket_alloc      (bucket_alloc),
-      .epoch             (epoch),
-      .free_valid        (free_valid),
-      .free_ready        (free_ready),
-      .free              (free),
-      .free_epoch        (free_epoch),
-      .epoch_can_advance (epoch_can_advance),
-      .frees_pending     (frees_pending),
-      .deferred_level    (deferred_level),
-      .rule_release_valid(rule_release_valid),
-      .rule_release_ready(1'b1),
-      .rule_release_id   (rule_release_id),
-      .inject            (unit_inject[InjectAllocators]),
-      .init_done         (alloc_init_done),
-      .free_count        (free_count),
-      .alloc_lost        (alloc_lost),
-      .error             (alloc_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .node_alloc         (node_alloc),
+      .result_alloc       (result_alloc),
+      .bucket_alloc       (bucket_alloc),
+      .epoch              (epoch),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free               (free),
+      .free_epoch         (free_epoch),
+      .epoch_can_advance  (epoch_can_advance),
+      .frees_pending      (frees_pending),
+      .route_frees_pending(route_frees_pending),
+      .deferred_level     (deferred_level),
+      .rule_release_valid (rule_release_valid),
+      .rule_release_ready (1'b1),
+      .rule_release_id    (rule_release_id),
+      .inject             (unit_inject[InjectAllocators]),
+      .init_done          (alloc_init_done),
+      .free_count         (free_count),
+      .alloc_lost         (alloc_lost),
+      .error              (alloc_error)
   );
 
   // Route update engine
@@ -463,7 +465,8 @@ module apl_top
       .node_maint   (node_maint),
       .result_maint (result_maint),
       .node_alloc   (node_alloc),
-      .result_alloc (result_alloc)
+      .result_alloc (result_alloc),
+      .frees_pending(route_frees_pending)
   );
 
   // ECMP group manager

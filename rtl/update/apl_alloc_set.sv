@@ -24,6 +24,7 @@ module apl_alloc_set
     input  logic                 [        EpochWidth-1:0] free_epoch,
     output logic                                          epoch_can_advance,
     output logic                                          frees_pending,
+    output logic                 [     ResultAllocator:0] route_frees_pending,
     output logic                 [DeferredCountWidth-1:0] deferred_level,
 
     // Released rule IDs
@@ -76,6 +77,10 @@ module apl_alloc_set
       .allocator_pending(allocator_pending),
       .deferred_level   (deferred_level)
   );
+
+  // Report route frees not yet back in their allocators
+  assign route_frees_pending = allocator_pending[ResultAllocator:0] |
+      release_busy[ResultAllocator:0];
 
   // Pass released rule IDs to the ACL engine
   assign rule_release_valid = release_valid[RuleAllocator];

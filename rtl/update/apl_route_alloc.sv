@@ -15,6 +15,15 @@ module apl_route_alloc
     output logic                                           failed,
     output logic [RouteAllocators-1:0][RouteAddrWidth-1:0] addr,
 
+    // Reserve restore
+    output logic                                           reserve_used,
+    input  logic                                           restore,
+    input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] old_addr,
+    input  logic [RouteAllocators-1:0][SizeClassWidth-1:0] old_class,
+    output logic [RouteAllocators-1:0]                     restored,
+    output logic                                           trimming,
+    output logic [RouteAllocators-1:0][RouteAddrWidth-1:0] fresh_addr,
+
     output logic       [RouteAllocators-1:0]                     alloc_valid,
     input  logic       [RouteAllocators-1:0]                     alloc_ready,
     output logic       [RouteAllocators-1:0][SizeClassWidth-1:0] alloc_size,
@@ -22,6 +31,7 @@ module apl_route_alloc
     input  logic       [RouteAllocators-1:0]                     grant_valid,
     input  apl_grant_e [RouteAllocators-1:0]                     grant_status,
     input  logic       [RouteAllocators-1:0][RouteAddrWidth-1:0] grant_addr,
+    input  logic       [RouteAllocators-1:0]                     grant_reserve,
     output logic       [RouteAllocators-1:0]                     free_valid,
     input  logic       [RouteAllocators-1:0]                     free_ready,
     output logic       [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr,
@@ -39,13 +49,16 @@ module apl_route_alloc
     AllocRetry,
     AllocHeld,
     AllocFull,
-    AllocReturn
+    AllocReturn,
+    AllocTrim
   } alloc_state_e;
 
   alloc_state_e [RouteAllocators-1:0] state;
   logic         [RouteAllocators-1:0] asking;
   logic         [RouteAllocators-1:0] refused;
   logic         [RouteAllocators-1:0] settled;
+  logic         [RouteAllocators-1:0] reserve_taken;
+  logic         [RouteAllocators-1:0] trim_busy;
   logic                               abort;
   logic                               failing;
 
@@ -53,11 +66,16 @@ module apl_route_alloc
   assign abort = |refused && !(|asking);
 
   for (genvar index = 0; index < RouteAllocators; index++) begin : gen_allocator
-    logic [RetryWidth-1:0] retry;
+    logic [    RetryWidth-1:0] retry;
+    logic [SizeClassWidth-1:0] trim_class;
+    logic [SizeClassWidth-1:0] piece_class;
+    logic [RouteAddrWidth-1:0] piece_addr;
+    logic                      trim_last;
 
-    assign asking[index]  = state[index] == AllocRequest || state[index] == AllocWait;
+    assign asking[index] = state[index] == AllocRequest || state[index] == AllocWait;
     assign refused[index] = state[index] == AllocFull;
     assign settled[index] = state[index] == AllocHeld || state[index] == AllocIdle;
+    assign trim_busy[index] = state[index] == AllocTrim;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -80,13 +98,48 @@ module apl_route_alloc
             if (abort) state[index] <= AllocIdle;
             else if (retry == '0) state[index] <= AllocRequest;
           end
-          AllocHeld: if (abort) state[index] <= AllocReturn;
+          AllocHeld: begin
+            if (abort) state[index] <= AllocReturn;
+            else if (restore && old_class[index] > alloc_size[index]) state[index] <= AllocTrim;
+          end
           AllocFull: if (abort) state[index] <= AllocIdle;
           AllocReturn: if (free_ready[index]) state[index] <= AllocIdle;
+          AllocTrim: if (free_ready[index] && trim_last) state[index] <= AllocHeld;
           default: state[index] <= AllocIdle;
         endcase
       end
     end
+
+    // Move a held block back into the old block it replaced
+    // The new block is kept for deferred free, and the old block is given back from its top down
+    // to the size of the new array, one buddy half per free.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reserve_taken[index] <= 1'b0;
+        restored[index] <= 1'b0;
+      end else if (start) begin
+        reserve_taken[index] <= 1'b0;
+        restored[index] <= 1'b0;
+      end else begin
+        if (state[index] == AllocWait && grant_valid[index] && grant_status[index] == GrantOk) begin
+          reserve_taken[index] <= grant_reserve[index];
+        end
+        if (restore && state[index] == AllocHeld) restored[index] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (restore && state[index] == AllocHeld) begin
+        fresh_addr[index] <= addr[index];
+        trim_class <= old_class[index];
+      end else if (state[index] == AllocTrim && free_ready[index]) begin
+        trim_class <= piece_class;
+      end
+    end
+
+    assign piece_class = trim_class - 1'b1;
+    assign piece_addr  = addr[index] + (RouteAddrWidth'(1) << piece_class);
+    assign trim_last   = piece_class == alloc_size[index];
 
     always_ff @(posedge clk) begin
       if (start) begin
@@ -95,6 +148,8 @@ module apl_route_alloc
       if (state[index] == AllocWait && grant_valid[index]) begin
         addr[index] <= grant_addr[index];
         retry <= RetryWidth'(RetryDelay);
+      end else if (restore && state[index] == AllocHeld) begin
+        addr[index] <= old_addr[index];
       end else if (state[index] == AllocRetry && retry != '0) begin
         retry <= retry - 1'b1;
       end
@@ -102,9 +157,9 @@ module apl_route_alloc
 
     assign alloc_valid[index] = state[index] == AllocRequest;
     assign alloc_reserve[index] = reserve;
-    assign free_valid[index] = state[index] == AllocReturn;
-    assign free_addr[index] = addr[index];
-    assign free_size[index] = alloc_size[index];
+    assign free_valid[index] = state[index] == AllocReturn || state[index] == AllocTrim;
+    assign free_addr[index] = (state[index] == AllocTrim) ? piece_addr : addr[index];
+    assign free_size[index] = (state[index] == AllocTrim) ? piece_class : alloc_size[index];
   end
 
   // Report the outcome
@@ -118,7 +173,10 @@ module apl_route_alloc
     end
   end
 
-  assign done   = !failing && !(|refused) && &settled && !start;
+  assign reserve_used = |reserve_taken;
+  assign trimming = |trim_busy;
+
+  assign done = !failing && !(|refused) && &settled && !start;
   assign failed = failing && state == '0;
 
 endmodule

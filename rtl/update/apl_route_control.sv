@@ -45,6 +45,12 @@ module apl_route_control
     input  logic alloc_done,
     input  logic alloc_failed,
 
+    // Reserve restore
+    input  logic                       reserve_used,
+    output logic                       restore,
+    input  logic                       trimming,
+    input  logic [RouteAllocators-1:0] frees_pending,
+
     // Single-word writes and the commit word
     output logic [RouteAllocators-1:0] single_valid,
     input  logic [RouteAllocators-1:0] single_taken,
@@ -63,6 +69,12 @@ module apl_route_control
   localparam int unsigned AddressFieldBits = 32;
   localparam int unsigned PayloadBits = 128;
 
+  // Lookups ahead of a commit token reach their last read within this many cycles of the commit
+  // write, because the pipeline never stalls. That is the release condition of the epoch the
+  // token closed.
+  localparam int unsigned DrainCycles = LastReadCycle;
+  localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+
   typedef enum logic [3:0] {
     CtlIdle,
     CtlDecode,
@@ -74,6 +86,9 @@ module apl_route_control
     CtlWrite,
     CtlCommit,
     CtlFinish,
+    CtlDrain,
+    CtlRebuild,
+    CtlReclaim,
     CtlReport
   } control_state_e;
 
@@ -129,6 +144,9 @@ module apl_route_control
   logic                                         free_valid;
   apl_free_t                                    free_word;
   logic                                         write_finished;
+  logic                                         restoring;
+  logic                                         rebuilt;
+  logic           [             DrainWidth-1:0] drain;
 
   // Take a command only between commands
   assign command.ready = rst_n && state == CtlIdle;
@@ -268,10 +286,10 @@ module apl_route_control
       state <= CtlIdle;
     end else begin
       case (state)
-        CtlIdle:   if (command.valid) state <= CtlDecode;
+        CtlIdle: if (command.valid) state <= CtlDecode;
         CtlDecode: state <= (bad_command || unsupported) ? CtlReport : CtlTarget;
         CtlTarget: state <= CtlPath;
-        CtlPath:   if (path_done) state <= path_ends ? CtlReport : CtlPlan;
+        CtlPath: if (path_done) state <= path_ends ? CtlReport : CtlPlan;
         CtlPlan: begin
           if (plan_done) begin
             if (exists || not_found) state <= CtlReport;
@@ -286,11 +304,19 @@ module apl_route_control
           if (alloc_failed) state <= CtlReport;
           else if (alloc_done) state <= CtlWrite;
         end
-        CtlWrite:  if (write_finished) state <= CtlCommit;
+        CtlWrite: if (write_finished) state <= CtlCommit;
         CtlCommit: if (commit.req_ready) state <= CtlFinish;
-        CtlFinish: if (|(commit_done & commit_select)) state <= CtlIdle;
+        CtlFinish: begin
+          if (|(commit_done & commit_select)) begin
+            if (!restoring) state <= CtlIdle;
+            else state <= rebuilt ? CtlReclaim : CtlDrain;
+          end
+        end
+        CtlDrain: if (drain == '0) state <= CtlRebuild;
+        CtlRebuild: state <= CtlWrite;
+        CtlReclaim: if (frees_pending == '0) state <= CtlIdle;
         CtlReport: if (commit.req_ready) state <= CtlIdle;
-        default:   state <= CtlIdle;
+        default: state <= CtlIdle;
       endcase
     end
   end
@@ -316,7 +342,37 @@ module apl_route_control
   assign read_start = state == CtlPlan && plan_done && !exists && !not_found && !stage_only &&
       copy_need;
   assign alloc_start = state == CtlRead && (!copy_need || (read_done && !copy_ecc));
-  assign write_start = state == CtlAlloc && alloc_done && !alloc_failed && copy_need;
+  assign write_start = copy_need &&
+      ((state == CtlAlloc && alloc_done && !alloc_failed) || state == CtlRebuild);
+
+  // Restore the reserve a delete has taken
+  // The first commit keeps the old blocks. Once no lookup can read them, the same arrays are
+  // written again at the start of the old blocks and committed a second time, and the new blocks
+  // go to deferred free with that commit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restoring <= 1'b0;
+      rebuilt   <= 1'b0;
+    end else if (state == CtlAlloc && alloc_done && !alloc_failed) begin
+      restoring <= reserve_used && decoded.op == RouteDelete;
+      rebuilt   <= 1'b0;
+    end else if (state == CtlDecode) begin
+      restoring <= 1'b0;
+      rebuilt   <= 1'b0;
+    end else if (state == CtlRebuild) begin
+      rebuilt <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == CtlFinish) begin
+      drain <= DrainWidth'(DrainCycles);
+    end else if (state == CtlDrain && drain != '0) begin
+      drain <= drain - 1'b1;
+    end
+  end
+
+  assign restore = state == CtlDrain && drain == '0;
 
   // Name the bank of the commit word
   assign commit_select = RouteBanks'(1) << commit_bank;
@@ -332,6 +388,11 @@ module apl_route_control
       if (state == CtlAlloc && alloc_done && !alloc_failed) begin
         copy_written   <= !copy_need;
         single_pending <= single_need;
+        stage_pending  <= 1'b1;
+        unlink_pending <= (reserve_used && decoded.op == RouteDelete) ? '0 : unlink_need;
+      end else if (state == CtlRebuild) begin
+        copy_written   <= !copy_need;
+        single_pending <= '0;
         stage_pending  <= 1'b1;
         unlink_pending <= unlink_need;
       end else if (state == CtlPlan && plan_done && stage_only) begin
@@ -398,14 +459,14 @@ module apl_route_control
 
   // Request the commit once every write is acknowledged
   assign write_finished = copy_written && single_pending == '0 && !stage_pending &&
-      unlink_pending == '0 && !free_valid && quiet;
+      unlink_pending == '0 && !free_valid && quiet && !trimming;
 
   assign commit.req_valid = state == CtlCommit || state == CtlReport;
   assign commit.req_table = (state == CtlCommit) ? apl_table_t'(commit_bank) : TableNone;
   assign commit.req_unlinks = state == CtlCommit && unlink_need != '0;
 
-  // Every route command ends with its one commit, since the reserve is not restored by a second
-  assign commit.req_last = 1'b1;
+  // A restore ends with its second commit, and its first commit advances the epoch with no frees
+  assign commit.req_last = !restoring || rebuilt;
   assign commit.req_completion = '{
           data: audit_read ? PayloadBits'(path_word) : '0,
           reserved: '0,

@@ -18,7 +18,10 @@ module apl_route_engine
     apl_maint_if.engine result_maint,
 
     apl_alloc_if.client node_alloc  [1:Stages],
-    apl_alloc_if.client result_alloc
+    apl_alloc_if.client result_alloc,
+
+    // Frees of the route allocators not yet back in their allocator
+    input logic [RouteAllocators-1:0] frees_pending
 );
 
   apl_route_command_t                                           decoded;
@@ -105,6 +108,13 @@ module apl_route_engine
   logic                                                         alloc_done;
   logic                                                         alloc_failed;
   logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] alloc_addr;
+  logic                                                         reserve_used;
+  logic                                                         restore;
+  logic                                                         trimming;
+  logic               [RouteAllocators-1:0]                     restored;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] fresh_addr;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] file_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] file_class;
   logic               [RouteAllocators-1:0]                     single_valid;
   logic               [RouteAllocators-1:0]                     single_taken;
   logic                                                         stage_valid;
@@ -117,10 +127,7 @@ module apl_route_engine
   logic               [RouteAllocators-1:0]                     grant_valid;
   apl_grant_e         [RouteAllocators-1:0]                     grant_status;
   logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] grant_addr;
-  // verilator lint_off UNUSEDSIGNAL
-  // Restoring a reserve that a delete has taken is not built, so its flag is not read.
   logic               [RouteAllocators-1:0]                     grant_reserve;
-  // verilator lint_on UNUSEDSIGNAL
   logic               [RouteAllocators-1:0]                     free_valid;
   logic               [RouteAllocators-1:0]                     free_ready;
   logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr;
@@ -146,8 +153,8 @@ module apl_route_engine
       .copy_need    (copy_need),
       .single_need  (single_need),
       .unlink_need  (unlink_need),
-      .unlink_addr  (unlink_addr),
-      .unlink_class (unlink_class),
+      .unlink_addr  (file_addr),
+      .unlink_class (file_class),
       .commit_bank  (commit_bank),
       .read_start   (read_start),
       .read_done    (read_done),
@@ -157,6 +164,10 @@ module apl_route_engine
       .alloc_start  (alloc_start),
       .alloc_done   (alloc_done),
       .alloc_failed (alloc_failed),
+      .reserve_used (reserve_used),
+      .restore      (restore),
+      .trimming     (trimming),
+      .frees_pending(frees_pending),
       .single_valid (single_valid),
       .single_taken (single_taken),
       .stage_valid  (stage_valid),
@@ -267,6 +278,13 @@ module apl_route_engine
       .done         (alloc_done),
       .failed       (alloc_failed),
       .addr         (alloc_addr),
+      .reserve_used (reserve_used),
+      .restore      (restore),
+      .old_addr     (unlink_addr),
+      .old_class    (unlink_class),
+      .restored     (restored),
+      .trimming     (trimming),
+      .fresh_addr   (fresh_addr),
       .alloc_valid  (alloc_valid),
       .alloc_ready  (alloc_ready),
       .alloc_size   (alloc_size),
@@ -274,11 +292,20 @@ module apl_route_engine
       .grant_valid  (grant_valid),
       .grant_status (grant_status),
       .grant_addr   (grant_addr),
+      .grant_reserve(grant_reserve),
       .free_valid   (free_valid),
       .free_ready   (free_ready),
       .free_addr    (free_addr),
       .free_size    (free_size)
   );
+
+  // File the first blocks of a restore in place of the old blocks they replaced
+  always_comb begin
+    for (int index = 0; index < RouteAllocators; index++) begin
+      file_addr[index]  = restored[index] ? fresh_addr[index] : unlink_addr[index];
+      file_class[index] = restored[index] ? alloc_class[index] : unlink_class[index];
+    end
+  end
 
   // Put every operation on its bank
   apl_route_issue u_issue (

@@ -22,6 +22,7 @@ module apl_route_engine_tb
     input  logic            commit_req_ready,
     output apl_table_t      commit_req_table,
     output logic            commit_req_unlinks,
+    output logic            commit_req_last,
     output apl_completion_t commit_req_completion,
 
     output logic          [Banks-1:0]                     maint_req_valid,
@@ -49,7 +50,8 @@ module apl_route_engine_tb
     output logic       [RouteAllocators-1:0]                     free_valid,
     input  logic       [RouteAllocators-1:0]                     free_ready,
     output logic       [RouteAllocators-1:0][BlockAddrWidth-1:0] free_addr,
-    output logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size
+    output logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size,
+    input  logic       [RouteAllocators-1:0]                     frees_pending
 );
 
   apl_command_if command ();
@@ -94,7 +96,8 @@ module apl_route_engine_tb
       .node_maint   (node_maint),
       .result_maint (result_maint),
       .node_alloc   (node_alloc),
-      .result_alloc (result_alloc)
+      .result_alloc (result_alloc),
+      .frees_pending(frees_pending)
   );
 
   // Connect the command and commit ports
@@ -110,6 +113,7 @@ module apl_route_engine_tb
   assign commit.req_ready = commit_req_ready;
   assign commit_req_table = commit.req_table;
   assign commit_req_unlinks = commit.req_unlinks;
+  assign commit_req_last = commit.req_last;
   assign commit_req_completion = commit.req_completion;
 
   // Flatten the maintenance ports by table id

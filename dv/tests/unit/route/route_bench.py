@@ -20,6 +20,7 @@ BLOCK_ADDR_WIDTH = 20
 TAG_WIDTH = 8
 SIZE_CLASS_WIDTH = 3
 BANK_READ_LATENCY = 2
+LAST_READ_CYCLE = 36
 NODE_TOP_CLASS = 4
 RESULT_TOP_CLASS = 5
 
@@ -169,6 +170,15 @@ class Buddy:
     def top_free(self):
         return len(self.free[self.top])
 
+    def trim(self, base, level):
+        """Give back the upper half of an owned block, which keeps its lower half"""
+        lower = base - (1 << level)
+        if base & ((1 << level) - 1) or self.owned.get(lower) != level + 1:
+            raise BankError(f"trim of {base:#x} class {level}, owned {self.owned.get(lower)}")
+        self.owned[lower] = level
+        self.owned[base] = level
+        self.release(base, level)
+
 
 @dataclass
 class Command:
@@ -197,6 +207,10 @@ class Command:
     full: bool = False
     pending: int = 0
     reserve_used: bool = False
+    restore: bool = False
+    last_done: bool = False
+    entered: int = 0
+    trims: list = field(default_factory=list)
     raw: int = None
 
     def describe(self):
@@ -295,6 +309,7 @@ class RouteBench:
             "grant_addr",
             "grant_reserve",
             "free_ready",
+            "frees_pending",
         ):
             self.drive(name, 0)
 
@@ -331,6 +346,7 @@ class RouteBench:
         free_valid = int(dut.free_valid.value)
         commit_free_valid = int(dut.commit_free_valid.value)
         commit_req_valid = int(dut.commit_req_valid.value)
+        commit_req_last = int(dut.commit_req_last.value)
 
         # Commit tokens reaching their bank
         commit_done = 0
@@ -454,6 +470,7 @@ class RouteBench:
                 self.commit_request(
                     int(dut.commit_req_table.value),
                     int(dut.commit_req_unlinks.value),
+                    commit_req_last,
                     int(dut.commit_req_completion.value),
                 )
 
@@ -482,6 +499,7 @@ class RouteBench:
             self.drive("grant_addr", grant_addr)
             self.drive("grant_reserve", grant_reserve)
         self.drive("free_ready", free_ready)
+        self.drive("frees_pending", sum(1 << allocator for allocator in {entry[1] for entry in self.deferred}))
         self.drive("commit_free_ready", commit_free_ready)
         self.drive("commit_req_ready", commit_req_ready)
         self.drive("command_valid", command_valid)
@@ -508,7 +526,10 @@ class RouteBench:
         if command is None:
             raise BankError(f"table {table}: write with no command")
         if op == MAINT_WRITE:
-            self.check_write(command, table, address)
+            if command.restore:
+                self.check_rewrite(command, table, address)
+            else:
+                self.check_write(command, table, address)
             self.memory[table][address] = data
             self.uncorrectable.discard((table, address))
             self.corrected.discard((table, address))
@@ -538,6 +559,20 @@ class RouteBench:
                 f"{base:#x} class {level}"
             )
 
+    def check_rewrite(self, command, table, address):
+        """A restore writes into an allocated block only after the lookups that saw it have left"""
+        allocator = allocator_of_bank(table)
+        if allocator is None:
+            raise BankError(f"{command.describe()}: plain write to table {table}")
+        if not command.done or self.cycle <= command.entered + LAST_READ_CYCLE:
+            raise BankError(
+                f"{command.describe()}: rewrite at cycle {self.cycle}, first token entered at "
+                f"{command.entered}"
+            )
+        owned = self.buddies[allocator].owned
+        if not any(base <= address < base + (1 << level) for base, level in owned.items()):
+            raise BankError(f"{command.describe()}: rewrite of table {table} at {address:#x} outside any block")
+
     def check_acknowledged(self, req_valid):
         """At a commit request no write or stage may wait for its bank or its acknowledgement"""
         waiting = [entry for entry in self.responses if entry[2] != MAINT_READ]
@@ -559,7 +594,12 @@ class RouteBench:
         self.uncorrectable.discard((table, address))
         self.corrected.discard((table, address))
         self.staged[table] = None
+        if command.restore and not command.done:
+            command.done = self.cycle
+            self.stats["first commits of a restore"] += 1
+            return
         command.done = self.cycle
+        command.last_done = True
         self.stats["commits"] += 1
 
     # Allocator model
@@ -594,6 +634,13 @@ class RouteBench:
 
     def return_block(self, allocator, address, level):
         command = self.command
+        if command is not None and command.restore:
+            if not command.done or self.cycle <= command.entered + LAST_READ_CYCLE:
+                raise BankError(f"{command.describe()}: old block trimmed before the lookups left")
+            self.buddies[allocator].trim(address, level)
+            command.trims.append((allocator, address, level))
+            self.stats["old block pieces given back"] += 1
+            return
         if command is None or command.grants.get(allocator) != (address, level):
             raise BankError(f"allocator {allocator}: return of {address:#x} class {level} not granted")
         self.buddies[allocator].release(address, level)
@@ -610,12 +657,20 @@ class RouteBench:
             raise BankError(f"free of allocator {allocator} outside a command")
         self.command.frees.append((allocator, address, level))
 
-    def commit_request(self, table, unlinks, completion):
+    def commit_request(self, table, unlinks, last, completion):
         command = self.command
         if command is None:
             raise BankError("commit request with no command")
-        if command.requested:
+        if command.requested and not command.restore:
             raise BankError(f"{command.describe()}: second commit request")
+        if command.restore and (last == 0 or not command.done):
+            raise BankError(f"{command.describe()}: third commit, or second before the first is written")
+        if not last:
+            if not (command.reserve_used and command.opcode == OP_ROUTE_DELETE and unlinks):
+                raise BankError(f"{command.describe()}: first of two commits outside a restore")
+            if command.frees:
+                raise BankError(f"{command.describe()}: first commit of a restore filed frees")
+            command.restore = True
         command.requested = self.cycle
         command.commit_table = table
         command.unlinks = unlinks
@@ -631,12 +686,14 @@ class RouteBench:
         # The token enters in the next gap between lookups, then travels to the bank
         if self.staged[table] is None:
             raise BankError(f"{command.describe()}: commit request for table {table} with nothing staged")
-        if bool(unlinks) != bool(command.frees):
+        if bool(unlinks) != bool(command.frees) and last:
             raise BankError(f"{command.describe()}: req_unlinks {unlinks} with {len(command.frees)} frees")
         gap = 1
         while self.rng.random() > self.free_rate:
             gap += 1
         command.completed = self.cycle + gap
+        if not last:
+            command.entered = self.cycle + gap
         self.commits.append((self.cycle + gap + read_cycle(table), table, command))
         drain = self.cycle + gap + self.rng.randint(*self.drain)
         for allocator, address, level in command.frees:
@@ -674,7 +731,7 @@ class RouteBench:
         """Offer one command and run until its commit is written or its turn is over"""
         self.offer(command)
         deadline = self.cycle + limit
-        while not (self.command is command and command.done):
+        while not (self.command is command and command.done and (command.last_done or not command.restore)):
             if self.cycle > deadline:
                 raise AssertionError(f"watchdog: {command.describe()} not done after {limit} cycles")
             await self.step()

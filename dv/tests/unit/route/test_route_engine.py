@@ -174,9 +174,12 @@ class RouteTest:
                 f"expected {STATUS_NAMES.get(expected, expected)}"
             )
         if status == STATUS_OK:
-            assert len(command.stages) == 1, f"{name}: {len(command.stages)} commit words staged"
+            staged = 2 if command.restore else 1
+            assert len(command.stages) == staged, f"{name}: {len(command.stages)} commit words staged"
             table = command.stages[0][0]
             assert command.commit_table == table, f"{name}: commit of table {command.commit_table}"
+            if command.restore:
+                assert command.stages[1][:2] == command.stages[0][:2], f"{name}: second commit moved"
             if command.opcode == OP_ROUTE_REPLACE:
                 assert table == trie.TABLE_RESULT and not command.writes and not command.grants
                 assert not command.frees, f"{name}: replace filed frees"
@@ -489,31 +492,43 @@ async def test_full_bank(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_delete_at_full_bank(dut):
-    """A delete that shrinks a child array at a full node bank takes the reserve"""
+    """Deletes that shrink a child array at a full node bank take the reserve and restore it"""
     test = RouteTest(dut, 23)
     await test.start()
     bench = test.bench
     stage2 = bench.buddies[1]
+    reserve_only = tuple([0] * stage2.top + [1])
 
-    # One stage-1 node with two children, then single children until stage 2 is full
-    await test.insert(0, trie.IPV4, 12, 0x01000000, host_bits=False)
-    await test.insert(0, trie.IPV4, 12, 0x01100000, host_bits=False)
-    for byte in range(2, 256):
+    # Two stage-1 nodes with two children each, then single children until stage 2 is full
+    pairs = [(0x01000000, 0x01100000), (0x02000000, 0x02100000)]
+    for pair in pairs:
+        for prefix in pair:
+            await test.insert(0, trie.IPV4, 12, prefix, host_bits=False)
+    for byte in range(3, 256):
         command = await test.insert(0, trie.IPV4, 12, byte << 24, host_bits=False)
         if command.status == STATUS_TABLE_FULL:
             break
     await bench.drain_frees()
-    assert stage2.counts() == tuple([0] * stage2.top + [1]), f"stage-2 free counts {stage2.counts()}"
+    assert stage2.counts() == reserve_only, f"stage-2 free counts {stage2.counts()}"
     test.log.info("cycle %d: stage 2 holds only its reserve after %d inserts", bench.cycle, byte)
 
-    # The delete needs a new one-node array and takes it from the reserve
-    command = await test.delete(0, trie.IPV4, 12, 0x01100000, host_bits=False)
-    assert command.status == STATUS_OK and command.reserve_used, "the delete did not take the reserve"
-    await bench.drain_frees()
-    test.log.info(
-        "cycle %d: delete at a full stage-2 bank took the reserve, free counts now %s",
-        bench.cycle, stage2.counts(),
-    )
+    # Each delete needs a new one-node array, takes it from the reserve and gives it back
+    for number, (_, prefix) in enumerate(pairs):
+        command = await test.delete(0, trie.IPV4, 12, prefix, host_bits=False)
+        assert command.status == STATUS_OK and command.reserve_used, "the delete did not take the reserve"
+        assert command.restore and command.trims, "the delete did not restore the reserve"
+        await bench.drain_frees()
+        assert stage2.top_free() == 1, f"reserve not whole after the delete: {stage2.counts()}"
+        test.log.info(
+            "cycle %d: delete %d at a full stage-2 bank restored the reserve in %d cycles, free counts %s",
+            bench.cycle, number + 1, command.done - command.accepted, stage2.counts(),
+        )
+
+        # Fill the piece of the old block that came back, so the next delete needs the reserve again
+        if number == 0:
+            await test.insert(0, trie.IPV4, 12, byte << 24, host_bits=False)
+            await bench.drain_frees()
+            assert stage2.counts() == reserve_only, f"stage-2 free counts {stage2.counts()}"
     await test.delete_all()
     test.report("delete at a full bank")
 
