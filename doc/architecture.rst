@@ -597,7 +597,24 @@ IPv6 host table
 flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
 (defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 26 and
 compares the eight entries and the stash with its VRF and destination address. A hit gives the
-route result, skips the result table and beats any walk match. An insert first checks that the
+route result, skips the result table and beats any walk match.
+
+The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
+ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and
+carries them, the key and the token to cycle 26, where it drives the two way banks. A token for
+table 18 or 19 commits that way in cycle 26, and a token for table 43 commits the stash in cycle
+28. In cycle 28 the unit compares the eight corrected way entries and the eight stash entries with
+the key and registers one match bit and the route of each. In cycle 29 it takes the lowest match
+(way 0 slots, then way 1, then the stash) and registers the host result, which
+``apl_route_read`` samples in cycle 30. Two entries can match only while a cuckoo move has copied
+an entry, and both copies then hold the same route. A double-bit error in either way word sets the
+result's ECC flag whatever the compare gives, so the lookup traps, and the bank logs the bucket.
+
+Both ways are table banks with SECDED in five lanes, scrub, error injection and init. The stash
+has no check bits. Its maintenance port has the timing of a bank port (responses in order,
+``BankReadLatency`` cycles after the grant), and it is ready in every cycle after reset except
+the stash commit cycle. Because every lookup compares every stash entry, a stash change that
+lookups can see is made only by a staged commit. Reset clears the stash entries. An insert first checks that the
 route is absent from both buckets and the stash, then places it with the procedure above (one
 group of two ways), then takes the lowest free stash entry, and completes with TABLE_FULL if all
 of these fail. A replace commits the entry in place and a delete commits it invalid.
@@ -858,7 +875,8 @@ interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber 
 injection, the request front end, the root and walk stages, the result stage with merge and output
 FIFO, the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
 the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
-registers and error log).
+registers and error log), and the lookup side of the IPv6 host table (hashes, two way banks, the
+stash and the compare).
 
 The following units are specified here and not yet built:
 
@@ -866,5 +884,6 @@ The following units are specified here and not yet built:
   an ACL miss, so the default ACL action applies, and the dispatcher completes rule, pattern and
   range commands with BAD_COMMAND.
 * ACL update engine.
-* IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
-  engine completes a /128 route command with BAD_COMMAND.
+* Host table updates. The IPv6 host table lookup side is built and connected, but its
+  maintenance ports are held idle at the top level, so the ways and the stash stay empty, and the
+  route engine completes a /128 route command and a host-table audit with BAD_COMMAND.

@@ -74,6 +74,13 @@ Unit tests
        node bank each take the reserve and restore it: two commits at one word, the rewrite only
        after the lookups ahead of the first token have left, the old block's unused half given
        back, and the reserve whole before the next command
+   * - ``unit/host/test_host_table.py``
+     - the host table lookup unit against an independent Python model of the hashes, the way
+       compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and
+       near keys, a result in exactly cycle 30, staged commits of each way and the stash visible
+       to exactly the lookups behind their token, a double-bit error trapping the lookups that
+       read the bucket and logged with it, scrub of a single-bit error, audit reads of every word,
+       reset in mid-traffic and a request in the first cycle after init
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset

@@ -17,6 +17,8 @@ apl_alloc_chk.sv
 apl_epoch_unit_chk.sv
 apl_route_engine_chk.sv
 apl_route_issue_chk.sv
+apl_host_table_chk.sv
+apl_host_stash_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -26,3 +28,4 @@ apl_ctrl_binds.sv
 apl_ecmp_binds.sv
 apl_alloc_binds.sv
 apl_route_binds.sv
+apl_host_binds.sv

@@ -79,7 +79,8 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned BankEvents = WalkTables + 4;
+  localparam int unsigned HostWays = 2;
+  localparam int unsigned BankEvents = WalkTables + HostWays + 4;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -87,7 +88,8 @@ module apl_top
   localparam int unsigned InjectWalk = 0;
   localparam int unsigned InjectResult = 1;
   localparam int unsigned InjectAllocators = 2;
-  localparam int unsigned InjectUnits = 3;
+  localparam int unsigned InjectHost = 3;
+  localparam int unsigned InjectUnits = 4;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -154,16 +156,27 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
+  // Host table maintenance ports
+  apl_maint_if #(
+      .ADDR_W(width_of(HostBuckets)),
+      .DATA_W($bits(apl_host_bucket_word_t))
+  ) host_way_maint[HostWays] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(HostStashEntries)),
+      .DATA_W($bits(apl_host_entry_t))
+  ) host_stash_maint ();
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The ACL units that take the key and the released rule IDs are not built yet.
   logic acl_key_valid;
   apl_acl_key_t acl_key;
   apl_token_t acl_token;
+  // verilator lint_off UNUSEDSIGNAL
+  // The ACL units that take the released rule IDs are not built yet.
   logic rule_release_valid;
   logic [RuleIdWidth-1:0] rule_release_id;
   // verilator lint_on UNUSEDSIGNAL
@@ -174,6 +187,8 @@ module apl_top
   logic group_init_done;
   logic bucket_init_done;
   logic next_hop_init_done;
+  logic host_init_done;
+  apl_bank_error_t [HostWays-1:0] host_error;
   apl_bank_error_t result_error;
   apl_bank_error_t group_error;
   apl_bank_error_t bucket_error;
@@ -214,7 +229,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && alloc_init_done;
+          && next_hop_init_done && host_init_done && alloc_init_done;
     end
   end
 
@@ -284,9 +299,24 @@ module apl_top
       .m_axis_res_tdata  (m_axis_res_tdata)
   );
 
-  // Answer host and ACL lookups as misses until those units exist
+  // IPv6 host table
+  apl_host_table u_host_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .key_valid     (acl_key_valid),
+      .key           (acl_key),
+      .token         (acl_token),
+      .side          (side),
+      .way_maint     (host_way_maint),
+      .stash_maint   (host_stash_maint),
+      .inject        (unit_inject[InjectHost]),
+      .scrub_interval(scrub_interval),
+      .init_done     (host_init_done),
+      .error         (host_error)
+  );
+
+  // Answer ACL lookups as misses until that unit exists
   // A miss still applies the default ACL action.
-  assign side.host = '0;
   always_comb begin
     side.acl = '0;
     side.acl.action = acl_default_action;
@@ -414,12 +444,16 @@ module apl_top
 
   assign error_event[WalkTables]   = result_error;
   assign error_table[WalkTables]   = TableResult;
-  assign error_event[WalkTables+1] = group_error;
-  assign error_table[WalkTables+1] = TableGroup;
-  assign error_event[WalkTables+2] = bucket_error;
-  assign error_table[WalkTables+2] = TableBucket;
-  assign error_event[WalkTables+3] = next_hop_error;
-  assign error_table[WalkTables+3] = TableNextHop;
+  assign error_event[WalkTables+1] = host_error[0];
+  assign error_table[WalkTables+1] = TableHostWay0;
+  assign error_event[WalkTables+2] = host_error[1];
+  assign error_table[WalkTables+2] = TableHostWay1;
+  assign error_event[WalkTables+3] = group_error;
+  assign error_table[WalkTables+3] = TableGroup;
+  assign error_event[WalkTables+4] = bucket_error;
+  assign error_table[WalkTables+4] = TableBucket;
+  assign error_event[WalkTables+5] = next_hop_error;
+  assign error_table[WalkTables+5] = TableNextHop;
 
   // Allocator errors come last and name the allocator
   for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
@@ -497,5 +531,20 @@ module apl_top
   assign range_write_table = TableSrcRange;
   assign range_write_index = '0;
   assign range_write_entry = '0;
+
+  // Hold the host table's maintenance ports idle until the route engine drives them
+  for (genvar way = 0; way < HostWays; way++) begin : gen_host_way_idle
+    assign host_way_maint[way].req_valid = 1'b0;
+    assign host_way_maint[way].req_op = MaintRead;
+    assign host_way_maint[way].req_addr = '0;
+    assign host_way_maint[way].req_data = '0;
+    assign host_way_maint[way].req_tag = '0;
+  end
+
+  assign host_stash_maint.req_valid = 1'b0;
+  assign host_stash_maint.req_op = MaintRead;
+  assign host_stash_maint.req_addr = '0;
+  assign host_stash_maint.req_data = '0;
+  assign host_stash_maint.req_tag = '0;
 
 endmodule

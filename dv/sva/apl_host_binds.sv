@@ -1,0 +1,41 @@
+// Host table checker binds
+
+bind apl_host_table apl_host_table_chk u_host_table_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .way_read      ({way_slot[1].read, way_slot[0].read}),
+    .way_commit    ({way_slot[1].commit, way_slot[0].commit}),
+    .compare_read  (compare.read),
+    .stash_commit  (stash_commit),
+    .stash_staged  (stash_maint.staged),
+    .host_hit      (side.host.hit),
+    .host_ecc_error(side.host.ecc_error)
+);
+
+bind apl_host_stash apl_host_stash_chk #(
+    .ADDR_W(IndexWidth),
+    .DATA_W(EntryWidth)
+) u_host_stash_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_valid  (maint.req_valid),
+    .req_ready  (maint.req_ready),
+    .req_op     (maint.req_op),
+    .req_addr   (maint.req_addr),
+    .req_data   (maint.req_data),
+    .rsp_valid  (maint.rsp_valid),
+    .staged     (staged),
+    .commit     (commit),
+    .commit_done(maint.commit_done),
+    .entries    (entries)
+);
+
+bind apl_host_stash apl_handshake_chk #(
+    .WIDTH(2 + IndexWidth + EntryWidth)
+) u_host_stash_request_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(maint.req_valid),
+    .ready(maint.req_ready),
+    .data ({maint.req_op, maint.req_addr, maint.req_data})
+);
