@@ -112,8 +112,8 @@ advances far rarer than the pipeline drain.
      - A delete that used a reserve waits for its old blocks to drain, rewrites its new arrays into
        them, commits again and waits for the reserve blocks to return before the next command.
      - ``unit/route/test_route_engine.py`` (two deletes at a full node bank, each restoring the
-       reserve), ``unit/ecmp/test_ecmp_groups.py`` (member remove). The top-level full-table test
-       has not yet been run with the route restore and keeps its expected-failure marker
+       reserve), ``top/test_top_routes.py`` (full table on the small build),
+       ``unit/ecmp/test_ecmp_groups.py`` (member remove)
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
        slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.

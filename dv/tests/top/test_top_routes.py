@@ -701,9 +701,6 @@ def test_top_routes_small():
     run("small", [test for test in SMALL_TESTS if test != "FullTableTest"], "top_routes_small")
 
 
-# A delete at a full bank takes the allocator reserve, whose restore has not yet run at the top level.
-@pytest.mark.xfail(reason="reserve restore of the route engine not yet run at the top level",
-                   strict=False)
 def test_top_routes_full_table_small():
     run("small", ["FullTableTest"], "top_routes_full_table_small")
 
