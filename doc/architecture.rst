@@ -859,7 +859,24 @@ IPv6 host table
 flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
 (defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 26 and
 compares the eight entries and the stash with its VRF and destination address. A hit gives the
-route result, skips the result table and beats any walk match. An insert first checks that the
+route result, skips the result table and beats any walk match.
+
+The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
+ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and
+carries them, the key and the token to cycle 26, where it drives the two way banks. A token for
+table 18 or 19 commits that way in cycle 26, and a token for table 43 commits the stash in cycle
+28. In cycle 28 the unit compares the eight corrected way entries and the eight stash entries with
+the key and registers one match bit and the route of each. In cycle 29 it takes the lowest match
+(way 0 slots, then way 1, then the stash) and registers the host result, which
+``apl_route_read`` samples in cycle 30. Two entries can match only while a cuckoo move has copied
+an entry, and both copies then hold the same route. A double-bit error in either way word sets the
+result's ECC flag whatever the compare gives, so the lookup traps, and the bank logs the bucket.
+
+Both ways are table banks with SECDED in five lanes, scrub, error injection and init. The stash
+has no check bits. Its maintenance port has the timing of a bank port (responses in order,
+``BankReadLatency`` cycles after the grant), and it is ready in every cycle after reset except
+the stash commit cycle. Because every lookup compares every stash entry, a stash change that
+lookups can see is made only by a staged commit. Reset clears the stash entries. An insert first checks that the
 route is absent from both buckets and the stash, then places it with the procedure above (one
 group of two ways), then takes the lowest free stash entry, and completes with TABLE_FULL if all
 of these fail. A replace commits the entry in place and a delete commits it invalid.
@@ -1020,6 +1037,16 @@ including the piece of the reserve, go to deferred free, and the engine waits un
 in their allocators. The reserve is whole again before the next command, so a delete never fails
 for space.
 
+The route engine waits ``LastReadCycle`` (36) cycles after the first commit is written before it
+writes the old block again. The pipeline never stalls, so by then every lookup that entered ahead
+of the token has passed its last read, which is the release condition of the epoch the token
+closed. The first commit carries the epoch advance and files no frees. The unused part of an old
+block is returned as buddy halves from the top down, so a block of class k that now holds an array
+of class j gives back one block of each class from k - 1 down to j. The second commit files every
+block the delete unlinked, with each replaced old block swapped for the new block that was written
+first, and the engine starts its next command only when no free of the node or result allocators
+is left in deferred free or on its way back.
+
 Errors in allocator words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1112,14 +1139,14 @@ Build status
 The following units exist in RTL and are connected in ``apl_top``: the shared package and
 interfaces, SECDED, RAM wrappers and macro models, the table bank with scrubber and error
 injection, the request front end, the root and walk stages, the result stage with merge and output
-FIFO, the ACL lookup path (groups, overflow array, priority and rule table read), the route update engine, the buddy allocators and the epoch unit, the ECMP group manager, and
-the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
-registers and error log), the shared cuckoo planner and the ACL update engine.
+FIFO, the ACL lookup path (groups, overflow array, priority and rule table read), the route update
+engine with its reserve restore, the buddy allocators and the epoch unit, the ECMP group manager,
+and the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
+registers and error log), the shared cuckoo planner, the ACL update engine, and the lookup side
+of the IPv6 host table (hashes, two way banks, the stash and the compare).
 
 The following units are specified here and not yet built:
 
-* IPv6 host table and its updates. ``apl_top`` answers every lookup as a host miss, and the route
-  engine completes a /128 route command with BAD_COMMAND.
-
-The route engine takes the allocator reserve on a delete but does not yet restore it with the
-second commit described under Reserve.
+* Host table updates. The IPv6 host table lookup side is built and connected, but its
+  maintenance ports are held idle at the top level, so the ways and the stash stay empty, and the
+  route engine completes a /128 route command and a host-table audit with BAD_COMMAND.

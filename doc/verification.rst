@@ -90,7 +90,17 @@ Unit tests
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit
        per command, block ownership, TABLE_FULL changing nothing, free counts back at reset
-       values, busy banks at commit time, audits, and the rate per command
+       values, busy banks at commit time, audits, and the rate per command. Two deletes at a full
+       node bank each take the reserve and restore it: two commits at one word, the rewrite only
+       after the lookups ahead of the first token have left, the old block's unused half given
+       back, and the reserve whole before the next command
+   * - ``unit/host/test_host_table.py``
+     - the host table lookup unit against an independent Python model of the hashes, the way
+       compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and
+       near keys, a result in exactly cycle 30, staged commits of each way and the stash visible
+       to exactly the lookups behind their token, a double-bit error trapping the lookups that
+       read the bucket and logged with it, scrub of a single-bit error, audit reads of every word,
+       reset in mid-traffic and a request in the first cycle after init
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset
@@ -192,8 +202,6 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* A route delete that takes the allocator reserve, followed by a second delete that needs the
-  largest block: the reserve must be whole again (rule of the Reserve section).
 * Audit repair queued behind an insert that makes the corrupted word live again, at the top
   level: the repair completes with NOT_REPAIRED and the node stays.
 * A double-bit error injected in a node during a commit under traffic, repaired with an audit

@@ -20,6 +20,8 @@ apl_route_issue_chk.sv
 apl_acl_lookup_chk.sv
 apl_cuckoo_plan_chk.sv
 apl_acl_engine_chk.sv
+apl_host_table_chk.sv
+apl_host_stash_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -32,3 +34,4 @@ apl_route_binds.sv
 apl_acl_binds.sv
 apl_cuckoo_binds.sv
 apl_acl_engine_binds.sv
+apl_host_binds.sv

@@ -79,7 +79,8 @@ module apl_top
 
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
-  localparam int unsigned BankEvents = WalkTables + 4 + apl_acl_pkg::AclBanks;
+  localparam int unsigned HostWays = 2;
+  localparam int unsigned BankEvents = WalkTables + HostWays + 4 + apl_acl_pkg::AclBanks;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -88,7 +89,8 @@ module apl_top
   localparam int unsigned InjectResult = 1;
   localparam int unsigned InjectAllocators = 2;
   localparam int unsigned InjectAcl = 3;
-  localparam int unsigned InjectUnits = 4;
+  localparam int unsigned InjectHost = 4;
+  localparam int unsigned InjectUnits = 5;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -175,6 +177,17 @@ module apl_top
   logic [2:0] pattern_write_group;
   logic [AclKeyWidth-1:0] pattern_write_value;
 
+  // Host table maintenance ports
+  apl_maint_if #(
+      .ADDR_W(width_of(HostBuckets)),
+      .DATA_W($bits(apl_host_bucket_word_t))
+  ) host_way_maint[HostWays] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(HostStashEntries)),
+      .DATA_W($bits(apl_host_entry_t))
+  ) host_stash_maint ();
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
@@ -198,6 +211,8 @@ module apl_top
   logic group_init_done;
   logic bucket_init_done;
   logic next_hop_init_done;
+  logic host_init_done;
+  apl_bank_error_t [HostWays-1:0] host_error;
   apl_bank_error_t result_error;
   apl_bank_error_t group_error;
   apl_bank_error_t bucket_error;
@@ -218,6 +233,7 @@ module apl_top
   apl_table_t [ErrorEvents-1:0] error_table;
   logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
   logic [RuleAllocator-1:0] alloc_lost;
+  logic [ResultAllocator:0] route_frees_pending;
   logic ecc_inject_valid;
   logic [1:0] ecc_inject_bits;
   logic [4:0] ecc_inject_lane;
@@ -239,7 +255,7 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && acl_init_done && alloc_init_done;
+          && next_hop_init_done && host_init_done && acl_init_done && alloc_init_done;
     end
   end
 
@@ -312,8 +328,22 @@ module apl_top
       .m_axis_res_tdata  (m_axis_res_tdata)
   );
 
-  // Answer host lookups as misses until that unit exists
-  assign side.host = '0;
+  // IPv6 host table
+  apl_host_table u_host_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .key_valid     (acl_key_valid),
+      .key           (acl_key),
+      .token         (acl_token),
+      .side          (side),
+      .way_maint     (host_way_maint),
+      .stash_maint   (host_stash_maint),
+      .inject        (unit_inject[InjectHost]),
+      .scrub_interval(scrub_interval),
+      .init_done     (host_init_done),
+      .error         (host_error)
+  );
+
 
   // ACL groups, overflow array, priority and rule table
   apl_acl_lookup u_acl_lookup (
@@ -460,17 +490,21 @@ module apl_top
 
   assign error_event[WalkTables]   = result_error;
   assign error_table[WalkTables]   = TableResult;
-  assign error_event[WalkTables+1] = group_error;
-  assign error_table[WalkTables+1] = TableGroup;
-  assign error_event[WalkTables+2] = bucket_error;
-  assign error_table[WalkTables+2] = TableBucket;
-  assign error_event[WalkTables+3] = next_hop_error;
-  assign error_table[WalkTables+3] = TableNextHop;
+  assign error_event[WalkTables+1] = host_error[0];
+  assign error_table[WalkTables+1] = TableHostWay0;
+  assign error_event[WalkTables+2] = host_error[1];
+  assign error_table[WalkTables+2] = TableHostWay1;
+  assign error_event[WalkTables+3] = group_error;
+  assign error_table[WalkTables+3] = TableGroup;
+  assign error_event[WalkTables+4] = bucket_error;
+  assign error_table[WalkTables+4] = TableBucket;
+  assign error_event[WalkTables+5] = next_hop_error;
+  assign error_table[WalkTables+5] = TableNextHop;
 
   // The rule table comes first, then the bucket tables from table 24 up
   for (genvar bank = 0; bank < apl_acl_pkg::AclBanks; bank++) begin : gen_acl_error
-    assign error_event[WalkTables+4+bank] = acl_error[bank];
-    assign error_table[WalkTables+4+bank] = TableRule + apl_table_t'(bank);
+    assign error_event[WalkTables+6+bank] = acl_error[bank];
+    assign error_table[WalkTables+6+bank] = TableRule + apl_table_t'(bank);
   end
 
   // Allocator errors come last and name the allocator
@@ -481,27 +515,28 @@ module apl_top
 
   // Allocators and epoch reclamation
   apl_alloc_set u_alloc_set (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .node_alloc        (node_alloc),
-      .result_alloc      (result_alloc),
-      .bucket_alloc      (bucket_alloc),
-      .epoch             (epoch),
-      .free_valid        (free_valid),
-      .free_ready        (free_ready),
-      .free              (free),
-      .free_epoch        (free_epoch),
-      .epoch_can_advance (epoch_can_advance),
-      .frees_pending     (frees_pending),
-      .deferred_level    (deferred_level),
-      .rule_release_valid(rule_release_valid),
-      .rule_release_ready(rule_release_ready),
-      .rule_release_id   (rule_release_id),
-      .inject            (unit_inject[InjectAllocators]),
-      .init_done         (alloc_init_done),
-      .free_count        (free_count),
-      .alloc_lost        (alloc_lost),
-      .error             (alloc_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .node_alloc         (node_alloc),
+      .result_alloc       (result_alloc),
+      .bucket_alloc       (bucket_alloc),
+      .epoch              (epoch),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free               (free),
+      .free_epoch         (free_epoch),
+      .epoch_can_advance  (epoch_can_advance),
+      .frees_pending      (frees_pending),
+      .route_frees_pending(route_frees_pending),
+      .deferred_level     (deferred_level),
+      .rule_release_valid (rule_release_valid),
+      .rule_release_ready (rule_release_ready),
+      .rule_release_id    (rule_release_id),
+      .inject             (unit_inject[InjectAllocators]),
+      .init_done          (alloc_init_done),
+      .free_count         (free_count),
+      .alloc_lost         (alloc_lost),
+      .error              (alloc_error)
   );
 
   // Route update engine
@@ -516,7 +551,8 @@ module apl_top
       .node_maint   (node_maint),
       .result_maint (result_maint),
       .node_alloc   (node_alloc),
-      .result_alloc (result_alloc)
+      .result_alloc (result_alloc),
+      .frees_pending(route_frees_pending)
   );
 
   // ECMP group manager
@@ -559,5 +595,20 @@ module apl_top
 
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
       (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
+
+  // Hold the host table's maintenance ports idle until the route engine drives them
+  for (genvar way = 0; way < HostWays; way++) begin : gen_host_way_idle
+    assign host_way_maint[way].req_valid = 1'b0;
+    assign host_way_maint[way].req_op = MaintRead;
+    assign host_way_maint[way].req_addr = '0;
+    assign host_way_maint[way].req_data = '0;
+    assign host_way_maint[way].req_tag = '0;
+  end
+
+  assign host_stash_maint.req_valid = 1'b0;
+  assign host_stash_maint.req_op = MaintRead;
+  assign host_stash_maint.req_addr = '0;
+  assign host_stash_maint.req_data = '0;
+  assign host_stash_maint.req_tag = '0;
 
 endmodule
