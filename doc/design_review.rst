@@ -60,7 +60,7 @@ advances far rarer than the pipeline drain.
        engines still prepare in parallel.
      - ``make model`` (out-of-order commits), ``unit/ctrl/test_ctrl_sequencer.py`` (a later engine
        that is ready first waits, random order), ``top/test_top_routes.py`` (next-hop write then a
-       route to it). Planned: member remove then route change
+       route to it, member remove then a route moved onto the group)
    * - 5
      - Copy-on-write makes a delete allocate. With a full result table every delete returned
        TABLE_FULL, and an insert right after a delete failed while the freed block waited in
@@ -87,8 +87,9 @@ advances far rarer than the pipeline drain.
      - An audit write commits a raw word at any table address, so software can replace the bad
        word and re-add its routes. The blocks it leaks are documented.
      - ``unit/route/test_route_engine.py`` (audit write and repair of a corrupted node),
-       ``top/test_top_lookup.py`` (trap results for corrupted words). Planned: the whole sequence
-       at the top level during a commit
+       ``top/test_top_lookup.py`` (trap results for corrupted words), ``top/test_top_corner.py``
+       (a node broken by ECC_INJECT while commits run under traffic, ECC_ERROR for the changes that
+       read it, the logged address, an audit write and the changes added again)
    * - 8
      - The 1/16-scale build registered 16 corrected bucket words of 2,680 bits per lookup (about
        43K flops), and its ACL groups needed about 335K cells, far beyond one layout run.
@@ -113,7 +114,8 @@ advances far rarer than the pipeline drain.
        them, commits again and waits for the reserve blocks to return before the next command.
      - Still open for routes: the route engine takes the reserve but does not restore it (README
        known issues). The ECMP member remove restores it (``unit/ecmp/test_ecmp_groups.py``).
-       Planned: repeated deletes at a full small build
+       ``top/test_top_corner.py`` (six deletes in a row at a full small build, each needing the
+       reserve, expected to fail until the restore is built)
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
        slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.
@@ -140,5 +142,6 @@ advances far rarer than the pipeline drain.
        turn and otherwise completes with NOT_REPAIRED. The plain audit write is for use with
        updates stopped.
      - ``unit/route/test_route_engine.py`` and ``unit/ecmp/test_ecmp_next_hop.py`` (repair of a
-       correctable word completes NOT_REPAIRED, of an uncorrectable one commits). Planned:
-       top-level sequence with a queued insert
+       correctable word completes NOT_REPAIRED, of an uncorrectable one commits),
+       ``top/test_top_corner.py`` (a repair queued behind an insert that reuses the corrupted word
+       completes NOT_REPAIRED and the node stays)

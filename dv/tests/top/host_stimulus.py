@@ -1,0 +1,346 @@
+"""Host routes, audits and error injection for the host and corner tests"""
+
+from dataclasses import dataclass, field
+
+from cocotb.triggers import Event
+
+import apl_model as model
+import host_table
+import route_commands as commands
+import trie_image as trie
+from apl_model import IPV6, STATUS_ECC_ERROR, STATUS_OK, STATUS_TABLE_FULL
+from route_commands import status_name
+
+HOST_LENGTH = model.HOST_LENGTH
+HOST_ANCHOR = 0x20010DB8_0C0D0000 << 64
+
+# Register fields
+INJECT_GO = 1 << 0
+INJECT_SKIPPED = 1 << 1
+INJECT_BITS_SHIFT = 2
+INJECT_LANE_SHIFT = 8
+INJECT_TARGET_SHIFT = 16
+ERRLOG_ADDRESS_MASK = 0xFFFFF
+ERRLOG_TABLE_SHIFT = 20
+ERRLOG_TABLE_MASK = 0x3F
+ERRLOG_SOURCE_SHIFT = 26
+ERRLOG_SOURCE_MASK = 0x3
+ERRLOG_VALID = 1 << 31
+ERRLOG_COUNT_MASK = 0x1F
+IRQ_ECC_SINGLE = 1 << 2
+IRQ_ECC_DOUBLE = 1 << 3
+SOURCE_NAMES = ("lookup", "maintenance", "scrub", "allocator")
+ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
+ZERO_LANES = 1 << 0
+
+AUDIT_NAMES = {
+    model.OP_AUDIT_READ: "audit read",
+    model.OP_AUDIT_WRITE: "audit write",
+    model.OP_AUDIT_REPAIR: "audit repair",
+}
+commands.OP_NAMES.update(AUDIT_NAMES)
+
+
+def host_route(vrf, address):
+    return vrf, IPV6, address & model.mask(128), HOST_LENGTH
+
+
+def host_text(route):
+    vrf, family, prefix, length = route
+    return f"vrf {vrf} {commands.prefix_text(family, prefix, length)}"
+
+
+def addresses_with_homes(rng, vrf, buckets, home0=None, home1=None, count=1, base=HOST_ANCHOR):
+    """Random host addresses whose way-0 and way-1 buckets are the ones asked for"""
+    found = []
+    for _ in range(4000 * count * (1 + (home0 is not None) * buckets + (home1 is not None) * buckets)):
+        address = base | rng.getrandbits(64)
+        if home0 is not None and model.host_bucket(0, vrf, address, buckets) != home0:
+            continue
+        if home1 is not None and model.host_bucket(1, vrf, address, buckets) != home1:
+            continue
+        if address not in found:
+            found.append(address)
+        if len(found) == count:
+            return found
+    raise AssertionError(f"stimulus: found {len(found)} of {count} addresses for buckets {home0}, {home1}")
+
+
+# Audit commands and their expectations
+@dataclass
+class Audit(model.Command):
+    """An audit command with the statuses the test accepts and the broken word a commit repairs"""
+
+    expect: tuple = (STATUS_OK,)
+    repairs: object = None
+    completion: object = None
+
+
+def audit(opcode, table, address, lane=0, data=0, flags=0, expect=(STATUS_OK,), repairs=None):
+    fields = {"table": table, "address": address, "lane": lane, "data": data}
+    return Audit(opcode, fields, flags, expect=tuple(expect), repairs=repairs)
+
+
+def audit_text(command):
+    fields = command.fields
+    text = f"{AUDIT_NAMES[command.opcode]} table {fields['table']} address {fields['address']} lane {fields['lane']}"
+    if command.opcode != model.OP_AUDIT_READ:
+        text += f" data {fields['data']:#x}"
+    return text + (" ZERO_LANES" if command.flags & ZERO_LANES else "")
+
+
+# Reference model with the host table placed
+class HostRouteModel(commands.RouteModel):
+    """Route model whose /128 routes are placed by the specification's cuckoo procedure"""
+
+    host_table = True
+
+    def __init__(self, build):
+        self.placement = host_table.HostTable(model.BUILDS[build.name].host_buckets)
+        self.last_placement = None
+        super().__init__(build)
+
+    def reset(self):
+        super().reset()
+        self.placement.reset()
+
+    def present(self):
+        yield from super().present()
+        for vrf, address in self.tables().hosts:
+            yield host_route(vrf, address)
+
+    @staticmethod
+    def is_host(command):
+        fields = command.fields
+        return (
+            command.opcode in commands.ROUTE_OPS
+            and fields["family"] & 1 == IPV6
+            and fields["length"] == HOST_LENGTH
+        )
+
+    def decide(self, command, device_status, strict):
+        if not self.is_host(command):
+            return self._trie_decide(command, device_status, strict)
+        tables = self.tables()
+        status, changed_tables = self._apply(command, tables)
+        fields = command.fields
+        vrf, address = fields["vrf"], fields["prefix"] & model.mask(128)
+        placement = None
+
+        # Check the words the command reads, then the room an insert needs
+        if status in (STATUS_OK, model.STATUS_EXISTS, model.STATUS_NOT_FOUND):
+            reads = [(way, bucket) for way, bucket in enumerate(self.placement.homes(vrf, address))]
+            if status == STATUS_OK and command.opcode == model.OP_ROUTE_INSERT:
+                placement = self.placement.plan(vrf, address)
+                reads = placement.reads
+            if any(model.word_host(way, bucket) in tables.broken for way, bucket in reads):
+                status = STATUS_ECC_ERROR
+        if status == STATUS_OK and placement is not None and not placement.fits:
+            status = STATUS_TABLE_FULL
+
+        # Place the entry only when both sides agree that the command worked
+        changed = status == STATUS_OK and device_status == STATUS_OK
+        if changed:
+            route = (fields["kind"] & 1, fields["index"]) if "kind" in fields else None
+            if command.opcode == model.OP_ROUTE_INSERT:
+                placement = self.placement.insert(vrf, address, route)
+            elif command.opcode == model.OP_ROUTE_REPLACE:
+                self.placement.replace(vrf, address, route)
+            else:
+                self.placement.delete(vrf, address)
+        self.last_placement = placement
+        self.publish(changed_tables if changed else tables)
+        return status
+
+    def _trie_decide(self, command, device_status, strict):
+        """A broken word of the command's VRF and family makes ECC_ERROR acceptable"""
+        tables = self.tables()
+        if device_status == STATUS_ECC_ERROR and command.opcode in commands.ROUTE_OPS:
+            fields = command.fields
+            owner = (fields["vrf"], fields["family"] & 1)
+            if any(word[0] != "host" and tuple(word[1:3]) == owner for word in tables.broken):
+                self.publish(tables)
+                return STATUS_ECC_ERROR
+        return super().decide(command, device_status, strict)
+
+
+# Command runner with audits and error injection
+@dataclass
+class Injection:
+    """An ECC_INJECT run, ordered with the commands as a version of its own"""
+
+    word: object
+    text: str
+    number: int = None
+    finished: int = None
+    skipped: bool = False
+    command: object = None
+    done: Event = field(default_factory=Event)
+
+
+class HostRunner(commands.CommandRunner):
+    """Command runner that also checks audit completions and orders injections among commands"""
+
+    def __init__(self, test, window=8):
+        super().__init__(test, window)
+        self.audits = []
+
+    # Error injection
+    async def inject(self, table, address, lane, bits, word):
+        """Invert bits of one lane; word is the model word that a double-bit error breaks"""
+        registers = self.registers
+        injection = Injection(word if bits == 2 else None, f"inject {bits} bits in table {table} address {address} lane {lane}")
+        injection.number = self.scoreboard.command_pushed(self.test.cycle)
+        self.open.append(injection)
+        self.idle.clear()
+        await registers.write("ECC_INJECT_ADDR", address)
+        value = INJECT_GO | bits << INJECT_BITS_SHIFT | lane << INJECT_LANE_SHIFT | table << INJECT_TARGET_SHIFT
+        await registers.write("ECC_INJECT", value)
+        for _ in range(400):
+            state = await registers.read("ECC_INJECT")
+            if not state & INJECT_GO:
+                break
+        else:
+            self.fail(injection.text, "ECC_INJECT.GO back at 0 within 400 reads", f"ECC_INJECT {state:#x}")
+        injection.finished = self.test.cycle
+        injection.skipped = bool(state & INJECT_SKIPPED)
+        if injection.skipped:
+            self.fail(injection.text, "SKIPPED clear, no write reached the word", f"ECC_INJECT {state:#x}")
+        self.logger.info(f"{injection.text}: done in cycle {injection.finished}")
+        self._retire_injections()
+        await injection.done.wait()
+        return injection
+
+    def _retire_injections(self, force=False):
+        while self.open and isinstance(self.open[0], Injection):
+            injection = self.open[0]
+            if injection.finished is None:
+                if not force:
+                    return
+                self.fail(injection.text, "GO back at 0 before a later command completes", "still running")
+                injection.finished = self.test.cycle
+            self.open.popleft()
+            tables = self.model.tables()
+            if injection.word is not None and not injection.skipped:
+                tables = tables.with_broken(injection.word)
+            self.model.publish(tables)
+            self.scoreboard.command_completed(injection.number, injection.finished)
+            injection.done.set()
+        self.wake_pusher.set()
+        if not self.open and not self.waiting:
+            self.idle.set()
+
+    # Completions
+    def _complete(self, completion, response, counted):
+        self._retire_injections(force=True)
+        if not self.open or not isinstance(self.open[0].command, Audit):
+            super()._complete(completion, response, counted)
+            self._retire_injections()
+            return
+        ticket = self.open.popleft()
+        command = ticket.command
+        ticket.counted = counted
+        ticket.status = completion.status
+        command.completion = completion
+        text = f"{audit_text(command)} (seq {ticket.seq})"
+        plain = command.opcode != model.OP_AUDIT_READ
+        if response != 0 or (completion.seq, completion.opcode, completion.reserved) != (
+            ticket.seq,
+            command.opcode,
+            0,
+        ):
+            self.fail(text, f"record seq {ticket.seq} opcode {command.opcode:#04x}, OKAY", f"{completion}")
+        if plain and (completion.ecc or completion.data):
+            self.fail(text, "ecc and data zero", f"ecc {completion.ecc} data {completion.data:#x}")
+        if completion.status not in command.expect:
+            expected = " or ".join(status_name(status) for status in command.expect)
+            self.fail(text, f"status {expected}", f"status {status_name(completion.status)} in cycle {counted}")
+
+        # An audit write or repair that commits clears the broken word it names
+        tables = self.model.tables()
+        if plain and completion.status == STATUS_OK and command.repairs is not None:
+            tables = tables.with_broken(command.repairs, False)
+        self.model.publish(tables)
+        self.audits.append(command)
+        self.statuses[(command.opcode, completion.status)] += 1
+        self.scoreboard.command_completed(ticket.number, counted)
+        ticket.done.set()
+        self.wake_pusher.set()
+        if not self.open and not self.waiting:
+            self.idle.set()
+        self._retire_injections()
+
+
+# Register helpers
+async def error_log(registers):
+    """Every error log entry as (table, address, source), oldest first, popping them"""
+    entries = []
+    status = await registers.read("ERRLOG_STATUS")
+    for _ in range(status & ERRLOG_COUNT_MASK):
+        head = await registers.read("ERRLOG_HEAD")
+        if head & ERRLOG_VALID:
+            entries.append(
+                (
+                    head >> ERRLOG_TABLE_SHIFT & ERRLOG_TABLE_MASK,
+                    head & ERRLOG_ADDRESS_MASK,
+                    head >> ERRLOG_SOURCE_SHIFT & ERRLOG_SOURCE_MASK,
+                )
+            )
+        await registers.write("ERRLOG_POP", 1)
+    return entries
+
+
+def entry_text(entry):
+    table, address, source = entry
+    return f"table {table} address {address} source {SOURCE_NAMES[source]}"
+
+
+# Audit walk of the trie
+class TrieWalker:
+    """Follows a key from its root word to a stage node by audit reads, from the word formats"""
+
+    def __init__(self, runner, build):
+        self.runner = runner
+        self.geometry = trie.BUILDS[build.name]
+
+    async def read(self, table, address):
+        command = audit(model.OP_AUDIT_READ, table, address)
+        await self.runner.run(command)
+        completion = command.completion
+        if completion is None or completion.status != STATUS_OK:
+            raise AssertionError(f"{audit_text(command)} did not complete with OK")
+        return completion.data
+
+    async def node(self, vrf, family, key, stage):
+        """(table, address, word) of the stage node on the key's path"""
+        width = model.ADDRESS_BITS[family]
+        walk_key = key << (128 - width)
+        nibble = [walk_key >> (124 - 4 * position) & 0xF for position in range(32)]
+        root = (vrf << 9) | (family << 8) | (nibble[0] << 4) | nibble[1]
+        valid, address = self.geometry.split_root(await self.read(trie.TABLE_ROOT, root))
+        if not valid:
+            raise AssertionError(f"stimulus: root word {root} of vrf {vrf} is not valid")
+        for level in range(1, stage + 1):
+            table = trie.node_table(level)
+            word = await self.read(table, address)
+            if level == stage:
+                return table, address, word
+            _, external, child_base, _ = self.geometry.split_node(word)
+            branch = nibble[level + 1]
+            if not external >> branch & 1:
+                raise AssertionError(f"stimulus: stage {level} node has no child on nibble {branch}")
+            address = child_base + bin(external & ((1 << branch) - 1)).count("1")
+        raise AssertionError(f"stimulus: stage {stage} out of range")
+
+
+def placement_text(placement):
+    if placement is None:
+        return "none"
+    if placement.stash is not None:
+        return f"stash entry {placement.stash} after chains failed ({', '.join(placement.failures)})"
+    if placement.slot is None:
+        return f"no room, chains failed ({', '.join(placement.failures)})"
+    if placement.chain:
+        return f"way {placement.slot[0]} bucket {placement.slot[1]} slot {placement.slot[2]} after {len(placement.chain)} moves"
+    return f"way {placement.slot[0]} bucket {placement.slot[1]} slot {placement.slot[2]}"
+
