@@ -12,12 +12,14 @@ whole suite with ``make test`` and everything that CI runs with ``make ci``.
 Reference model and environment
 -------------------------------
 
-``dv/model/apl_model.py`` keeps a route dictionary per VRF and family searched by descending
-prefix length, the next-hop table, the ECMP groups as resilient bucket maps with the reassignment
-rule of the specification, a linear priority scan of ACL rules, the miss and default ACL actions,
-and the outcome precedence. It records a version at every completed command. It shares nothing
-with the trie: ``dv/model/trie_image.py`` builds table images only as stimulus for the lookup tests
-that load tables by backdoor.
+``dv/model/apl_model.py`` keeps a route dictionary per VRF and family searched by descending prefix
+length, the next-hop table, the ECMP groups as resilient bucket maps with the reassignment rule of
+the specification, a linear priority scan of ACL rules, the miss and default ACL actions, and the
+outcome precedence. It records a version at every completed command. ``dv/model/host_table.py``
+places /128 routes in the two ways and the stash by the rule placement procedure and the host
+hashes, so the tests predict TABLE_FULL and every stored bucket and stash word that an audit reads.
+The model shares nothing with the trie: ``dv/model/trie_image.py`` builds table images only as
+stimulus for the lookup tests that load tables by backdoor.
 
 ``dv/env`` holds the pyuvm components: the request driver on ``s_axis_req`` (random gaps at a set
 offered load, 83% by default, and bursts), the result consumer on ``m_axis_res`` with random
@@ -97,6 +99,23 @@ Top-level tests
        counts after everything is deleted and a FENCE, the route-change rate, and (selected with
        ``-m capacity``) the 1/16-scale capacity run on the generated mix in
        ``dv/tests/cases/dc_prefix_mix.py``
+   * - ``top/test_top_host.py``
+     - /128 routes over covering /64 and /0 routes under traffic, deletes that re-expose the
+       covering route, host routes to every next-hop and group outcome, the statuses of /128
+       commands and of /65 to /127, replace and insert/delete bursts on one /128, a fill of the ways
+       whose first stash placement follows a chain that ran past its bound of 8 moves, the stash
+       filled and TABLE_FULL changing nothing, every lane of both ways and the stash audited against
+       the placement, a double-bit error injected in a way bucket (trap results, the logged address,
+       ECC_ERROR for an insert that reads it, audit repair, then NOT_REPAIRED), free counts after
+       everything is deleted and a FENCE
+   * - ``top/test_top_corner.py``
+     - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
+       logged address, ECC_ERROR for every change that reads the node and OK for the others, an
+       audit write with the word read before, the refused changes added again), an audit repair
+       queued behind the insert that reuses a corrupted free word (NOT_REPAIRED, the node stays),
+       six deletes in a row at a full small build that each need the allocator reserve, and resets
+       with commands and lookups in flight followed by a descriptor push and a register read
+       accepted in cycle 0
 
 Mutants
 -------
@@ -117,12 +136,6 @@ that need more than the units built so far:
 * Delete and re-insert of one rule ID with another action, back to back under traffic matching
   the old rule.
 * ACL two-move cuckoo chain with the bank of the new copy kept busy (make-before-break).
-* A route delete that takes the allocator reserve, followed by a second delete that needs the
-  largest block: the reserve must be whole again (rule of the Reserve section).
-* Audit repair queued behind an insert that makes the corrupted word live again, at the top
-  level: the repair completes with NOT_REPAIRED and the node stays.
-* A double-bit error injected in a node during a commit under traffic, repaired with an audit
-  write, routes re-added.
-* Host-table capacity at 1/16 scale and /128 routes.
+* Host-table capacity at 1/16 scale with the /128 share of the generated mix.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
   reclamation safety, make-before-break visibility and bucket-only ECMP updates.

@@ -1,0 +1,461 @@
+"""Top-level IPv6 host table tests"""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parents[1]
+sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
+
+import pytest  # noqa: E402
+import pyuvm  # noqa: E402
+
+import apl_model as model  # noqa: E402
+import apl_sim  # noqa: E402
+import host_stimulus as host  # noqa: E402
+import host_table  # noqa: E402
+import route_commands as commands  # noqa: E402
+import route_stimulus as stimulus  # noqa: E402
+from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_OK  # noqa: E402
+from route_commands import delete, fence, insert, replace  # noqa: E402
+from test_top_routes import RouteTest  # noqa: E402
+
+SEED = 6121
+HOST_TABLES = host_table.TABLE_WAYS + (host_table.TABLE_STASH,)
+
+
+class HostTest(RouteTest):
+    """Route test whose model places /128 routes and whose runner takes audits and injections"""
+
+    audits_host = True
+
+    def make_model(self):
+        return host.HostRouteModel(self.build)
+
+    async def body(self):
+        self.rng = random.Random(self.seed + self.seed_offset)
+        self.runner = host.HostRunner(self, self.window)
+        self.runner.start()
+        self.traffic = stimulus.RouteTraffic(self.build, self.seed + self.seed_offset + 1)
+        self.reset_counts = commands.reset_free_counts(self.build)
+        await self.env.registers.probe()
+        await self.check_free_counts("after init")
+
+        # Load next hops and groups under traffic
+        self.driver.set_load(self.load)
+        self.consumer.set_ready(self.ready)
+        traffic = self.start_traffic(self.traffic)
+        await self.runner.run_all(stimulus.setup_commands(), strict=True)
+        self.logger.info(f"{self.runner.next_seq} next-hop and group commands done in cycle {self.cycle}")
+
+        await self.scenario()
+
+        # Delete everything, fence, then compare the free counts with their reset values
+        await self.clear_tables()
+        if self.audits_host:
+            await self.audit_host_table("after every route was deleted")
+        await self.stop_traffic(traffic)
+        await self.check_free_counts("after every route and group was deleted and a fence completed")
+        self.logger.info(f"commands: {self.runner.status_summary()}")
+
+    # Host routes
+    def fresh_hosts(self, count, vrf=None, homes=(None, None)):
+        """Host routes not yet present, in one VRF or spread over the VRFs"""
+        routes = []
+        while len(routes) < count:
+            chosen = self.rng.randrange(self.build.vrf_count) if vrf is None else vrf
+            address = host.addresses_with_homes(self.rng, chosen, self.build.host_buckets, *homes)[0]
+            route = host.host_route(chosen, address)
+            if self.model.tables().route(chosen, IPV6, address, 128) is None and route not in routes:
+                routes.append(route)
+        return routes
+
+    async def insert_hosts(self, routes, hops=None):
+        """Insert host routes in windows and return the tickets, heating the newest"""
+        tickets = []
+        for first in range(0, len(routes), self.window):
+            batch = routes[first : first + self.window]
+            for number, route in enumerate(batch):
+                hop = hops[first + number] if hops else self.rng.choice(stimulus.FORWARD_HOPS)
+                tickets.append(self.runner.submit(insert(*route, hop), strict=True))
+            self.traffic.heat(batch + routes[max(0, first - 16) : first])
+            await self.runner.settle()
+        return tickets
+
+    # Audits
+    async def audit_host_table(self, when, tables=HOST_TABLES):
+        """Read every lane of the ways and the stash and compare them with the placement"""
+        placement = self.model.placement
+        reads = []
+        for table in tables:
+            if table == host_table.TABLE_STASH:
+                depth, lanes = host_table.STASH_ENTRIES, len(host_table.STASH_LANES)
+            else:
+                depth, lanes = self.build.host_buckets, len(host_table.BUCKET_LANES)
+            for address in range(depth):
+                for lane in range(lanes):
+                    reads.append(host.audit(model.OP_AUDIT_READ, table, address, lane))
+        for first in range(0, len(reads), 32):
+            await self.runner.run_all(reads[first : first + 32])
+        wrong = 0
+        for command in reads:
+            fields = command.fields
+            completion = command.completion
+            if completion is None or completion.status != STATUS_OK:
+                continue
+            value, care = placement.lane(fields["table"], fields["address"], fields["lane"])
+            broken = self.host_word(fields["table"], fields["address"]) in self.model.tables().broken
+            if completion.ecc != host.ECC_CLEAN and not broken:
+                wrong += 1
+                self.runner.fail(f"{host.audit_text(command)} {when}", "ecc 0 (clean)", f"ecc {completion.ecc}")
+            elif not broken and completion.data & care != value:
+                wrong += 1
+                self.runner.fail(
+                    f"{host.audit_text(command)} {when}",
+                    f"lane data {value:#x} under mask {care:#x}",
+                    f"{completion.data:#x}",
+                )
+        self.logger.info(
+            f"audit {when}: {len(reads)} lanes of the ways and stash read, {wrong} differ from the placement, "
+            f"{sum(1 for _ in placement.entries())} entries with {placement.stash_count()} in the stash"
+        )
+
+    @staticmethod
+    def host_word(table, address):
+        if table == host_table.TABLE_STASH:
+            return None
+        return model.word_host(host_table.TABLE_WAYS.index(table), address)
+
+    async def host_lookups(self, routes, each=2):
+        """Aim the background traffic at the routes' own addresses for about each lookups apiece"""
+        hot = self.traffic.hot
+        self.traffic.heat(routes)
+        await self.cycles(3 * each * len(routes) + 100)
+        self.traffic.hot = hot
+        self.logger.info(f"lookups aimed at {len(routes)} host routes, {self.scoreboard.figures.checked} results checked")
+
+
+@pyuvm.test()
+class HostPrecedenceTest(HostTest):
+    """A /128 over covering /64 and /0 routes, deletes that re-expose them, statuses and replace bursts"""
+
+    seed_offset = 110
+    window = 16
+
+    async def scenario(self):
+        rng = self.rng
+        runner = self.runner
+        vrfs = list(range(min(self.build.vrf_count, 2)))
+        hosts = [self.fresh_hosts(1, vrf)[0] for vrf in vrfs]
+        covers = [(vrf, IPV6, stimulus.top_bits(IPV6, address, 64), 64) for vrf, _, address, _ in hosts]
+        defaults = [(vrf, IPV6, 0, 0) for vrf in vrfs]
+        neighbours = [host.host_route(vrf, address ^ 1) for vrf, _, address, _ in hosts]
+        self.traffic.heat(hosts + covers + neighbours)
+
+        # Add and remove the host route and its covering routes in three orders
+        hops = {"host": 5, "cover": 3, "default": 1}
+        sets = {"host": hosts, "cover": covers, "default": defaults}
+        rounds = (
+            (("insert", "default"), ("insert", "cover"), ("insert", "host"), ("delete", "host"),
+             ("delete", "cover"), ("delete", "default")),
+            (("insert", "host"), ("insert", "cover"), ("insert", "default"), ("delete", "cover"),
+             ("delete", "host"), ("delete", "default")),
+            (("insert", "host"), ("insert", "default"), ("delete", "default"), ("insert", "cover"),
+             ("delete", "host"), ("delete", "cover")),
+        )
+        for number, steps in enumerate(rounds):
+            for action, name in steps:
+                batch = []
+                for vrf, route in zip(vrfs, sets[name]):
+                    batch.append(insert(*route, hops[name] + vrf) if action == "insert" else delete(*route))
+                await self.one_by_one(batch)
+                await self.host_lookups(hosts + neighbours)
+            self.logger.info(f"precedence: round {number} done in cycle {self.cycle}")
+
+        # Point host routes at every kind of next hop and at the groups
+        targets = [
+            (stimulus.DROP_HOP, 0),
+            (stimulus.TRAP_HOP, 0),
+            (stimulus.INVALID_HOP, 0),
+            (stimulus.UNWRITTEN_HOP, 0),
+            (0, KIND_GROUP),
+            (1, KIND_GROUP),
+            (stimulus.ABSENT_GROUP, KIND_GROUP),
+        ]
+        kinds = self.fresh_hosts(len(targets))
+        await runner.run_all(
+            [insert(*route, index, kind) for route, (index, kind) in zip(kinds, targets)], strict=True
+        )
+        self.traffic.heat(kinds)
+        await self.host_lookups(kinds, each=6)
+
+        # Check the statuses of present, absent, bad and unsupported host commands
+        present, absent = hosts[0], self.fresh_hosts(1)[0]
+        await runner.run(insert(*present, 7), strict=True)
+        checks = [
+            insert(*present, 8),
+            replace(*absent, 8),
+            delete(*absent),
+            insert(self.build.vrf_count, IPV6, present[2], 128, 8),
+            insert(*present[:3], 129, 8),
+            insert(*present, self.build.next_hop_depth),
+            insert(*present, self.build.ecmp_groups, KIND_GROUP),
+            insert(0, IPV4, present[2], 128, 8),
+        ]
+        for length in (65, 66, 96, 112, 127):
+            checks.append(commands.route(rng.choice(commands.ROUTE_OPS), 0, IPV6, present[2], length, 8))
+        await runner.run_all(checks, strict=True)
+
+        # Replace one host route, and insert and delete another, faster than epochs drain
+        burst = [replace(*present, rng.choice(stimulus.FORWARD_HOPS)) for _ in range(24)]
+        toggled = hosts[-1]
+        for _ in range(12):
+            burst += [insert(*toggled, rng.choice(stimulus.FORWARD_HOPS)), delete(*toggled)]
+        self.traffic.heat([present, toggled])
+        tickets = [runner.submit(command, strict=True) for command in burst]
+        await runner.settle()
+        count, mean, worst = runner.latency_figures(tickets)
+        self.logger.info(
+            f"host burst: {count} replaces, inserts and deletes back to back, push to completion mean "
+            f"{mean:.0f} max {worst} cycles"
+        )
+
+    async def one_by_one(self, batch):
+        for command in batch:
+            await self.runner.run(command, strict=True)
+            await self.cycles(self.rng.randint(30, 90))
+
+
+@pyuvm.test()
+class HostChainTest(HostTest):
+    """Fill the ways until a chain fails at its bound, then the stash, then TABLE_FULL changing nothing"""
+
+    seed_offset = 120
+    window = 8
+    watchdog_cycles = 600000
+
+    async def scenario(self):
+        placement = self.model.placement
+        routes = self.fill_order()
+        self.logger.info(f"fill: {len(routes)} host routes planned for {2 * self.build.host_buckets * 4} way slots")
+
+        # Insert until the first chain fails at its bound, checking where each route went
+        bounded = None
+        placed = []
+        for first in range(0, len(routes), self.window):
+            batch = routes[first : first + self.window]
+            stash_before = placement.stash_count()
+            await self.insert_hosts(batch)
+            placed += batch
+            if placement.stash_count() > stash_before and bounded is None:
+                bounded = batch
+                await self.audit_host_table("after a chain failed at its bound")
+            if placement.stash_count() == host_table.STASH_ENTRIES:
+                break
+        moves = placement.moves
+        chains = {length: moves.count(length) for length in sorted(set(moves))}
+        self.logger.info(
+            f"fill: {len(placed)} inserted, chain lengths {chains}, stash {placement.stash_count()} entries"
+        )
+        if bounded is None or placement.stash_count() < host_table.STASH_ENTRIES:
+            self.runner.fail("host fill", "a failed chain and a full stash", f"stash {placement.stash_count()}")
+            return
+        await self.host_lookups(placed, each=1)
+
+        # Refuse inserts at the full table and check that nothing moved
+        before = await self.fence_and_counts("with the host table full")
+        refused = []
+        while len(refused) < 4:
+            route = self.fresh_hosts(1)[0]
+            if not placement.plan(route[0], route[2]).fits and route not in refused:
+                refused.append(route)
+        tickets = await self.insert_hosts(refused)
+        statuses = [commands.status_name(ticket.status) for ticket in tickets]
+        self.logger.info(f"full host table: further inserts answered {statuses}")
+        after = await self.fence_and_counts("after refused host inserts")
+        differences = commands.count_differences(before, after)
+        if differences:
+            self.runner.fail("host inserts refused with TABLE_FULL", "free counts unchanged", "; ".join(differences[:4]))
+        await self.audit_host_table("after TABLE_FULL")
+        await self.host_lookups(placed, each=1)
+
+        # Free a stash entry and a way slot, and fill them again
+        in_stash = [host.host_route(*entry.key) for entry in placement.stash if entry is not None]
+        in_ways = [route for route in placed if route not in in_stash]
+        gone = [self.rng.choice(in_stash), self.rng.choice(in_ways)]
+        await self.runner.run_all([delete(*route) for route in gone], strict=True)
+        await self.insert_hosts(self.fresh_hosts(2))
+        await self.audit_host_table("after deletes and inserts at the full table")
+
+    def fill_order(self):
+        """Random host routes in an order whose first stash placement follows a chain that ran past its bound"""
+        for attempt in range(200):
+            rng = random.Random(self.seed + attempt)
+            trial = host_table.HostTable(self.build.host_buckets)
+            routes = []
+            while True:
+                vrf = rng.randrange(self.build.vrf_count)
+                address = host.HOST_ANCHOR | rng.getrandbits(64)
+                routes.append(host.host_route(vrf, address))
+                placement = trial.insert(vrf, address, (0, 1))
+                if placement.stash is not None:
+                    if placement.failures[0] != "bound":
+                        break
+                    while trial.stash_count() < host_table.STASH_ENTRIES:
+                        vrf = rng.randrange(self.build.vrf_count)
+                        address = host.HOST_ANCHOR | rng.getrandbits(64)
+                        routes.append(host.host_route(vrf, address))
+                        trial.insert(vrf, address, (0, 1))
+                    self.logger.info(f"fill: order {attempt} has its first stash placement after a bounded chain")
+                    return routes
+        raise AssertionError("stimulus: no fill order with a chain that fails at its bound")
+
+
+@pyuvm.test()
+class HostEccTest(HostTest):
+    """A double-bit error in a way bucket traps its lookups, is logged, refuses inserts and is repaired"""
+
+    seed_offset = 130
+    window = 8
+
+    async def scenario(self):
+        rng = self.rng
+        runner = self.runner
+        registers = self.env.registers
+        buckets = self.build.host_buckets
+        placement = self.model.placement
+        routes = self.fresh_hosts(24)
+        await self.insert_hosts(routes)
+        await registers.write("IRQ_STATUS", 0xFFFFFFFF)
+        await error_counts_clear(registers)
+
+        # Break a way-0 bucket that holds routes, with lookups on it
+        bucket = max(range(buckets), key=lambda index: sum(entry is not None for entry in placement.ways[0][index]))
+        word = model.word_host(0, bucket)
+        victims = [host.host_route(*entry.key) for entry in placement.ways[0][bucket] if entry is not None]
+        if not victims:
+            runner.fail(f"{len(routes)} host route inserts", "routes placed in way 0", "an empty way 0")
+            return
+        self.traffic.heat(victims)
+        await self.cycles(200)
+        await runner.inject(host_table.TABLE_WAYS[0], bucket, 0, 2, word)
+        await self.host_lookups(victims, each=4)
+
+        # Refuse an insert that reads the bucket, and commit one that does not, under traffic
+        blocked = self.fresh_hosts(1, 0, (bucket, None))[0]
+        clear_bucket = [route for route in self.fresh_hosts(6, 0) if placement.homes(*route[0:3:2])[0] != bucket][0]
+        await runner.run_all([insert(*blocked, 9), insert(*clear_bucket, 10), delete(*victims[0])], strict=True)
+        await self.host_lookups(victims + [clear_bucket], each=2)
+
+        # Check the counts, the interrupt status and the log
+        await self.check_logged(host_table.TABLE_WAYS[0], bucket)
+
+        # Audit the broken lane and a clean one, repair it from the placement, then repair again
+        lane_read = host.audit(model.OP_AUDIT_READ, host_table.TABLE_WAYS[0], bucket, 0)
+        clean_read = host.audit(model.OP_AUDIT_READ, host_table.TABLE_WAYS[0], bucket, 1)
+        await runner.run_all([lane_read, clean_read])
+        if lane_read.completion.ecc != host.ECC_UNCORRECTABLE:
+            runner.fail(host.audit_text(lane_read), "ecc 2 (uncorrectable)", f"ecc {lane_read.completion.ecc}")
+        value, care = placement.lane(host_table.TABLE_WAYS[0], bucket, 1)
+        if clean_read.completion.ecc != host.ECC_CLEAN or clean_read.completion.data & care != value:
+            runner.fail(
+                host.audit_text(clean_read),
+                f"ecc 0 and data {value:#x}",
+                f"ecc {clean_read.completion.ecc} data {clean_read.completion.data:#x}",
+            )
+        value, _ = placement.lane(host_table.TABLE_WAYS[0], bucket, 0)
+        repair = host.audit(model.OP_AUDIT_REPAIR, host_table.TABLE_WAYS[0], bucket, 0, value, repairs=word)
+        again = host.audit(
+            model.OP_AUDIT_REPAIR, host_table.TABLE_WAYS[0], bucket, 0, value, expect=(model.STATUS_NOT_REPAIRED,)
+        )
+        await runner.run_all([repair, again])
+        await runner.run_all([insert(*blocked, 9)], strict=True)
+        await self.host_lookups(victims + [blocked], each=3)
+
+        # Correct a single-bit error in way 1 and the stash audit stays clean
+        target = rng.randrange(buckets)
+        await runner.inject(host_table.TABLE_WAYS[1], target, rng.randrange(5), 1, None)
+        await self.host_lookups(routes, each=1)
+        single = await registers.read("ECC_SINGLE_COUNT")
+        self.logger.info(f"single-bit error in way 1 bucket {target}: ECC_SINGLE_COUNT {single}")
+        await self.audit_host_table("after the repair")
+
+    async def check_logged(self, table, address):
+        registers = self.env.registers
+        double = await registers.read("ECC_DOUBLE_COUNT")
+        irq = await registers.read("IRQ_STATUS")
+        entries = await host.error_log(registers)
+        self.logger.info(
+            f"ECC_DOUBLE_COUNT {double}, IRQ_STATUS {irq:#x}, log: "
+            + ("; ".join(host.entry_text(entry) for entry in entries) or "empty")
+        )
+        if not double or not irq & host.IRQ_ECC_DOUBLE:
+            self.runner.fail("double-bit error read by lookups", "ECC_DOUBLE_COUNT above 0 and IRQ bit 3", f"{double}, {irq:#x}")
+        if not entries or entries[0][:2] != (table, address):
+            self.runner.fail(
+                "double-bit error read by lookups, then ERRLOG_HEAD",
+                f"first entry table {table} address {address}",
+                "; ".join(host.entry_text(entry) for entry in entries) or "empty log",
+            )
+
+
+async def error_counts_clear(registers):
+    for name in ("ECC_SINGLE_COUNT", "ECC_DOUBLE_COUNT", "ERRLOG_STATUS"):
+        await registers.write(name, 0)
+    await host.error_log(registers)
+
+
+SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
+HOST_MISSING = "the IPv6 host table is not built: /128 commands complete with BAD_COMMAND (README known issues)"
+
+
+def run(testcase, name):
+    os.environ["APL_BUILD"] = "small"
+    apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
+
+
+@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+def test_top_host_small():
+    run(SMALL_TESTS, "top_host_small")
+
+
+def test_host_placement_on_model():
+    """The placement helper against hand-worked cases of the rule placement procedure"""
+    buckets = model.BUILDS["small"].host_buckets
+    rng = random.Random(SEED)
+    table = host_table.HostTable(buckets)
+
+    # Eight routes with the same two homes fill both buckets, then both chains repeat a slot
+    same = host.addresses_with_homes(rng, 0, buckets, 3, 5, count=17)
+    for number, address in enumerate(same[:8]):
+        placement = table.insert(0, address, (0, number))
+        expected = (0, 3, number) if number < 4 else (1, 5, number - 4)
+        assert placement.slot == expected and not placement.chain, (number, placement)
+    for number, address in enumerate(same[8:16]):
+        placement = table.insert(0, address, (0, 8 + number))
+        assert placement.stash == number and placement.failures == ["repeat", "repeat"], placement
+    assert not table.insert(0, same[16], (0, 16)).fits
+    assert table.find(0, same[16]) is None
+    print("host placement: shared homes fill both buckets, the stash, then refuse")
+
+    # A one-move chain: the first victim's way-1 home has room
+    table = host_table.HostTable(buckets)
+    victims = host.addresses_with_homes(rng, 1, buckets, 7, 9, count=4)
+    for address in victims:
+        table.insert(1, address, (0, 1))
+    blockers = host.addresses_with_homes(rng, 1, buckets, 12, 11, count=4)
+    table.ways[1][11] = [host_table.HostEntry(1, address, (0, 2)) for address in blockers]
+    item = host.addresses_with_homes(rng, 1, buckets, 7, 11, count=1)[0]
+    placement = table.insert(1, item, (0, 3))
+    assert placement.chain == [(0, 7, 0)] and placement.free == (1, 9, 0), placement
+    assert table.find(1, victims[0]) == (1, 9, 0) and table.find(1, item) == (0, 7, 0)
+    print(f"host placement: {host.placement_text(placement)}")
+
+    # The entry word holds the route, address, VRF and valid bit
+    entry = host_table.HostEntry(3, 0x20010DB8 << 96 | 0x1234, (1, 0x00AB))
+    word = entry.word()
+    assert word & 0x1FFFF == 0x100AB and word >> 17 & model.mask(128) == entry.address
+    assert word >> 145 & 0x3FF == 3 and word >> 155 == 1
+    assert host_table.BUCKET_LANES == (125, 125, 125, 125, 124) and host_table.STASH_LANES == (78, 78)
