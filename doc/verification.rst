@@ -72,7 +72,10 @@ Unit tests
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit
        per command, block ownership, TABLE_FULL changing nothing, free counts back at reset
-       values, busy banks at commit time, audits, and the rate per command
+       values, busy banks at commit time, audits, and the rate per command. Two deletes at a full
+       node bank each take the reserve and restore it: two commits at one word, the rewrite only
+       after the lookups ahead of the first token have left, the old block's unused half given
+       back, and the reserve whole before the next command
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset
