@@ -112,10 +112,9 @@ advances far rarer than the pipeline drain.
      - high
      - A delete that used a reserve waits for its old blocks to drain, rewrites its new arrays into
        them, commits again and waits for the reserve blocks to return before the next command.
-     - Still open for routes: the route engine takes the reserve but does not restore it (README
-       known issues). The ECMP member remove restores it (``unit/ecmp/test_ecmp_groups.py``).
-       ``top/test_top_corner.py`` (six deletes in a row at a full small build, each needing the
-       reserve, expected to fail until the restore is built)
+     - ``top/test_top_corner.py`` (six deletes in a row at a full small build, each needing the
+       reserve, then a class-4 block free in every node bank after a fence). The ECMP member
+       remove restores it (``unit/ecmp/test_ecmp_groups.py``).
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
        slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.

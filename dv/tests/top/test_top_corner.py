@@ -10,7 +10,6 @@ DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
 import cocotb  # noqa: E402
-import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
 
@@ -338,7 +337,6 @@ class ResetAccessTest(CornerTest):
 
 
 SMALL_TESTS = ["NodeErrorCommitTest", "RepairBehindInsertTest", "ResetAccessTest"]
-RESERVE_MISSING = "route engine does not restore the allocator reserve (README known issues)"
 
 
 def run(testcase, name):
@@ -350,6 +348,5 @@ def test_top_corner_small():
     run(SMALL_TESTS, "top_corner_small")
 
 
-@pytest.mark.xfail(reason=RESERVE_MISSING, strict=False)
 def test_top_corner_reserve_small():
     run(["ReserveRepeatTest"], "top_corner_reserve_small")
