@@ -113,7 +113,9 @@ advances far rarer than the pipeline drain.
      - A delete that used a reserve waits for its old blocks to drain, rewrites its new arrays into
        them, commits again and waits for the reserve blocks to return before the next command.
      - ``top/test_top_corner.py`` (six deletes in a row at a full small build, each needing the
-       reserve, then a class-4 block free in every node bank after a fence). The ECMP member
+       reserve, then a class-4 block free in every node bank after a fence),
+       ``top/test_top_routes.py`` (a delete at the full table, then the reserve whole again and a
+       refill, four times). The ECMP member
        remove restores it (``unit/ecmp/test_ecmp_groups.py``).
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
