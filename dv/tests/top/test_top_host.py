@@ -408,7 +408,7 @@ async def error_counts_clear(registers):
 
 
 SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
-HOST_MISSING = "the IPv6 host table is not built: /128 commands complete with BAD_COMMAND (README known issues)"
+HOST_MISSING = "the /128 route command path and host-table audits are not built: /128 commands complete with BAD_COMMAND (README known issues)"
 
 
 def run(testcase, name):
