@@ -9,7 +9,6 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
-import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 from pyuvm import ConfigDB  # noqa: E402
 
@@ -763,11 +762,6 @@ def test_top_acl_small():
     run("small", SMALL_TESTS, "top_acl_small")
 
 
-# An audit read of a clean lane in an uncorrectable bucket word reports the word's status.
-@pytest.mark.xfail(
-    reason="audit read of a clean lane of an uncorrectable bucket word returns ecc 2, not the lane's status",
-    strict=False,
-)
 def test_top_acl_repair_small():
     run("small", ["AclRepairTest"], "top_acl_repair_small")
 
