@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-import acl_model as model
+import acl_lookup_model as model
 
 CLOCK_NS = 10
 # From the key in cycle 2 to the result in cycle 36

@@ -12,7 +12,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[3]
 sys.path[:0] = [str(HERE), str(REPO / "dv")]
 
-import acl_model as model  # noqa: E402
+import acl_lookup_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 from acl_bench import (  # noqa: E402
     ECC_CLEAN,

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import apl_model as model
-from acl_placement import SLOT_BITS, AclPlacement, pack_location, slot_fields
+from acl_engine_placement import SLOT_BITS, AclPlacement, pack_location, slot_fields
 from apl_axi import Completion, encode_descriptor
 
 CLOCK_NS = 10
