@@ -1,28 +1,30 @@
 # Antipolo-LPM
 
 Antipolo-LPM is a route and ACL lookup engine in SystemVerilog. It answers one lookup per cycle at a
-fixed latency of 41 cycles, with a tree-bitmap route walk per VRF, ECMP groups with resilient
-buckets and a next-hop table, while commands rewrite the tables without dropping, stalling or
-wrongly answering a lookup. The target is 360 MHz on ASAP7.
+fixed latency of 41 cycles, with a tree-bitmap route walk per VRF, hashed ACL groups with an
+overflow array, an IPv6 host table read beside the walk, ECMP groups with resilient buckets and a
+next-hop table, while commands rewrite the tables without dropping, stalling or wrongly answering
+a lookup. The target is 360 MHz on ASAP7.
 
 ```
  s_axis_req ─► front end ─► root stage ─► walk stages 1..14 ─► result stage ─► output FIFO ─► m_axis_res
   (AXI4-S)     credits,     root block,    one node bank       result table,    credits back
                epoch,       short-A/B      per stage           ECMP, next hop,
                range match                                     merge
-                   │
-                   └─► ACL key (no ACL unit yet: the default ACL action applies)
+                   │                                              ▲   ▲
+                   ├─► host table (two ways + stash) ─────────────┘   │
+                   └─► ACL key ─► ACL groups + overflow ─► priority ─► rule table
 
  s_axi (AXI4) ─► command queue ─► dispatcher ─► route engine ─┐   allocators, epoch unit
  s_axil ───────► registers, error log, irq       ECMP manager ─┼─► commit sequencer ─► token into
-                                                                │   completion queue     the pipeline
+                                                 ACL engine ───┘   completion queue     the pipeline
 ```
 
-The specification is in `doc/`: `architecture.rst` (units, pipeline, tables, trie layout, commit
-and epoch rules), `interface.rst` (ports, request and result layouts, commands, registers,
-ordering), `ordering_model.rst` (the Murphi models), `design_review.rst` (plan review findings and
-the tests that cover them) and `verification.rst` (test plan). Software sees the block through
-`sw/apl_regs.h`.
+The specification is in `doc/`: `architecture.rst` (units, pipeline, tables, trie layout, rule
+placement, commit and epoch rules), `interface.rst` (ports, request and result layouts, commands,
+registers, ordering), `ordering_model.rst` (the Murphi models), `design_review.rst` (plan review
+findings and the tests that cover them) and `verification.rst` (test plan). Software sees the block
+through `sw/apl_regs.h`.
 
 ## Features
 
@@ -33,48 +35,69 @@ the tests that cover them) and `verification.rst` (test plan). Software sees the
 - Per-VRF route trie: a 256-entry root block on the first 8 address bits, short nodes for /0 to
   /7, and 14 stride-4 stages (one node bank each) with popcount addressing. IPv4 uses stages 1 to
   6 and passes 7 to 14 without reading them. IPv6 goes to /64.
+- ACL lookup: a 320-bit key with two 64-entry port range matchers after the range-addressable
+  table of the CLNS memory-reduction paper (Section III.A), 2 to 8 hash groups of two bucket tables
+  of four ternary slots, compared in the cycle after the read, a flop overflow array compared in
+  parallel, priority resolution over six cycles and the rule-table read for the action (permit,
+  deny, redirect, trap, policer and counter indices).
+- IPv6 host table lookup: two ways of four-entry buckets indexed by CRC-32 and CRC-32C of VRF and
+  address, and an 8-entry flop stash, read beside the walk. A hit overrides the walk and skips the
+  result table.
 - Result stage with the result table, ECMP groups of 64 or 256 buckets selected by the flow hash,
   the next-hop table and the outcome merge with its order of precedence.
 - Every table RAM behind a SECDED table bank with a fixed-timing lookup slot, a maintenance port
   served only in free slots, a staged commit written by the commit token, an init sweep, a
   scrubber and error injection. Arrays over 4,096 bits map to ASAP7 fakeram macros.
 - Route engine (insert, replace, delete, audits) that rebuilds the changed path copy-on-write into
-  fresh arrays and commits with one word. ECMP manager (next-hop write, group create and delete,
-  member add, remove and swap by the resilient reassignment rule, audits).
+  fresh arrays and commits with one word, and restores the allocator reserve after a delete that
+  took it. ECMP manager (next-hop write, group create and delete, member add, remove and swap by
+  the resilient reassignment rule, audits). ACL engine (rule insert with bounded make-before-break
+  cuckoo moves and overflow fallback, rule delete with deferred release of the rule ID, group
+  pattern, range write and swap, audits of every ACL table).
 - Buddy allocators on hierarchical free bitmaps, the epoch stamp and per-epoch counters, the
   deferred-free queue, and a commit sequencer that grants commits in command queue order and
   injects each commit as a token in an idle entry slot.
-- AXI4 command and completion windows, AXI4-Lite registers (identification, status, queues,
-  interrupt, ECC counters and error log, free counts, epoch state, miss and default ACL actions,
-  scrub rate, error injection), level interrupt.
-- Two 64-entry port range matchers after the range-addressable table of the CLNS
-  memory-reduction paper (Section III.A), with active and shadow copies, and the 320-bit ACL key.
+- AXI4 command and completion windows, AXI4-Lite registers (identification, build parameters,
+  status, queues, interrupt, ECC counters and error log, free counts, ACL use counts, epoch state,
+  miss and default ACL actions, scrub rate, error injection), level interrupt.
 
 ## Builds
 
 | Build | File list | Use |
 |---|---|---|
-| default | `rtl/apl_default.f` | shipped build (256 VRFs, 256K results, 64K next hops, 4K groups) |
-| 1/16 scale | `rtl/apl_scale16.f` | every depth divided by 16; the build for layout |
-| small | `rtl/apl_small.f` | tests (2 VRFs, 64-node banks) |
+| default | `rtl/apl_default.f` | shipped build (256 VRFs, 256K results, 64K next hops, 4K groups, 8 ACL groups) |
+| 1/16 scale | `rtl/apl_scale16.f` | every depth divided by 16; the build for `make pnr` |
+| small | `rtl/apl_small.f` | tests (2 VRFs, 64-node banks, 2 ACL groups) |
+| min | `rtl/apl_min.f` | low end of the ranges: 1 VRF, 32-node banks, 2 ACL groups, 64 ECMP buckets |
+| max | `rtl/apl_max.f` | high end of the ranges: 1,024 VRFs, 8 ACL groups, 256 ECMP buckets |
 
-`rtl/apl_macros.f` holds the simulation models of the ASAP7 fakeram macros, which synthesis takes
-as black boxes.
+An integrator sets a build parameter with a define that overrides the preset (`APL_VRF_COUNT`,
+`APL_NODE_DEPTH` or `APL_NODE_DEPTH_1` to `_14`, `APL_ACL_GROUPS`, `APL_ECMP_MAX_BUCKETS` and the
+other depths listed in the architecture's Build parameters section). The node bank depths of the
+default and 1/16-scale builds are set from the data-center prefix mix (architecture, Node bank
+sizing). `rtl/apl_macros.f` holds the simulation models of the ASAP7 fakeram macros, which
+synthesis takes as black boxes.
 
 ## Running the checks
 
 The test command is `make ci`, which `.ci/run` calls after installing the pinned Python packages
-(`requirements.txt`). It runs:
+(`requirements.txt`) and ccache. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the three builds, and a Verible format check |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the five builds, and a Verible format check |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
-| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on |
+| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first; tests that build the same model share it |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, and a kill counts only where that passes |
 
-`make model` runs the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) and is not
-part of CI.
+These run outside `make ci`:
+
+| Target | What it does | Why it is outside CI |
+|---|---|---|
+| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 14 minutes of simulation |
+| `make synth` | Yosys with the slang front end on the 1/16-scale and default builds, mapped to ASAP7 cells, then OpenSTA at 360 MHz at the slow corner | hours of run time; see the known issues |
+| `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
+| `pytest -m long dv/tests/top/test_top_builds.py` | the top-level test on the max build | its init sweep alone is 524,288 cycles |
 
 ## Measured results
 
@@ -87,49 +110,59 @@ Targets are the requirements' figures.
 | Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` |
 | Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 | `dv/tests/top/test_top_lookup.py` |
 | The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 17,958 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
+| The same with 1,200 ACL rule commands (1,078 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 52,459, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`) |
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.8 per 1,800 cycles; one at a time, push to completion mean 75, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
+| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 232 per 18,000 cycles (300 changes in 23,234 cycles); push to completion mean 486, max 685 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
+| ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 51, max 115 cycles | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
-| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
-| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | 4,910 IPv4 and 1,188 IPv6 before the first TABLE_FULL | `pytest -m capacity dv/tests/top/test_top_routes.py` (about 14 minutes, not in `make test`) |
-
-The bank-to-route ratios of the default build are still the starting values of the architecture,
-because the capacity run above does not reach its target yet.
+| Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
+| Mutants killed | 30 rows or more, at most two waived | CAPTION_MUTANTS | `make mutants` |
+| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | CAPTION_CAPACITY | `make capacity` |
+| 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | not measured (see known issues) | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
+| `make ci` on a clean clone, empty HOME | about 10 minutes | CAPTION_CI | `.ci/run` |
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- ACL hash groups, the overflow array, the ACL update engine and the rule table are not built.
-  Every lookup is an ACL miss and takes the default ACL action register, and rule, pattern and
-  range commands complete with BAD_COMMAND. The range matchers and the ACL key exist, but nothing
-  writes the range tables yet.
-- The IPv6 host table is not built. A /128 route command and host-table audits complete with
-  BAD_COMMAND.
-- The route engine takes the allocator reserve on a delete but does not restore it with the
-  second commit that the specification requires, so after such a delete a later delete at a full
-  bank can fail with TABLE_FULL (review finding 10). `test_top_routes_full_table_small` shows it
-  (the node-bank free count of the largest class stays 0 after the delete and a FENCE) and is
-  marked as an expected failure until the rule is built.
-- The 1/16-scale capacity target is missed: 4,910 IPv4 and 1,188 IPv6 prefixes of the generated
-  mix go in before the first TABLE_FULL, against 8K and 2K. The first failure is an IPv6 /48 that
-  needs a 16-node array in node bank 11 while only the reserve is left at that size (every /48
-  takes its own bank-11 node and arrays round up to powers of two). The IPv4 banks were at most
-  52% full. The bank depths need to be set from this mix. The run takes about 14 minutes and is
-  selected with `-m capacity`, so `make test` skips it.
-- The ACL targets (20K rule changes per second, 90% placement of a 512-rule set outside the
-  overflow array) cannot be measured until the ACL units exist.
-- Coverage, formal proofs (SymbiYosys), `make synth` and `make pnr` are not written, so no cell
-  count, timing or layout figure exists. The 360 MHz figure rests on per-unit logic estimates only.
-- The ECMP member table holds about 12.7K flops at 256 buckets per group and the allocators'
-  lost-word flags about 42.8K flops in the default build. Both are likely to exceed the 40,000-cell
-  budget per layout run and need smaller structures.
-- `make ci` took about 35 minutes on 8 cores (`.ci/run` on a clean clone), far past the ten-minute
-  aim. Most of it is the 30 mutant runs, each of which compiles its own Verilator model.
+- The host table's update path is not built. Its lookup side is connected, but its maintenance
+  ports are held idle at the top level, so the ways and the stash stay empty and every IPv6 lookup
+  is a host miss. /128 route commands and host-table audits complete with BAD_COMMAND, and
+  `dv/tests/top/test_top_host.py` is an expected failure until they are built. `dv/verilator.vlt`
+  waives the unused responses of those ports for the same reason.
+- An ACL insert whose mover reads an uncorrectable word after at least one cuckoo move has been
+  written completes with ECC_ERROR, but the moved rules keep a stale second copy, which still
+  matches after that rule is deleted. Only the case where no move has been written yet is tested.
+  This is a data-corruption case that a release must fix.
+- The 512-rule ACL placement target at 1/16 scale is not measured: `test_top_acl_placement_scale16`
+  is in the suite but has not been seen to pass. The placement procedure of the reference model
+  puts 510 of the 512 rules in groups, which is a model figure and not a measurement.
+- The ACL lookup unit test runs on the small build (2 groups) only. The 8-group builds are linted
+  and elaborated, and the 1/16-scale top-level lookup and route tests run with 8 empty groups.
+- `make synth` has not finished on either build, so no cell count, slack or failing path exists.
+  On a heavily loaded 8-core machine the 1/16-scale run did not finish in 110 minutes, and the
+  360 MHz figure still rests on per-unit logic estimates (the ACL correct-and-compare cycle is
+  about 25 gate levels by estimate).
+- At 1/16 scale the allocator set (about 69K flops by the interrupted synthesis run's mapping log)
+  and the ECMP member table (about 55K cells synthesized alone) are each over the 40,000-cell
+  layout limit per unit. The member table compares all 256 entries in parallel, and shrinking it
+  needs a design change that the architecture review should see first.
+- Each ACL bucket bank keeps one 2,680-bit read register for maintenance and scrub reads, so the
+  flop cost of review finding 8 is only partly removed.
+- The max build's top-level test (`-m long`) has not passed: its first run stopped at the
+  testbench's watchdog inside the 524,288-cycle init. The max build has lint and elaboration only.
+  The build overrides other than VRF count, node depth, ACL groups and ECMP buckets are built only
+  at their preset values.
+- The ECMP member remove's reserve restore frees its new block straight to the allocator after a
+  short settle, where the Reserve section of the architecture sends those blocks through deferred
+  free. In the allocator set, an allocator is told that frees are pending only while they sit in
+  the deferred queue, not while one is being released; whether a grant in that window can answer
+  Full has not been checked.
+- Coverage and formal proofs (SymbiYosys) are not written, and `make pnr` does not exist yet.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
-  The default build is covered by the stage tests, the result, control, ECMP and route unit tests,
-  lint and elaboration.
+  The default build is covered by the stage tests, the result, control, ECMP, route and allocator
+  unit tests, lint and elaboration.
 - Two mutants are waived (reasons in `dv/mutants/mutants.tsv`): m010 as equivalent, and m031,
   which no test kills and whose equivalence is not proven.
-
