@@ -100,5 +100,6 @@ module apl_host_stash
   assign maint.rsp_data = (response[BankReadLatency-1].op == MaintRead) ?
       response[BankReadLatency-1].data : '0;
   assign maint.rsp_ecc = EccClean;
+  assign maint.rsp_lane_ecc = {MaintLanes{EccClean}};
 
 endmodule
