@@ -70,12 +70,14 @@ acl/apl_acl_group.sv
 acl/apl_acl_overflow.sv
 acl/apl_acl_priority.sv
 acl/apl_acl_lookup.sv
+acl/apl_acl_engine_pkg.sv
 acl/apl_acl_engine_decode.sv
 acl/apl_acl_engine_lane.sv
 acl/apl_acl_engine_directory.sv
 acl/apl_acl_engine_ports.sv
 acl/apl_acl_engine_mover.sv
 acl/apl_acl_engine_rules.sv
+acl/apl_acl_engine_sequencer.sv
 acl/apl_acl_engine.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv

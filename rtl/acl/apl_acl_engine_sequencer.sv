@@ -1,0 +1,562 @@
+// ACL engine command sequencer
+
+module apl_acl_engine_sequencer
+  import apl_pkg::*;
+  import apl_acl_engine_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Decoded command
+    input logic                                  command_accept,
+    input logic             [   RuleIdWidth-1:0] rule_id,
+    input apl_acl_slot_t                         rule_slot,
+    input apl_acl_action_t                       rule_action,
+    input logic             [   AclKeyWidth-1:0] rule_mask,
+    input logic             [ GroupSelWidth-1:0] field_group,
+    input apl_table_t                            range_table,
+    input apl_table_t                            audit_table,
+    input logic             [               4:0] audit_lane,
+    // verilator lint_off UNUSEDSIGNAL
+    // The address is range checked at decode, so its upper bits are zero.
+    input logic             [TableAddrWidth-1:0] audit_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                  is_insert,
+    input logic                                  is_delete,
+    input logic                                  is_pattern,
+    input logic                                  is_range_swap,
+    input logic                                  is_audit_read,
+    input logic                                  is_audit_write,
+    input logic                                  is_audit_repair,
+    input logic                                  zero_lanes,
+    input logic                                  command_bad,
+    input apl_range_entry_t                      range_read_entry,
+
+    // Directory
+    input logic [         AclGroups-1:0][AclKeyWidth-1:0] patterns,
+    input logic [         AclGroups-1:0]                  group_empty,
+    input logic                                           lookup_pending,
+    input logic                                           overflow_free,
+    input logic [OverflowIndexWidth-1:0]                  overflow_lowest,
+    input logic                                           location_in_group,
+    input logic                                           location_in_overflow,
+    input logic                                           free_fire,
+
+    // Planner
+    input  logic [BucketWidth-1:0] item_home0,
+    input  logic [BucketWidth-1:0] item_home1,
+    output logic                   plan_start,
+    input  logic                   plan_ready,
+    input  logic                   plan_done,
+    input  logic                   plan_found,
+    input  logic                   plan_error,
+    input  logic                   place_table,
+    input  logic [BucketWidth-1:0] place_bucket,
+    input  logic [  SlotWidth-1:0] place_slot,
+    input  logic                   plan_read_valid,
+    output logic                   plan_read_ready,
+    input  logic                   plan_read_table,
+    input  logic [BucketWidth-1:0] plan_read_bucket,
+
+    // Mover
+    input logic                                   mover_busy,
+    input logic                                   mover_error,
+    input logic                                   mover_req_valid,
+    input logic                                   mover_req_table,
+    input apl_maint_op_e                          mover_req_op,
+    input logic                 [BucketWidth-1:0] mover_req_bucket,
+    input apl_acl_bucket_word_t                   mover_req_data,
+    input logic                                   moved_valid,
+    input logic                 [RuleIdWidth-1:0] moved_rule_id,
+    input logic                                   moved_table,
+    input logic                 [BucketWidth-1:0] moved_bucket,
+    input logic                 [  SlotWidth-1:0] moved_slot,
+
+    // Rule table update queue
+    output logic                               update_valid,
+    input  logic                               update_ready,
+    output logic                               update_relocate,
+    output logic           [  RuleIdWidth-1:0] update_rule_id,
+    output apl_rule_word_t                     update_word,
+    input  logic                               update_busy,
+    input  logic                               update_req_valid,
+    input  apl_maint_op_e                      update_req_op,
+    input  logic           [RuleAddrWidth-1:0] update_req_addr,
+    input  apl_rule_word_t                     update_req_data,
+
+    // Audit lanes
+    input logic                 [127:0] bucket_lane,
+    input logic                 [127:0] overflow_lane,
+    input logic                 [127:0] rule_lane,
+    input apl_acl_bucket_word_t         bucket_merged,
+    input apl_rule_word_t               rule_merged,
+
+    // Bucket and overflow port
+    output logic                                      slot_req_valid,
+    input  logic                                      slot_req_ready,
+    output logic                 [BankIndexWidth-1:0] slot_req_bank,
+    output apl_maint_op_e                             slot_req_op,
+    output logic                 [ SlotAddrWidth-1:0] slot_req_addr,
+    output apl_acl_bucket_word_t                      slot_req_data,
+    output logic                 [ MaintTagWidth-1:0] slot_req_tag,
+    input  logic                                      slot_rsp_valid,
+    input  apl_acl_bucket_word_t                      slot_rsp_data,
+    input  apl_ecc_e                                  slot_rsp_ecc,
+    input  apl_ecc_e             [    MaintLanes-1:0] slot_rsp_lane_ecc,
+
+    // Rule table port
+    output logic                               rule_req_valid,
+    input  logic                               rule_req_ready,
+    output apl_maint_op_e                      rule_req_op,
+    output logic           [RuleAddrWidth-1:0] rule_req_addr,
+    output apl_rule_word_t                     rule_req_data,
+    input  logic                               rule_rsp_valid,
+    input  apl_rule_word_t                     rule_rsp_data,
+    input  apl_ecc_e                           rule_rsp_ecc,
+    input  apl_ecc_e       [   MaintLanes-1:0] rule_rsp_lane_ecc,
+
+    // Commit
+    input logic       commit_fire,
+    input apl_table_t commit_table,
+    input logic       commit_done,
+
+    // Step and words of the command
+    output apl_acl_engine_control_t now,
+    output apl_acl_engine_path_t    path
+);
+
+  apl_acl_engine_control_t                      next;
+  apl_acl_engine_path_t                         path_next;
+  logic                    [     AclGroups-1:0] groups_left;
+  logic                    [               2:0] first_left;
+  logic                    [BankIndexWidth-1:0] group_bank;
+  apl_rule_location_t                           placed_location;
+  apl_rule_location_t                           overflow_location;
+  apl_rule_location_t                           moved_location;
+  // verilator lint_off UNUSEDSIGNAL
+  // A delete compares only the valid bit and the rule ID of its slot.
+  apl_acl_slot_t                                read_slot;
+  // verilator lint_on UNUSEDSIGNAL
+  apl_acl_bucket_word_t                         cleared_word;
+  logic                                         audit_rule;
+  logic                                         audit_overflow;
+  logic                                         audit_range;
+  logic                                         other_lane_lost;
+  apl_ecc_e                                     lane_status;
+
+  // Pick the next eligible group at or after the cursor
+  always_comb begin
+    groups_left = '0;
+    for (int group = 0; group < AclGroups; group++) begin
+      groups_left[group] = path.eligible[group] && group >= int'(now.cursor);
+    end
+    first_left = '0;
+    for (int group = AclGroups - 1; group >= 0; group--) begin
+      if (groups_left[group]) first_left = 3'(group);
+    end
+  end
+
+  assign group_bank = BankIndexWidth'({now.group, 1'b0});
+
+  // Locations in a group and in the overflow array
+  always_comb begin
+    placed_location = '0;
+    placed_location.group = now.group;
+    placed_location.table_sel = place_table;
+    placed_location.bucket = 9'(place_bucket);
+    placed_location.slot = place_slot;
+    overflow_location = '0;
+    overflow_location.overflow = 1'b1;
+    overflow_location[6:0] = 7'(overflow_lowest);
+    moved_location = '0;
+    moved_location.group = now.group;
+    moved_location.table_sel = moved_table;
+    moved_location.bucket = 9'(moved_bucket);
+    moved_location.slot = moved_slot;
+  end
+
+  // Find the slot a delete names, and the word with it emptied
+  always_comb begin
+    read_slot = slot_rsp_data[now.location.slot];
+    cleared_word = slot_rsp_data;
+    cleared_word[now.location.slot] = '0;
+    if (now.location.overflow) begin
+      read_slot = slot_rsp_data[0];
+      cleared_word = '0;
+    end
+  end
+
+  // Classify the audited table
+  assign audit_rule = audit_table == TableRule;
+  assign audit_overflow = audit_table == TableOverflow;
+  assign audit_range = audit_table == TableSrcRange || audit_table == TableDstRange;
+
+  // Take the addressed lane's status, and find any other uncorrectable lane
+  always_comb begin
+    lane_status = EccClean;
+    other_lane_lost = 1'b0;
+    for (int lane = 0; lane < MaintLanes; lane++) begin
+      if (5'(lane) == audit_lane) lane_status = path.lane_ecc[lane];
+      else if (path.lane_ecc[lane] == EccUncorrectable) other_lane_lost = 1'b1;
+    end
+  end
+
+  // Sequence the command
+  always_comb begin
+    next = now;
+    path_next = path;
+    plan_start = 1'b0;
+    update_valid = 1'b0;
+    update_relocate = 1'b0;
+    update_rule_id = rule_id;
+    update_word = '0;
+
+    case (now.state)
+      StateIdle: begin
+        if (command_accept) next.state = StateDecode;
+      end
+
+      StateDecode: begin
+        next.status = StatusOk;
+        next.ecc = EccClean;
+        next.table_id = TableNone;
+        next.unlinks = 1'b0;
+        next.chain_pass = 1'b0;
+        next.cursor = '0;
+        next.overflow = 1'b0;
+        next.slot_match = 1'b0;
+        next.stage_open = 1'b0;
+        next.state = StateCommit;
+        path_next.reply_data = '0;
+        for (int group = 0; group < AclGroups; group++) begin
+          path_next.eligible[group] = (rule_mask & patterns[group]) == patterns[group];
+        end
+        if (command_bad) begin
+          next.status = StatusBadCommand;
+        end else if (is_insert) begin
+          next.state = StateRelease;
+        end else if (is_delete) begin
+          if (lookup_pending) next.status = StatusNotFound;
+          else next.state = StateRuleRead;
+        end else if (is_pattern) begin
+          if (!group_empty[field_group]) next.status = StatusGroupNotEmpty;
+        end else if (is_range_swap) begin
+          next.table_id = range_table;
+        end else if (is_audit_read && audit_range) begin
+          path_next.reply_data = 128'(range_read_entry);
+        end else if (is_audit_read || is_audit_write || is_audit_repair) begin
+          next.state = StateAuditRead;
+        end
+      end
+
+      // Wait until a deleted rule ID is back from deferred free
+      StateRelease: begin
+        if (!lookup_pending) next.state = StateRuleRead;
+      end
+
+      StateRuleRead: begin
+        if (rule_req_ready) next.state = StateRuleWait;
+      end
+
+      StateRuleWait: begin
+        if (rule_rsp_valid) begin
+          path_next.rule_word = rule_rsp_data;
+          next.location = rule_rsp_data.location;
+          next.state = StateCommit;
+          if (rule_rsp_ecc == EccUncorrectable) next.status = StatusEccError;
+          else if (is_insert && rule_rsp_data.valid) next.status = StatusExists;
+          else if (is_delete && !rule_rsp_data.valid) next.status = StatusNotFound;
+          else if (is_insert) next.state = StateGroupNext;
+          else next.state = StateSlotRead;
+        end
+      end
+
+      // Try step 1 in every eligible group, then step 2, then the overflow array
+      StateGroupNext: begin
+        if (groups_left != '0) begin
+          next.group = first_left;
+          next.cursor = 4'(first_left) + 4'd1;
+          path_next.group_pattern = patterns[GroupSelWidth'(first_left)];
+          next.state = StateGroupHash;
+        end else if (!now.chain_pass) begin
+          next.chain_pass = 1'b1;
+          next.cursor = '0;
+        end else begin
+          next.state = StateOverflow;
+        end
+      end
+
+      StateGroupHash: begin
+        path_next.home0 = item_home0;
+        path_next.home1 = item_home1;
+        next.state = StatePlan;
+      end
+
+      StatePlan: begin
+        plan_start = 1'b1;
+        if (plan_ready) next.state = StatePlanWait;
+      end
+
+      StatePlanWait: begin
+        if (slot_rsp_valid) path_next.word = slot_rsp_data;
+        if (plan_done) begin
+          next.location = placed_location;
+          next.table_id = TableAclBucket0 + apl_table_t'({now.group, place_table});
+          if (plan_error) begin
+            next.status = StatusEccError;
+            next.table_id = TableNone;
+            next.state = StateCommit;
+          end else if (plan_found) begin
+            next.state = StateMove;
+          end else begin
+            next.table_id = TableNone;
+            next.state = StateGroupNext;
+          end
+        end
+      end
+
+      // Report each move's new location, then write the new rule's entry
+      StateMove: begin
+        update_valid = moved_valid;
+        update_relocate = 1'b1;
+        update_rule_id = moved_rule_id;
+        update_word.location = moved_location;
+        if (!mover_busy) begin
+          next.state = StateSettle;
+          if (mover_error) begin
+            next.status = StatusEccError;
+          end else begin
+            update_valid = 1'b1;
+            update_relocate = 1'b0;
+            update_rule_id = rule_id;
+            update_word = '{valid: 1'b1, location: now.location, action: rule_action};
+            if (!update_ready) next.state = StateMove;
+          end
+        end
+      end
+
+      StateOverflow: begin
+        next.state = StateCommit;
+        if (!overflow_free) begin
+          next.status = StatusTableFull;
+        end else begin
+          update_valid = 1'b1;
+          update_word  = '{valid: 1'b1, location: overflow_location, action: rule_action};
+          if (update_ready) begin
+            next.overflow = 1'b1;
+            next.location = overflow_location;
+            next.table_id = TableOverflow;
+            next.state = StateStage;
+            path_next.word = '0;
+            path_next.word[0] = rule_slot;
+            path_next.stage_bank = OverflowBank;
+            path_next.stage_addr = SlotAddrWidth'(overflow_lowest);
+          end else begin
+            next.state = StateOverflow;
+          end
+        end
+      end
+
+      // Read the slot the rule table names, unless the location is out of range
+      StateSlotRead: begin
+        path_next.stage_bank = location_in_overflow ? OverflowBank :
+            BankIndexWidth'({now.location.group, now.location.table_sel});
+        path_next.stage_addr = location_in_overflow ? SlotAddrWidth'(now.location[6:0]) :
+            SlotAddrWidth'(now.location.bucket);
+        if (!location_in_overflow && !(location_in_group &&
+                                       32'(now.location.bucket) < AclBuckets)) begin
+          next.state = StateDeleteRule;
+        end else if (slot_req_ready) begin
+          next.state = StateSlotWait;
+        end
+      end
+
+      StateSlotWait: begin
+        if (slot_rsp_valid) begin
+          path_next.word = cleared_word;
+          next.slot_match = read_slot.valid && read_slot.rule_id == rule_id;
+          next.state = StateDeleteRule;
+          if (slot_rsp_ecc == EccUncorrectable) begin
+            next.status = StatusEccError;
+            next.state  = StateCommit;
+          end else if (read_slot.valid && read_slot.rule_id == rule_id) begin
+            next.table_id = location_in_overflow ? TableOverflow :
+                TableAclBucket0 + apl_table_t'({now.location.group, now.location.table_sel});
+          end
+        end
+      end
+
+      // Clear the entry's valid bit and keep its action for lookups still in flight
+      StateDeleteRule: begin
+        update_valid = 1'b1;
+        update_word = path.rule_word;
+        update_word.valid = 1'b0;
+        next.unlinks = 1'b1;
+        if (update_ready) next.state = now.slot_match ? StateStage : StateSettle;
+      end
+
+      StateAuditRead: begin
+        path_next.stage_bank = audit_overflow ? OverflowBank :
+            BankIndexWidth'(audit_table - TableAclBucket0);
+        path_next.stage_addr = SlotAddrWidth'(audit_addr);
+        if (audit_rule ? rule_req_ready : slot_req_ready) next.state = StateAuditWait;
+      end
+
+      StateAuditWait: begin
+        if (audit_rule ? rule_rsp_valid : slot_rsp_valid) begin
+          path_next.word = slot_rsp_data;
+          path_next.rule_word = rule_rsp_data;
+          path_next.lane_ecc = audit_rule ? rule_rsp_lane_ecc : slot_rsp_lane_ecc;
+          next.ecc = audit_rule ? rule_rsp_ecc : slot_rsp_ecc;
+          next.state = StateAuditDecide;
+        end
+      end
+
+      // Answer a read, or commit the merged word once the ECC rules allow it
+      StateAuditDecide: begin
+        next.state = StateCommit;
+        if (is_audit_read) begin
+          next.ecc = lane_status;
+          if (audit_rule) path_next.reply_data = rule_lane;
+          else if (audit_overflow) path_next.reply_data = overflow_lane;
+          else path_next.reply_data = bucket_lane;
+        end else begin
+          next.ecc = EccClean;
+          if (is_audit_repair && now.ecc != EccUncorrectable) begin
+            next.status = StatusNotRepaired;
+          end else if (!zero_lanes && other_lane_lost) begin
+            next.status = StatusEccError;
+          end else begin
+            next.table_id = audit_table;
+            next.state = StateStage;
+            path_next.word = bucket_merged;
+            path_next.rule_word = rule_merged;
+          end
+        end
+      end
+
+      StateStage: begin
+        if (now.table_id == TableRule ? rule_req_ready : slot_req_ready) begin
+          next.stage_open = 1'b1;
+          next.state = StateSettle;
+        end
+      end
+
+      // Wait for the staged word and every rule table write
+      StateSettle: begin
+        if (now.stage_open && (slot_rsp_valid || (rule_rsp_valid && now.table_id == TableRule))) begin
+          next.stage_open = 1'b0;
+        end
+        if (!update_busy && !next.stage_open) begin
+          next.state = now.unlinks && now.status == StatusOk ? StateFree : StateCommit;
+        end
+      end
+
+      StateFree: begin
+        if (free_fire) next.state = StateCommit;
+      end
+
+      StateCommit: begin
+        if (commit_fire) begin
+          next.state = commit_table == TableNone || commit_table == TableSrcRange ||
+              commit_table == TableDstRange ? StateIdle : StateCommitWait;
+        end
+      end
+
+      StateCommitWait: begin
+        if (commit_done) next.state = StateIdle;
+      end
+
+      default: next.state = StateIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '{
+          state: StateIdle,
+          status: StatusOk,
+          ecc: EccClean,
+          table_id: TableNone,
+          default: '0
+      };
+    end else begin
+      now <= next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    path <= path_next;
+  end
+
+  // Drive the bucket and overflow port of the current step
+  always_comb begin
+    slot_req_valid = 1'b0;
+    slot_req_bank = path.stage_bank;
+    slot_req_op = MaintRead;
+    slot_req_addr = path.stage_addr;
+    slot_req_data = path.word;
+    slot_req_tag = '0;
+    plan_read_ready = 1'b0;
+    case (now.state)
+      StatePlanWait: begin
+        slot_req_valid = plan_read_valid;
+        slot_req_bank = group_bank | BankIndexWidth'(plan_read_table);
+        slot_req_addr = SlotAddrWidth'(plan_read_bucket);
+        slot_req_tag = MaintTagWidth'(plan_read_table);
+        plan_read_ready = slot_req_ready;
+      end
+      StateMove: begin
+        slot_req_valid = mover_req_valid;
+        slot_req_bank = group_bank | BankIndexWidth'(mover_req_table);
+        slot_req_op = mover_req_op;
+        slot_req_addr = SlotAddrWidth'(mover_req_bucket);
+        slot_req_data = mover_req_data;
+      end
+      StateSlotRead: begin
+        slot_req_valid = location_in_overflow || (location_in_group &&
+                                                  32'(now.location.bucket) < AclBuckets);
+        slot_req_bank = path_next.stage_bank;
+        slot_req_addr = path_next.stage_addr;
+      end
+      StateAuditRead: begin
+        slot_req_valid = !audit_rule;
+        slot_req_bank  = path_next.stage_bank;
+        slot_req_addr  = path_next.stage_addr;
+      end
+      StateStage: begin
+        slot_req_valid = now.table_id != TableRule;
+        slot_req_op = MaintStage;
+      end
+      default: ;
+    endcase
+  end
+
+  // Drive the rule table port, shared with the update queue
+  always_comb begin
+    rule_req_valid = update_req_valid;
+    rule_req_op = update_req_op;
+    rule_req_addr = update_req_addr;
+    rule_req_data = update_req_data;
+    if (!update_busy) begin
+      rule_req_valid = 1'b0;
+      rule_req_op = MaintRead;
+      rule_req_addr = RuleAddrWidth'(rule_id);
+      rule_req_data = path.rule_word;
+      case (now.state)
+        StateRuleRead: rule_req_valid = 1'b1;
+        StateAuditRead: begin
+          rule_req_valid = audit_rule;
+          rule_req_addr  = RuleAddrWidth'(audit_addr);
+        end
+        StateStage: begin
+          rule_req_valid = now.table_id == TableRule;
+          rule_req_op = MaintStage;
+          rule_req_addr = RuleAddrWidth'(audit_addr);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
