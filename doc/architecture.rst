@@ -821,6 +821,11 @@ rule IDs filed for deferred free in a list of 66 entries (the deferred-free queu
 path), so an insert can tell whether its rule ID is pending by comparing it with every entry.
 Rule IDs come back on ``rule_release`` in filing order and leave the list from its head.
 
+The command's step and words are held by ``apl_acl_engine_sequencer``, which also drives the
+bucket, overflow and rule table ports for each step. The engine around it decodes the command,
+keeps the directory and connects the planner, the mover, the rule table update queue and the bank
+ports.
+
 An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
 free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
