@@ -5,7 +5,7 @@ from dataclasses import dataclass
 SLOTS = 4
 CHAIN_BOUND = 8
 KEY_BYTES = 40
-BUCKETS = {"default": 512, "scale16": 32, "small": 8}
+BUCKETS = {"default": 512, "scale16": 32, "small": 8, "min": 8, "max": 8}
 
 CRC32_POLYNOMIAL = 0x04C11DB7
 CRC32C_POLYNOMIAL = 0x1EDC6F41
