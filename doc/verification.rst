@@ -14,7 +14,7 @@ Tests that build the same toplevel with the same build, sources and parameters s
 Verilator model under ``build/sim/models``, built once under a lock, and ccache keeps the
 compiled C++ when it is installed. ``make test`` starts the top-level tests and the tests on the
 larger builds first, so that on two cores no long run is left to the end. The capacity run is
-left out of ``make test`` because it takes about 14 minutes, and you run it with ``make capacity``.
+left out of ``make test`` because it takes close to an hour, and you run it with ``make capacity``.
 
 Reference model and environment
 -------------------------------

@@ -94,7 +94,7 @@ These run outside `make ci`:
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
-| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 14 minutes of simulation |
+| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 50 minutes of simulation on a loaded machine |
 | `make synth` | Yosys with the slang front end on the 1/16-scale and default builds, mapped to ASAP7 cells, then OpenSTA at 360 MHz at the slow corner | hours of run time; see the known issues |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level test on the max build | its init sweep alone is 524,288 cycles |
@@ -118,7 +118,7 @@ Targets are the requirements' figures.
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
 | Mutants killed | 30 rows or more, at most two waived | CAPTION_MUTANTS | `make mutants` |
-| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | CAPTION_CAPACITY | `make capacity` |
+| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in, no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, bank 14 at 64%, result table at 66% | `make capacity` (run before the ACL and host-table units were merged, with the same depths; about 51 minutes on a loaded machine) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | not measured (see known issues) | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | `make ci` on a clean clone, empty HOME | about 10 minutes | CAPTION_CI | `.ci/run` |
 
