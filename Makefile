@@ -9,7 +9,7 @@ SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | s
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test capacity elab model mutants synth format sv-files
+.PHONY: ci lint test test-scale16 capacity elab model mutants synth format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Run the mutants after the tests, so that their baselines reuse the models that the tests built
@@ -34,6 +34,9 @@ lint-format: sv-files
 
 test:
 	$(PYTHON) -m pytest -n $(NPROC) --dist load --maxschedchunk 1 --durations=30 dv/tests
+
+test-scale16:
+	$(PYTHON) -m pytest -n $(NPROC) -m scale16 dv/tests/top
 
 capacity:
 	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py

@@ -15,6 +15,8 @@ Verilator model under ``build/sim/models``, built once under a lock, and ccache 
 compiled C++ when it is installed. ``make test`` starts the top-level tests and the tests on the
 larger builds first, so that on two cores no long run is left to the end. The capacity run is
 left out of ``make test`` because it takes close to an hour, and you run it with ``make capacity``.
+The top-level tests on the 1/16-scale build are also left out, because that model's C++ takes
+about half an hour to compile, and you run them with ``make test-scale16``.
 
 Reference model and environment
 -------------------------------

@@ -1,6 +1,23 @@
 """Markers of the top-level tests"""
 
+import pytest
+
+# Runs that leave make test, each with the reason it reports when skipped
+SELECTED_ONLY = {
+    "scale16": "1/16-scale top level: its model takes about half an hour of C++ compile on one core, "
+    "run it with make test-scale16",
+}
+
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "capacity: long capacity run, selected only with -m capacity")
     config.addinivalue_line("markers", "long: top-level run of many minutes, selected only with -m long")
+    config.addinivalue_line("markers", "scale16: 1/16-scale top-level run, selected only with -m scale16")
+
+
+# Skip a selected-only run unless its marker is named in -m
+def pytest_runtest_setup(item):
+    selected = item.config.getoption("markexpr") or ""
+    for marker, reason in SELECTED_ONLY.items():
+        if item.get_closest_marker(marker) and marker not in selected:
+            pytest.skip(reason)

@@ -9,6 +9,7 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
+import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 from pyuvm import ConfigDB  # noqa: E402
 
@@ -770,5 +771,6 @@ def test_top_acl_churn_small():
     run("small", ["AclChurnTest"], "top_acl_churn_small")
 
 
+@pytest.mark.scale16
 def test_top_acl_placement_scale16():
     run("scale16", ["AclPlacementTest"], "top_acl_placement_scale16")

@@ -487,6 +487,7 @@ def test_top_lookup_small():
     run("small")
 
 
+@pytest.mark.scale16
 @pytest.mark.parametrize("build", ["scale16"])
 def test_top_lookup_builds(build):
     run(build, testcase=["OutcomeTest", "RandomTrafficTest"])

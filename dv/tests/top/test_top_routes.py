@@ -711,6 +711,7 @@ def test_top_routes_full_table_small():
     run("small", ["FullTableTest"], "top_routes_full_table_small")
 
 
+@pytest.mark.scale16
 def test_top_routes_scale16():
     run("scale16", SCALE16_TESTS, "top_routes_scale16")
 

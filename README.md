@@ -94,6 +94,7 @@ These run outside `make ci`:
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
+| `make test-scale16` | the top-level lookup, route and ACL placement tests on the 1/16-scale build | the Verilator model of the 1/16-scale top level spends about half an hour compiling one precompiled header on one core |
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 50 minutes of simulation on a loaded machine |
 | `make synth` | Yosys with the slang front end on the 1/16-scale and default builds, mapped to ASAP7 cells, then OpenSTA at 360 MHz at the slow corner | hours of run time; see the known issues |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
@@ -102,6 +103,7 @@ These run outside `make ci`:
 ## Measured results
 
 Each figure is printed by the named test, which `make test` runs on the small build unless stated.
+The 1/16-scale top-level tests run under `make test-scale16`.
 Targets are the requirements' figures.
 
 | Figure | Target | Measured | Test |
@@ -136,6 +138,11 @@ a review, with its reason.
   written completes with ECC_ERROR, but the moved rules keep a stale second copy, which still
   matches after that rule is deleted. Only the case where no move has been written yet is tested.
   This is a data-corruption case that a release must fix.
+- The 1/16-scale top-level tests left `make test` for `make test-scale16`, because their model's
+  C++ compile alone takes about half an hour on one core, which would put `make ci` on two cores
+  past its limit. The 1/16-scale figures in the table were measured before the ACL and host-table
+  units were merged. Removing `--public-flat-rw` from the cocotb build, which makes every signal
+  public and the model's root header 27 MB, would cut that compile.
 - The 512-rule ACL placement target at 1/16 scale is not measured: `test_top_acl_placement_scale16`
   is in the suite but has not been seen to pass. The placement procedure of the reference model
   puts 510 of the 512 rules in groups, which is a model figure and not a measurement.
