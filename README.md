@@ -119,10 +119,10 @@ Targets are the requirements' figures.
 | ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 51, max 115 cycles | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
-| Mutants killed | 30 rows or more, at most two waived | CAPTION_MUTANTS | `make mutants` |
+| Mutants killed | 30 rows or more, at most two waived | 41 rows: 39 killed, 2 waived (5 minutes 41 seconds on 8 cores with a warm compiler cache) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in, no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, bank 14 at 64%, result table at 66% | `make capacity` (run before the ACL and host-table units were merged, with the same depths; about 51 minutes on a loaded machine) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | not measured (see known issues) | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
-| `make ci` on a clean clone, empty HOME | about 10 minutes | CAPTION_CI | `.ci/run` |
+| `make ci` on a clean clone, empty HOME | about 10 minutes | not timed end to end after the last changes; on 8 cores, lint and elaboration about 8 minutes, and the tests other than the 1/16-scale top level about 25 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -167,6 +167,8 @@ a review, with its reason.
   free. In the allocator set, an allocator is told that frees are pending only while they sit in
   the deferred queue, not while one is being released; whether a grant in that window can answer
   Full has not been checked.
+- `make ci` is far past its ten-minute aim and has not been timed end to end on two cores. Most
+  of it is Verilator's C++ compile of the top-level models and the long top-level ACL tests.
 - Coverage and formal proofs (SymbiYosys) are not written, and `make pnr` does not exist yet.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP, route and allocator
