@@ -344,7 +344,6 @@ module apl_top
       .error         (host_error)
   );
 
-
   // ACL groups, overflow array, priority and rule table
   apl_acl_lookup u_acl_lookup (
       .clk                (clk),
