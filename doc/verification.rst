@@ -190,9 +190,10 @@ Top-level tests
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` across the units, each a
-deliberate test bug planted only in a copy under ``build/mutants``. Each row names the narrowest
-test that kills it, a pytest node followed by one cocotb test of that node. ``make mutants``
+``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` across the units, 30 at
+first and more as each new unit's own tests passed, each a deliberate test bug planted only in a
+copy under ``build/mutants``. Each row names the narrowest test that kills it: a pytest node,
+optionally followed by one cocotb test of that node. ``make mutants``
 builds every mutant and runs only that test, and in the same pool runs each named test once on
 the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
@@ -205,8 +206,8 @@ Synthesis and timing
 sources through its slang front end with the unit hierarchy kept. The fakeram macros that the RAM
 wrappers place are read from their Liberty files as black boxes, and the logic is mapped to the
 ASAP7 RVT cells of the slow corner (SS). The cells that the platform keeps out of use
-(fractional drive strengths, scan flops and clock gates) are left out here too. OpenSTA then times the netlist at 360 MHz (2780 ps)
-with the constraints in ``syn/constraints.sdc``, which give every data port a fifth of the period
+(fractional drive strengths, scan flops and clock gates) are left out here too. OpenSTA then
+times the netlist at 360 MHz (2780 ps) with the constraints in ``syn/constraints.sdc``, which give every data port a fifth of the period
 outside the block. You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the platform
 files.
 
