@@ -4,6 +4,8 @@ import pytest
 
 # Runs that leave make test, each with the reason it reports when skipped
 SELECTED_ONLY = {
+    "capacity": "capacity run on the 1/16-scale build, select it with -m capacity",
+    "long": "max build: init sweep of 524,288 cycles, select it with -m long",
     "scale16": "1/16-scale top level: its model takes about half an hour of C++ compile on one core, "
     "run it with make test-scale16",
 }

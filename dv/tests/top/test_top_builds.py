@@ -113,9 +113,7 @@ class BuildRangeTest(RouteTest):
         ),
     ],
 )
-def test_top_build_range(build, request):
-    if build == "max" and "long" not in (request.config.getoption("markexpr") or ""):
-        pytest.skip("max build: init sweep of 524,288 cycles, select it with -m long")
+def test_top_build_range(build):
     os.environ["APL_BUILD"] = build
     apl_sim.run(
         "apl_top",

@@ -717,9 +717,7 @@ def test_top_routes_scale16():
 
 
 @pytest.mark.capacity
-def test_top_routes_capacity_scale16(request):
-    if "capacity" not in (request.config.getoption("markexpr") or ""):
-        pytest.skip("capacity run on the 1/16-scale build, select it with -m capacity")
+def test_top_routes_capacity_scale16():
     run("scale16", ["CapacityTest"], "top_capacity_scale16")
 
 
