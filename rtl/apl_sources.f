@@ -1,4 +1,5 @@
 common/apl_pkg.sv
+common/apl_macro_pkg.sv
 walk/apl_walk_pkg.sv
 update/apl_route_pkg.sv
 result/apl_result_pkg.sv

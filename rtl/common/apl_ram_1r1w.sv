@@ -1,6 +1,8 @@
 // Two-port RAM, one read and one write
 
-module apl_ram_1r1w #(
+module apl_ram_1r1w
+  import apl_macro_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64,
     localparam int AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,62 +16,7 @@ module apl_ram_1r1w #(
     output logic [    WIDTH-1:0] rdata
 );
 
-  localparam int FlopLimit = 4096;
-  localparam int Macros = 3;
-  localparam longint HaloNm = 2000;
-
-  // Look up register file shape and LEF outline (nm)
-  function automatic int macro_depth(int macro);
-    case (macro)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int macro);
-    case (macro)
-      0, 1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic longint macro_outline(int macro);
-    case (macro)
-      0: return (8360 + 2 * HaloNm) * (33600 + 2 * HaloNm);
-      1: return (8360 + 2 * HaloNm) * (28000 + 2 * HaloNm);
-      default: return (6080 + 2 * HaloNm) * (16800 + 2 * HaloNm);
-    endcase
-  endfunction
-
-  function automatic int macro_tiles(int macro);
-    return ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
-        ((WIDTH + macro_width(macro) - 1) / macro_width(macro));
-  endfunction
-
-  function automatic longint grid_area(int macro);
-    return macro_tiles(macro) * macro_outline(macro);
-  endfunction
-
-  // Pick the register file whose grid takes the least area with the placement halo, then the
-  // fewest macros. Every shape tiles, so arrays past the flop limit never fall back to flops.
-  function automatic int pick_macro();
-    int best;
-    longint best_area;
-    longint area;
-    bit fewer;
-    best = 0;
-    best_area = grid_area(0);
-    for (int macro = 1; macro < Macros; macro++) begin
-      area  = grid_area(macro);
-      fewer = macro_tiles(macro) < macro_tiles(best);
-      if (area < best_area || (area == best_area && fewer)) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  localparam apl_macro_kind_e Kind = MacroRegisterFile;
 
   if (DEPTH * WIDTH <= FlopLimit) begin : gen_flop
     logic [WIDTH-1:0] mem[DEPTH];
@@ -81,9 +28,9 @@ module apl_ram_1r1w #(
     end
 
   end else begin : gen_macro
-    localparam int Macro = pick_macro();
-    localparam int MacroDepth = macro_depth(Macro);
-    localparam int MacroWidth = macro_width(Macro);
+    localparam int Macro = pick_macro(Kind, DEPTH, WIDTH);
+    localparam int MacroDepth = macro_depth(Kind, Macro);
+    localparam int MacroWidth = macro_width(Kind, Macro);
     localparam int MacroAddrWidth = $clog2(MacroDepth);
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

@@ -1,6 +1,8 @@
 // Single-port RAM
 
-module apl_ram_sp #(
+module apl_ram_sp
+  import apl_macro_pkg::*;
+#(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32,
     localparam int AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,74 +15,7 @@ module apl_ram_sp #(
     output logic [    WIDTH-1:0] rdata
 );
 
-  localparam int FlopLimit = 4096;
-  localparam int Macros = 9;
-  localparam longint HaloNm = 2000;
-
-  // Look up macro shape and LEF outline (nm)
-  function automatic int macro_depth(int macro);
-    case (macro)
-      0: return 2048;
-      1, 3, 4: return 256;
-      5: return 128;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int macro);
-    case (macro)
-      0: return 39;
-      1, 2: return 256;
-      3: return 32;
-      4: return 34;
-      5: return 64;
-      6: return 21;
-      7: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  function automatic longint macro_outline(int macro);
-    case (macro)
-      0: return (20330 + 2 * HaloNm) * (166600 + 2 * HaloNm);
-      1: return (33250 + 2 * HaloNm) * (84000 + 2 * HaloNm);
-      2: return (33250 + 2 * HaloNm) * (46800 + 2 * HaloNm);
-      3: return (8360 + 2 * HaloNm) * (42000 + 2 * HaloNm);
-      4: return (8930 + 2 * HaloNm) * (42000 + 2 * HaloNm);
-      5: return (16720 + 2 * HaloNm) * (21600 + 2 * HaloNm);
-      6: return (5510 + 2 * HaloNm) * (11200 + 2 * HaloNm);
-      7: return (13110 + 2 * HaloNm) * (6000 + 2 * HaloNm);
-      default: return (14630 + 2 * HaloNm) * (6000 + 2 * HaloNm);
-    endcase
-  endfunction
-
-  function automatic int macro_tiles(int macro);
-    return ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
-        ((WIDTH + macro_width(macro) - 1) / macro_width(macro));
-  endfunction
-
-  function automatic longint grid_area(int macro);
-    return macro_tiles(macro) * macro_outline(macro);
-  endfunction
-
-  // Pick the macro whose grid takes the least area with the placement halo, then the fewest macros
-  function automatic int pick_macro();
-    int best;
-    longint best_area;
-    longint area;
-    bit fewer;
-    best = 0;
-    best_area = grid_area(0);
-    for (int macro = 1; macro < Macros; macro++) begin
-      area  = grid_area(macro);
-      fewer = macro_tiles(macro) < macro_tiles(best);
-      if (area < best_area || (area == best_area && fewer)) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  localparam apl_macro_kind_e Kind = MacroSinglePort;
 
   if (DEPTH * WIDTH <= FlopLimit) begin : gen_flop
     logic [WIDTH-1:0] mem[DEPTH];
@@ -92,9 +27,9 @@ module apl_ram_sp #(
     end
 
   end else begin : gen_macro
-    localparam int Macro = pick_macro();
-    localparam int MacroDepth = macro_depth(Macro);
-    localparam int MacroWidth = macro_width(Macro);
+    localparam int Macro = pick_macro(Kind, DEPTH, WIDTH);
+    localparam int MacroDepth = macro_depth(Kind, Macro);
+    localparam int MacroWidth = macro_width(Kind, Macro);
     localparam int MacroAddrWidth = $clog2(MacroDepth);
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

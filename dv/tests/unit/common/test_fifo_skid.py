@@ -222,7 +222,7 @@ def test_fifo_and_skid():
     prim_sim.run(
         toplevel="apl_fifo_tb",
         sources=[
-            *prim_sim.rtl("apl_ram_1r1w", "apl_fifo", "apl_skid"),
+            *prim_sim.rtl("apl_macro_pkg", "apl_ram_1r1w", "apl_fifo", "apl_skid"),
             *prim_sim.MACROS,
             *prim_sim.CHECKERS,
             prim_sim.TEST_DIR / "apl_fifo_tb.sv",

@@ -238,7 +238,7 @@ def test_ram_wrappers():
     prim_sim.run(
         toplevel="apl_ram_tb",
         sources=[
-            *prim_sim.rtl("apl_ram_sp", "apl_ram_1r1w"),
+            *prim_sim.rtl("apl_macro_pkg", "apl_ram_sp", "apl_ram_1r1w"),
             *prim_sim.MACROS,
             prim_sim.TEST_DIR / "apl_ram_tb.sv",
         ],
