@@ -741,6 +741,14 @@ four-slot buckets. An item has a home bucket in each table (h0 and h1), given by
 
 The search reads every bucket before it writes anything. A failed search changes nothing.
 
+A bucket can still become uncorrectable between the search and the execution. When the ACL
+engine reads an uncorrectable word in step 3, the execution stops there. The moves already
+written are kept, and the old slot of the last moved item, which still holds a second copy of it,
+is cleared by a plain write of its bucket. That bucket was read correctable just before, and the
+write is issued only after the move's own write has been acknowledged, so the item stays visible.
+The item being placed is not written, and the uncorrectable bucket is left as it is for an audit.
+After the command every placed item is held in exactly one slot.
+
 An ACL insert first tries step 1 in each eligible group in group order, then step 2 in each
 eligible group in group order. A rule that fits no group takes the lowest free entry of the
 overflow array, and if that is full the insert completes with TABLE_FULL. The moved rules' rule
@@ -833,12 +841,42 @@ from the free end. It reads the bucket of the free slot and the bucket of the la
 the victim into the free slot, and waits for the acknowledgement before it reads the next source
 bucket and overwrites the old copy. Each read is issued only after the previous write has been
 acknowledged, so a bucket that appears twice in a chain is always read with its latest contents.
-The item goes into position 0 with ``MaintStage``, and that word is the commit. The rule table
-locations of the moved rules are rewritten by a queue that reads each entry and writes it back with
-the new location while the bucket moves continue, and the new rule's entry is written last. The
-engine requests the commit only when the staged word and every rule table write have been
-acknowledged. An insert into the overflow array writes the rule table entry and stages the entry
-at the lowest free index.
+The rule table locations of the moved rules are rewritten by a queue that reads each entry and
+writes it back with the new location while the bucket moves continue. After the last move the
+mover waits until the queue is empty, and then the item goes into position 0 with ``MaintStage``.
+That word is the commit, and the new rule's entry is written after it. The engine requests the
+commit only when the staged word and every rule table write have been acknowledged. An insert
+into the overflow array writes the rule table entry and stages the entry at the lowest free index.
+
+An uncorrectable word stops an insert with ECC_ERROR and no table write in its commit, and the
+mover leaves each moved rule in one slot as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Uncorrectable word
+     - Outcome
+   * - The free end's bucket or the first source bucket, before any move is written
+     - Nothing is written
+   * - A later source bucket (position j - 1, read after the move into position j + 1)
+     - The moves into positions k to j + 1 are kept. The mover writes the bucket at position j
+       back from its register with slot j cleared, which removes the copy that the last move left
+   * - Position 0's bucket, read for the last move and for the staged word
+     - As for a later source bucket. Nothing is staged
+   * - A moved rule's rule table entry, on read-back
+     - The queue leaves the entry as it is, and every move is completed. Instead of staging the
+       item, the mover writes position 0's bucket with that slot cleared
+
+The bucket word written back to clear a slot is the one the mover read for the previous move, and
+no other write reaches that bucket in between, because consecutive positions of a chain lie in
+different tables. A bucket that appears twice in the chain is read again after its earlier write
+has been acknowledged, so the word written back includes that write. Because every uncorrectable
+word is found before the item is staged, no staged word is ever left without its commit. A lookup
+that hits the uncorrectable bucket or rule table entry traps, and the word stays until an audit
+write or repair replaces it. A moved rule whose entry was uncorrectable keeps its old location,
+so a delete of it returns ECC_ERROR until the entry is repaired with the location of its one
+slot.
 
 A delete that finds its slot stages the bucket word with that slot cleared (an overflow delete
 stages a zero entry) and clears the valid bit of the rule table entry. Its commit files the rule ID

@@ -5,7 +5,8 @@ The architecture plan was reviewed before any design work by reviewers who had o
 requirements and the plan. They worked concrete cases through it (operations that meet on the
 same state, full queues, errors and resets in mid-operation), recomputed its budgets, and reported
 only faults they could show with a failing case. Findings 1 to 9 come from that review and
-findings 10 to 13 from a second reading of the fixed plan. Every fix is part of
+findings 10 to 13 from a second reading of the fixed plan. Finding 14 was found in the built ACL
+engine, and its fix changed the plan. Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
 finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
@@ -154,3 +155,16 @@ advances far rarer than the pipeline drain.
        correctable word completes NOT_REPAIRED, of an uncorrectable one commits),
        ``top/test_top_corner.py`` (a repair queued behind an insert that reuses the corrupted word
        completes NOT_REPAIRED and the node stays)
+   * - 14
+     - An ACL insert met an uncorrectable source bucket after one cuckoo move had been written. It
+       completed with ECC_ERROR, but the moved rule kept its old slot beside the new one, and that
+       copy still matched after the rule was deleted.
+     - high
+     - The mover stops at the error and writes the last moved rule's old bucket back with that
+       slot cleared, after the move's own write is acknowledged. A moved rule's uncorrectable rule
+       table entry is found before the item is staged and ends the chain the same way at
+       position 0.
+     - ``unit/acl_engine/test_acl_engine.py`` (error after one and after two moves, a repeated
+       bucket, a broken rule table entry, each followed by the delete of the last moved rule), the
+       checker ``apl_acl_move_chk`` (no slot a move left still holds its rule once the engine is
+       idle). Planned: the same at the top level

@@ -1023,7 +1023,7 @@ the table holds.
        with action 2, policer or counter out of range
    * -
      - ECC_ERROR
-     - the rule table entry or a bucket it reads is uncorrectable
+     - the rule table entry, a bucket it reads or the entry of a rule it moves is uncorrectable
    * -
      - EXISTS
      - the rule ID is present

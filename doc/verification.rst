@@ -119,9 +119,14 @@ Unit tests
        chain with the new copy's bank held busy, chains that fail at their bound, overflow and
        TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
        bucket followed by reuse of its slot and the delete of the lost rule, patterns, range
-       tables, use counts back at zero, and the rule change rate. After every command the bank
-       contents and rule table locations must equal the placement reference, and a checker fails
-       the test in any cycle in which a committed rule is in no slot
+       tables, use counts back at zero, and the rule change rate. Inserts whose chain meets an
+       uncorrectable word are run with the error before any move, after one move, after two moves
+       (at the read that also gives the staged word), in a chain that passes one bucket twice, and
+       in a moved rule's rule table entry. The reference applies the moves written and empties
+       the slot that the last one left, and the last moved rule is then deleted from its one slot.
+       After every command the bank contents and rule table locations must equal the placement
+       reference, and a checker fails the test in any cycle in which a committed rule is in no
+       slot
 
 Top-level tests
 ---------------

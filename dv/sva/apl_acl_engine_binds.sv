@@ -42,3 +42,27 @@ bind apl_acl_engine apl_handshake_chk #(
     .ready(commit.req_ready),
     .data (commit.req_completion)
 );
+
+bind apl_acl_engine apl_acl_move_chk #(
+    .MAX_MOVES(apl_acl_engine_pkg::MaxMoves),
+    .BANK_W   (apl_acl_engine_pkg::BankIndexWidth),
+    .ADDR_W   (apl_acl_engine_pkg::SlotAddrWidth)
+) u_acl_move_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .idle          (command.ready),
+    .move_start    (u_mover.start),
+    .moved_valid   (moved_valid),
+    .moved_rule_id (moved_rule_id),
+    .group         (now.group),
+    .left_table    (u_mover.previous_table),
+    .left_bucket   (u_mover.previous_bucket),
+    .left_slot     (u_mover.previous_slot),
+    .slot_req_valid(slot_req_valid),
+    .slot_req_ready(slot_req_ready),
+    .slot_req_op   (slot_req_op),
+    .slot_req_bank (slot_req_bank),
+    .slot_req_addr (slot_req_addr),
+    .slot_req_data (slot_req_data),
+    .commit_done   (commit_done)
+);

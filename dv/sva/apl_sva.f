@@ -20,6 +20,7 @@ apl_route_issue_chk.sv
 apl_acl_lookup_chk.sv
 apl_cuckoo_plan_chk.sv
 apl_acl_engine_chk.sv
+apl_acl_move_chk.sv
 apl_host_table_chk.sv
 apl_host_stash_chk.sv
 apl_bank_binds.sv

@@ -153,6 +153,7 @@ module apl_acl_engine
   logic                    [       BucketWidth-1:0]                  item_home1;
 
   // Mover and rule table updates
+  logic                                                              move_start;
   logic                                                              mover_busy;
   logic                                                              mover_error;
   logic                                                              mover_req_valid;
@@ -171,6 +172,7 @@ module apl_acl_engine
   logic                    [       RuleIdWidth-1:0]                  update_rule_id;
   apl_rule_word_t                                                    update_word;
   logic                                                              update_busy;
+  logic                                                              update_error;
   logic                                                              update_req_valid;
   apl_maint_op_e                                                     update_req_op;
   logic                    [     RuleAddrWidth-1:0]                  update_req_addr;
@@ -470,33 +472,37 @@ module apl_acl_engine
   end
 
   // Move the victims and stage the new rule
+  assign move_start = now.state == StatePlanWait && plan_done && plan_found && !plan_error;
+
   apl_acl_engine_mover #(
       .MAX_MOVES(MaxMoves)
   ) u_mover (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (now.state == StatePlanWait && plan_done && plan_found && !plan_error),
-      .moves        (plan_moves),
-      .plan_table   (plan_table),
-      .plan_bucket  (plan_bucket),
-      .plan_slot    (plan_slot),
-      .item         (rule_slot),
-      .busy         (mover_busy),
-      .error        (mover_error),
-      .req_valid    (mover_req_valid),
-      .req_ready    (slot_req_ready),
-      .req_table    (mover_req_table),
-      .req_op       (mover_req_op),
-      .req_bucket   (mover_req_bucket),
-      .req_data     (mover_req_data),
-      .rsp_valid    (slot_rsp_valid && now.state == StateMove),
-      .rsp_data     (slot_rsp_data),
-      .rsp_ecc      (slot_rsp_ecc),
-      .moved_valid  (moved_valid),
-      .moved_rule_id(moved_rule_id),
-      .moved_table  (moved_table),
-      .moved_bucket (moved_bucket),
-      .moved_slot   (moved_slot)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (move_start),
+      .moves           (plan_moves),
+      .plan_table      (plan_table),
+      .plan_bucket     (plan_bucket),
+      .plan_slot       (plan_slot),
+      .item            (rule_slot),
+      .busy            (mover_busy),
+      .error           (mover_error),
+      .relocations_done(!update_busy),
+      .relocation_error(update_error),
+      .req_valid       (mover_req_valid),
+      .req_ready       (slot_req_ready),
+      .req_table       (mover_req_table),
+      .req_op          (mover_req_op),
+      .req_bucket      (mover_req_bucket),
+      .req_data        (mover_req_data),
+      .rsp_valid       (slot_rsp_valid && now.state == StateMove),
+      .rsp_data        (slot_rsp_data),
+      .rsp_ecc         (slot_rsp_ecc),
+      .moved_valid     (moved_valid),
+      .moved_rule_id   (moved_rule_id),
+      .moved_table     (moved_table),
+      .moved_bucket    (moved_bucket),
+      .moved_slot      (moved_slot)
   );
 
   // Rule table writes run alongside the bucket moves
@@ -511,6 +517,8 @@ module apl_acl_engine
       .push_rule_id (update_rule_id),
       .push_word    (update_word),
       .busy         (update_busy),
+      .clear_error  (move_start),
+      .read_error   (update_error),
       .req_valid    (update_req_valid),
       .req_ready    (rule_req_ready),
       .req_op       (update_req_op),

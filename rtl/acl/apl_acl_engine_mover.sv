@@ -21,6 +21,10 @@ module apl_acl_engine_mover
     output logic                                           busy,
     output logic                                           error,
 
+    // Rule table relocations of the moved rules
+    input logic relocations_done,
+    input logic relocation_error,
+
     // Bucket table of the group
     output logic                                   req_valid,
     input  logic                                   req_ready,
@@ -40,15 +44,18 @@ module apl_acl_engine_mover
     output logic [  SlotWidth-1:0] moved_slot
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StateIdle,
     StateReadTarget,
     StateReadSource,
     StateWait,
     StateWrite,
     StateWriteWait,
+    StateDrain,
     StateStage,
-    StateStageWait
+    StateStageWait,
+    StateClear,
+    StateClearWait
   } state_e;
 
   state_e state;
@@ -63,6 +70,7 @@ module apl_acl_engine_mover
   logic current_table;
   logic [BucketWidth-1:0] current_bucket;
   logic [SlotWidth-1:0] current_slot;
+  logic moved_any;
   logic previous_table;
   logic [BucketWidth-1:0] previous_bucket;
   logic [SlotWidth-1:0] previous_slot;
@@ -70,6 +78,7 @@ module apl_acl_engine_mover
 
   assign req_fire = req_valid && req_ready;
   assign busy = state != StateIdle;
+  assign moved_any = step != moves;
 
   // Select the positions at and before the step without indexing past the chain
   always_comb begin
@@ -99,6 +108,7 @@ module apl_acl_engine_mover
   always_comb begin
     write_word = target_word;
     if (state == StateStage) write_word[plan_slot[0]] = item;
+    else if (state == StateClear) write_word[current_slot] = '0;
     else write_word[current_slot] = moved_item;
   end
 
@@ -116,7 +126,7 @@ module apl_acl_engine_mover
         req_table  = previous_table;
         req_bucket = previous_bucket;
       end
-      StateWrite: begin
+      StateWrite, StateClear: begin
         req_valid = 1'b1;
         req_op = MaintWrite;
       end
@@ -174,14 +184,19 @@ module apl_acl_engine_mover
           end
         end
 
+        // Stop at an uncorrectable word and clear the copy the last move left behind
         StateWait: begin
           if (rsp_valid) begin
             reads_open <= reads_open - 2'd1;
             if (reads_open == 2'd1) begin
-              error <= fault || rsp_ecc == EccUncorrectable;
-              if (fault || rsp_ecc == EccUncorrectable) state <= StateIdle;
-              else if (step == '0) state <= StateStage;
-              else state <= StateWrite;
+              if (fault || rsp_ecc == EccUncorrectable) begin
+                error <= 1'b1;
+                state <= moved_any ? StateClear : StateIdle;
+              end else if (step == '0) begin
+                state <= StateDrain;
+              end else begin
+                state <= StateWrite;
+              end
             end
           end
         end
@@ -194,7 +209,16 @@ module apl_acl_engine_mover
         StateWriteWait: begin
           if (rsp_valid) begin
             step  <= step - 1'b1;
-            state <= step == MoveWidth'(1) ? StateStage : StateReadSource;
+            state <= step == MoveWidth'(1) ? StateDrain : StateReadSource;
+          end
+        end
+
+        // Stage the item only once every moved rule's entry has been read back without error,
+        // because a staged word cannot be withdrawn before the commit.
+        StateDrain: begin
+          if (relocations_done) begin
+            error <= relocation_error;
+            state <= relocation_error ? StateClear : StateStage;
           end
         end
 
@@ -206,12 +230,20 @@ module apl_acl_engine_mover
           if (rsp_valid) state <= StateIdle;
         end
 
+        StateClear: begin
+          if (req_fire) state <= StateClearWait;
+        end
+
+        StateClearWait: begin
+          if (rsp_valid) state <= StateIdle;
+        end
+
         default: state <= StateIdle;
       endcase
 
       // Note an uncorrectable word among the reads
-      if (rsp_valid && rsp_ecc == EccUncorrectable && state != StateWriteWait &&
-          state != StateStageWait) begin
+      if (rsp_valid && rsp_ecc == EccUncorrectable && (state == StateReadSource ||
+                                                       state == StateWait)) begin
         fault <= 1'b1;
       end
     end

@@ -17,6 +17,10 @@ module apl_acl_engine_rules
     input  apl_rule_word_t                   push_word,
     output logic                             busy,
 
+    // Uncorrectable entries found on read-back since the last clear
+    input  logic clear_error,
+    output logic read_error,
+
     // Rule table
     output logic                               req_valid,
     input  logic                               req_ready,
@@ -92,6 +96,14 @@ module apl_acl_engine_rules
         StateWriteWait: if (rsp_valid) state <= StateIdle;
         default: state <= StateIdle;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_error) begin
+      read_error <= 1'b0;
+    end else if (state == StateReadWait && rsp_valid && rsp_ecc == EccUncorrectable) begin
+      read_error <= 1'b1;
     end
   end
 

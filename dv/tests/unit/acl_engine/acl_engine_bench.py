@@ -312,7 +312,7 @@ class AclBench:
         for index in range(placement.build.acl_overflow):
             seen = self.words.get((self.overflow_bank, index), 0)
             assert seen == placement.overflow_word(index), f"overflow entry {index} differs"
-        for rule_id in placement.present:
+        for rule_id in placement.present - placement.broken_entries:
             word = self.words.get((0, rule_id), 0)
             assert word >> 62 & 1, f"rule table entry {rule_id} not valid"
             location = word >> 46 & 0xFFFF

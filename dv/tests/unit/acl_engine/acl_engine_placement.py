@@ -71,6 +71,7 @@ class AclPlacement:
         self.pending = set()
         self.counts = [0] * self.groups
         self.broken = set()
+        self.broken_entries = set()
 
     # Hashes
     def homes(self, group, rule):
@@ -130,6 +131,31 @@ class AclPlacement:
                 return self._added(stored)
         return model.STATUS_TABLE_FULL
 
+    def insert_interrupted(self, rule, moves_written):
+        """An insert that meets an uncorrectable word after the given number of moves
+
+        The written moves stand, the old slot of the last rule moved is emptied and the new rule
+        is placed nowhere. Broken words must be marked before the call.
+        """
+        stored = model.Rule(rule.rule_id, rule.priority, rule.value & rule.mask, rule.mask, rule.action)
+        group = self.eligible(stored)[0]
+        homes = self.homes(group, stored)
+        tables = self.tables[group]
+        tables.broken = set()
+        outcome = plan(tables, homes[0], homes[1], True)
+        assert outcome[0] == "found" and 0 < moves_written <= outcome[1], outcome
+        positions = outcome[2]
+        moves = outcome[1]
+
+        # Apply the moves from the free end, then empty the slot the last one left
+        for index in range(moves, moves - moves_written, -1):
+            source, target = positions[index - 1], positions[index]
+            tables.slots[target[0]][target[1]][target[2]] = tables.slots[source[0]][source[1]][source[2]]
+        left = positions[moves - moves_written]
+        tables.slots[left[0]][left[1]][left[2]] = None
+        self._relocate(group)
+        return model.STATUS_ECC_ERROR
+
     def _added(self, rule):
         self.rules[rule.rule_id] = rule
         self.actions[rule.rule_id] = rule.action
@@ -141,6 +167,8 @@ class AclPlacement:
             return model.STATUS_BAD_COMMAND
         if rule_id in self.pending or rule_id not in self.present:
             return model.STATUS_NOT_FOUND
+        if rule_id in self.broken_entries:
+            return model.STATUS_ECC_ERROR
         location = self.locations[rule_id]
         if location[0] == "overflow":
             if self.overflow[location[1]] == rule_id:

@@ -314,6 +314,147 @@ async def acl_move_read_error(dut):
     bench.log(f"an uncorrectable source bucket found by the mover after a {moves}-move plan changes nothing")
 
 
+async def fill_until_chain(bench, rng, shape):
+    """Fill group 0 until the next rule's chain has a shape that gives a value, and return the
+    rule, its chain, the rules in the chain's slots and that value"""
+    placement = bench.placement
+    await set_pattern(bench, 0, 0xFF)
+    await set_pattern(bench, 1, UNUSED_KEY_BIT)
+    next_id = 0
+    for _ in range(4000):
+        candidate = rule(next_id, rng.getrandbits(8), 0xFF)
+        trial = copy.deepcopy(placement)
+        trial.insert(candidate)
+        found = trial.last_moves and shape(trial.last_positions)
+        if found:
+            slots = placement.tables[0].slots
+            victims = [slots[table][bucket][slot] for _, table, bucket, slot in trial.last_positions]
+            return candidate, trial.last_positions, victims, found
+        if trial.last_moves is not None:
+            await insert(bench, candidate)
+            next_id += 1
+    raise AssertionError("no chain of the wanted shape found")
+
+
+def bucket_of(position):
+    return position[1], position[2]
+
+
+def breakable(positions, moves_written):
+    """Whether the source read after the given moves can be broken with no later write over it"""
+    moves = len(positions) - 1
+    if not 0 < moves_written < moves:
+        return False
+    broken = bucket_of(positions[moves - moves_written - 1])
+    return broken not in {bucket_of(position) for position in positions[moves - moves_written + 1 :]}
+
+
+def after(moves_written, moves=None):
+    """Chains that can be broken after the given number of moves, optionally of one length"""
+
+    def shape(positions):
+        fits = breakable(positions, moves_written) and moves in (None, len(positions) - 1)
+        return moves_written if fits else None
+
+    return shape
+
+
+def at_repeated_bucket(positions):
+    """Moves to write before the break, so that the emptied bucket was written earlier in the chain"""
+    moves = len(positions) - 1
+    for left in range(1, moves - 2):
+        if bucket_of(positions[left]) == bucket_of(positions[left + 2]) and breakable(positions, moves - left):
+            return moves - left
+    return None
+
+
+async def chain_planned(dut):
+    """Wait for the plan that found the chain, after the free-slot search of every group"""
+    plan = dut.u_engine.u_plan
+    while not (plan.done.value == 1 and plan.plan_found.value == 1):
+        await FallingEdge(dut.clk)
+
+
+async def break_chain(dut, bench, seed, shape):
+    """Insert a rule whose chain meets an uncorrectable bucket after some moves are written"""
+    rng = random.Random(seed)
+    placement = bench.placement
+    chain_rule, positions, victims, moves_written = await fill_until_chain(bench, rng, shape)
+    moves = len(positions) - 1
+    broken = positions[moves - moves_written - 1]
+    left = moves - moves_written
+    bench.log(f"chain {positions} moving rules {victims[:-1]}, bucket {broken[:3]} to break")
+
+    # Hold the other table busy while the injection lands, so that no move is written before it
+    seq = bench.submit(insert_command(chain_rule))
+    await chain_planned(dut)
+    bench.force_busy(1 + 2 * broken[0] + 1 - broken[1], 200)
+    await inject_double(bench, TABLE_BUCKET0 + 2 * broken[0] + broken[1], broken[2])
+    completion, _ = await bench.wait(seq)
+    expected = placement.insert_interrupted(chain_rule, moves_written)
+    assert completion.status == expected, f"status {completion.status}, expected ECC_ERROR"
+    placement.broken.add(broken[:3])
+    await bench.settle()
+    bench.check_tables()
+    assert chain_rule.rule_id not in placement.locations, "the failed rule was placed"
+    bench.log(f"{moves}-move chain stopped after {moves_written} moves, slot {positions[left]} emptied")
+
+    # Delete the rule whose old copy was emptied and find it in no slot
+    await delete(bench, victims[left], "delete of the last moved rule")
+    bench.log(f"rule {victims[left]} deleted from its one slot")
+
+
+@cocotb.test()
+async def acl_move_error_after_one_move(dut):
+    bench = await start(dut, seed=12)
+    await break_chain(dut, bench, 121, after(1))
+
+
+@cocotb.test()
+async def acl_move_error_after_two_moves(dut):
+    bench = await start(dut, seed=13)
+
+    # Break the first victim's bucket, whose read also gives the word the new rule is staged in
+    await break_chain(dut, bench, 131, after(2, moves=3))
+
+
+@cocotb.test()
+async def acl_move_error_repeated_bucket(dut):
+    bench = await start(dut, seed=14)
+    await break_chain(dut, bench, 141, at_repeated_bucket)
+
+
+@cocotb.test()
+async def acl_move_relocation_error(dut):
+    bench = await start(dut, seed=15)
+    rng = random.Random(151)
+    placement = bench.placement
+    chain_rule, positions, victims, _ = await fill_until_chain(bench, rng, lambda positions: len(positions) >= 3)
+    moves = len(positions) - 1
+    first_moved = victims[moves - 1]
+
+    # Break the rule table entry of the first rule to move while the free end's bank is held
+    seq = bench.submit(insert_command(chain_rule))
+    await chain_planned(dut)
+    bench.force_busy(1 + 2 * positions[moves][0] + positions[moves][1], 200)
+    await inject_double(bench, TABLE_RULE, first_moved)
+    completion, _ = await bench.wait(seq)
+
+    # Find every move done, the first victim's old slot emptied and the broken entry left alone
+    placement.broken_entries.add(first_moved)
+    expected = placement.insert_interrupted(chain_rule, moves)
+    assert completion.status == expected, f"status {completion.status}, expected ECC_ERROR"
+    await bench.settle()
+    bench.check_tables()
+    assert chain_rule.rule_id not in placement.locations, "the failed rule was placed"
+    bench.log(f"{moves}-move chain with rule {first_moved}'s entry broken left slot {positions[0]} empty")
+
+    # Delete the first victim, then find ECC_ERROR on the rule with the broken entry
+    await delete(bench, victims[0], "delete of the first victim")
+    await delete(bench, first_moved, "delete of the rule with a broken entry")
+    bench.log(f"rule {victims[0]} deleted from its one slot, rule {first_moved} kept for audit")
+
+
 @cocotb.test()
 async def acl_chain_bound(dut):
     bench = await start(dut, seed=5)
