@@ -832,7 +832,8 @@ Rule IDs come back on ``rule_release`` in filing order and leave the list from i
 The command's step and words are held by ``apl_acl_engine_sequencer``, which also drives the
 bucket, overflow and rule table ports for each step. The engine around it decodes the command,
 keeps the directory and connects the planner, the mover, the rule table update queue and the bank
-ports.
+ports. The planner's client is ``apl_acl_engine_probe``. It takes each bucket that the sequencer
+reads for the planner and hashes the bucket's rules into the other table.
 
 An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in

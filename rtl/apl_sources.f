@@ -76,6 +76,7 @@ acl/apl_acl_engine_lane.sv
 acl/apl_acl_engine_directory.sv
 acl/apl_acl_engine_ports.sv
 acl/apl_acl_engine_mover.sv
+acl/apl_acl_engine_probe.sv
 acl/apl_acl_engine_rules.sv
 acl/apl_acl_engine_sequencer.sv
 acl/apl_acl_engine.sv

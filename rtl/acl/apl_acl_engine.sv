@@ -105,12 +105,10 @@ module apl_acl_engine
   logic                    [     MaintTagWidth-1:0]                  slot_req_tag;
   logic                                                              slot_rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // Each step knows which answer it waits for, so the answered operation is not decoded.
+  // Each step knows which answer it waits for, so the answered operation is not decoded. Only
+  // probe reads are tagged, with the table they read in bit 0.
   apl_maint_op_e                                                     slot_rsp_op;
   apl_maint_op_e                                                     rule_rsp_op;
-  // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL
-  // Only probe reads are tagged, with the table they read.
   logic                    [     MaintTagWidth-1:0]                  slot_rsp_tag;
   // verilator lint_on UNUSEDSIGNAL
   apl_acl_bucket_word_t                                              slot_rsp_data;
@@ -136,12 +134,9 @@ module apl_acl_engine
   logic                                                              plan_read_table;
   logic                    [       BucketWidth-1:0]                  plan_read_bucket;
   logic                                                              probe_valid;
-  logic                                                              probe_table;
-  apl_ecc_e                                                          probe_ecc;
+  logic                                                              probe_error;
   logic                    [          AclSlots-1:0]                  probe_used;
   logic                    [          AclSlots-1:0][BucketWidth-1:0] probe_home;
-  logic                    [          AclSlots-1:0][BucketWidth-1:0] slot_home0;
-  logic                    [          AclSlots-1:0][BucketWidth-1:0] slot_home1;
   logic                                                              plan_done;
   logic                                                              plan_found;
   logic                                                              plan_error;
@@ -431,7 +426,7 @@ module apl_acl_engine
       .read_table    (plan_read_table),
       .read_bucket   (plan_read_bucket),
       .rsp_valid     (probe_valid),
-      .rsp_error     (probe_ecc == EccUncorrectable),
+      .rsp_error     (probe_error),
       .rsp_used      (probe_used),
       .rsp_other_home(probe_home),
       .done          (plan_done),
@@ -443,33 +438,20 @@ module apl_acl_engine
       .plan_slot     (plan_slot)
   );
 
-  // Register each probed bucket, then hash its rules into the other table
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      probe_valid <= 1'b0;
-    end else begin
-      probe_valid <= now.state == StatePlanWait && slot_rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_rsp_valid) begin
-      probe_table <= slot_rsp_tag[0];
-      probe_ecc   <= slot_rsp_ecc;
-    end
-  end
-
-  for (genvar slot = 0; slot < AclSlots; slot++) begin : gen_probe
-    apl_acl_hash u_slot_hash (
-        .value  (path.word[slot].value),
-        .pattern(path.group_pattern),
-        .home0  (slot_home0[slot]),
-        .home1  (slot_home1[slot])
-    );
-
-    assign probe_used[slot] = path.word[slot].valid;
-    assign probe_home[slot] = probe_table ? slot_home0[slot] : slot_home1[slot];
-  end
+  // Hash the rules of each probed bucket into the other table
+  apl_acl_engine_probe u_probe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsp_valid  (now.state == StatePlanWait && slot_rsp_valid),
+      .rsp_table  (slot_rsp_tag[0]),
+      .rsp_ecc    (slot_rsp_ecc),
+      .word       (path.word),
+      .pattern    (path.group_pattern),
+      .probe_valid(probe_valid),
+      .probe_error(probe_error),
+      .probe_used (probe_used),
+      .probe_home (probe_home)
+  );
 
   // Move the victims and stage the new rule
   assign move_start = now.state == StatePlanWait && plan_done && plan_found && !plan_error;
