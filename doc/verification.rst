@@ -126,7 +126,8 @@ Unit tests
        the slot that the last one left, and the last moved rule is then deleted from its one slot.
        After every command the bank contents and rule table locations must equal the placement
        reference, and a checker fails the test in any cycle in which a committed rule is in no
-       slot
+       slot. The bound checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule
+       still held in the slot it left
 
 Top-level tests
 ---------------
