@@ -1137,7 +1137,10 @@ lane, and writes and stages return an acknowledgement.
 
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup
 port in the cycle after the read, unregistered. Maintenance and scrub reads still pass through the
-read register, which is then loaded only for them. The ACL bucket tables use this option.
+read register, which is then loaded only for them. The scrubber of such a bank writes back from
+the read register and keeps no copy of its own, so a maintenance read that reaches the bank before
+the write-back drops it, and the word is corrected on the next sweep. The ACL bucket tables use
+this option.
 
 The commit stage holds one (address, data) word. ``staged`` stays high until the token's commit
 writes it, and ``commit_done`` pulses in the write cycle.

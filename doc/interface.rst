@@ -1427,6 +1427,9 @@ Requests that meet
    * - Scrub and an update write on one word
      - The update wins. The scrub write-back is dropped when the word was written after the scrub
        read
+   * - Scrub and a maintenance read of an ACL bucket table
+     - The scrub write-back is dropped when the read reaches the bank before it, and the word is
+       corrected on the next sweep
    * - Scrub and lookup
      - No effect. Scrubs use free cycles and write back only corrected data
    * - Audit read and updates of that table

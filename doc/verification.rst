@@ -63,7 +63,9 @@ Unit tests
      - FIFO and skid buffer under random valid and ready, popcount and priority encoder
    * - ``unit/bank/test_table_bank.py``
      - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
-       and its write-back rule, error injection and its races
+       and its write-back rule, error injection and its races, each in five bank shapes. One
+       shape is built with ``EARLY_SLOT``, where a maintenance read between a scrub read and its
+       write-back drops the write-back and the next sweep corrects the word
    * - ``unit/bank/test_inject_tree.py``
      - injection fan-out by table id, unowned targets skipped at once
    * - ``unit/front/test_front_*.py``

@@ -5,6 +5,8 @@ module apl_bank_scrubber
 #(
     parameter  int unsigned DEPTH         = 64,
     parameter  int unsigned DATA_W        = 64,
+    // Write back straight from the bank's read register instead of a copy of the word
+    parameter  bit          SHARED_WORD   = 1'b0,
     localparam int unsigned BankAddrWidth = width_of(DEPTH)
 ) (
     input  logic                          clk,
@@ -16,6 +18,7 @@ module apl_bank_scrubber
     input  logic                          result_valid,
     input  logic                          result_corrected,
     input  logic [            DATA_W-1:0] result_data,
+    input  logic                          result_lost,
     output logic                          init_done,
     output logic                          init_write,
     output logic                          scrub_read,
@@ -105,12 +108,18 @@ module apl_bank_scrubber
       cancelled <= 1'b0;
     end else if (write_valid && write_addr == sweep_addr) begin
       cancelled <= 1'b1;
+    end else if (SHARED_WORD && result_lost) begin
+      cancelled <= 1'b1;
     end
   end
 
-  // Hold the corrected word
-  always_ff @(posedge clk) begin
-    if (state == SweepRead && result_valid && result_corrected) writeback_data <= result_data;
+  // Hold the corrected word, or drop the write-back once another read reloads the bank's register
+  if (SHARED_WORD) begin : gen_shared_word
+    assign writeback_data = result_data;
+  end else begin : gen_own_word
+    always_ff @(posedge clk) begin
+      if (state == SweepRead && result_valid && result_corrected) writeback_data <= result_data;
+    end
   end
 
 endmodule

@@ -149,9 +149,12 @@ module apl_table_bank
   // Give free cycles to an injection ahead of the sweep
   assign sweep_free      = port_free && !inject_busy;
 
+  // Let the scrubber of an early-slot bank write back from the read register, which lookups never
+  // load there.
   apl_bank_scrubber #(
-      .DEPTH (DEPTH),
-      .DATA_W(DATA_W)
+      .DEPTH      (DEPTH),
+      .DATA_W     (DATA_W),
+      .SHARED_WORD(EARLY_SLOT)
   ) u_scrubber (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -162,6 +165,7 @@ module apl_table_bank
       .result_valid    (scrub_result),
       .result_corrected(scrub_corrected),
       .result_data     (read_data),
+      .result_lost     (maint_read_p1),
       .init_done       (init_done),
       .init_write      (init_write),
       .scrub_read      (scrub_read),

@@ -6,6 +6,7 @@ module apl_table_bank_harness
     parameter  int unsigned DEPTH         = 48,
     parameter  int unsigned DATA_W        = 66,
     parameter  int unsigned LANE_W        = 128,
+    parameter  bit          EARLY_SLOT    = 1'b0,
     localparam int unsigned BankAddrWidth = width_of(DEPTH)
 ) (
     input  logic                          clk,
@@ -110,10 +111,11 @@ module apl_table_bank_harness
   assign error_addr   = error.addr;
 
   apl_table_bank #(
-      .TABLE_ID(TableNode1),
-      .DEPTH   (DEPTH),
-      .DATA_W  (DATA_W),
-      .LANE_W  (LANE_W)
+      .TABLE_ID  (TableNode1),
+      .DEPTH     (DEPTH),
+      .DATA_W    (DATA_W),
+      .LANE_W    (LANE_W),
+      .EARLY_SLOT(EARLY_SLOT)
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),

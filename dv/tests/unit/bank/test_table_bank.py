@@ -21,6 +21,7 @@ CONFIGS = {
     "macro": {"DEPTH": 2048, "DATA_W": 74, "LANE_W": 128},
     "lanes": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128},
     "uneven": {"DEPTH": 16, "DATA_W": 201, "LANE_W": 64},
+    "early": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128, "EARLY_SLOT": 1},
 }
 
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
@@ -109,6 +110,8 @@ class BankBench:
         self.depth = config["DEPTH"]
         self.data_width = config["DATA_W"]
         self.lanes = lane_layout(config["DATA_W"], config["LANE_W"])
+        self.early_slot = bool(config.get("EARLY_SLOT", 0))
+        self.slot_latency = 1 if self.early_slot else BANK_READ_LATENCY
         self.lane_widths = secded.lane_widths(config["DATA_W"], config["LANE_W"])
         self.code_width = self.lanes[-1].stop
         self.random = random.Random(seed)
@@ -338,7 +341,7 @@ class BankBench:
         if read is not None:
             self.lookups += 1
             status = self.status(read)
-            self.expected_slot[cycle + BANK_READ_LATENCY] = (read, self.words.get(read, 0), status)
+            self.expected_slot[cycle + self.slot_latency] = (read, self.words.get(read, 0), status)
             self._expect_error(cycle + BANK_READ_LATENCY, SOURCE_LOOKUP, read, status)
         if commit:
             assert self.staged is not None, f"cycle {cycle}: test committed with nothing staged"
@@ -781,6 +784,35 @@ async def test_scrub(dut):
         await bench.maint_read(addr)
         kind = "commit" if use_commit else "maintenance write"
         bench.log.info("scrub: %s at %d after the scrub read kept its word", kind, addr)
+
+    # In an early-slot bank, drop the write-back after a maintenance read reloads the read register
+    if bench.early_slot:
+        addr = bench.near_sweep(8)
+        other = (addr + 1) % bench.depth
+        await bench.write(addr, bench.random_data())
+        clean = bench.backdoor.peek(addr, bench.code_width)
+        bench.flip(addr, [bench.random.randrange(bench.code_width)])
+        await bench.step()
+        corrupt = bench.backdoor.peek(addr, bench.code_width)
+        await bench.wait_scrub(addr, limit)
+        bench.request(MAINT_READ, other)
+        await bench.step()
+        await bench.step(read=other)
+        await bench.drain()
+        raw = bench.backdoor.peek(addr, bench.code_width)
+        assert raw == corrupt, f"scrubber wrote {raw:#x} at {addr} after its word was reloaded"
+
+        # Find the word corrected on the next sweep
+        cycle, double = await bench.wait_scrub(addr, limit)
+        assert not double
+        await bench.idle(4)
+        await bench.drain()
+        raw = bench.backdoor.peek(addr, bench.code_width)
+        assert raw == clean, f"scrubber left {raw:#x} at {addr}, expected {clean:#x}"
+        bench.faults.pop(addr)
+        await bench.lookup(addr)
+        bench.log.info("scrub: write-back at %d dropped after a maintenance read, next sweep corrected it "
+                       "(cycle %d)", addr, cycle)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
