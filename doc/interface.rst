@@ -1023,7 +1023,7 @@ the table holds.
        with action 2, policer or counter out of range
    * -
      - ECC_ERROR
-     - the rule table entry or a bucket it reads is uncorrectable
+     - the rule table entry, a bucket it reads or the entry of a rule it moves is uncorrectable
    * -
      - EXISTS
      - the rule ID is present
@@ -1427,6 +1427,9 @@ Requests that meet
    * - Scrub and an update write on one word
      - The update wins. The scrub write-back is dropped when the word was written after the scrub
        read
+   * - Scrub and a maintenance read of an ACL bucket table
+     - The scrub write-back is dropped when the read reaches the bank before it, and the word is
+       corrected on the next sweep
    * - Scrub and lookup
      - No effect. Scrubs use free cycles and write back only corrected data
    * - Audit read and updates of that table

@@ -63,7 +63,9 @@ Unit tests
      - FIFO and skid buffer under random valid and ready, popcount and priority encoder
    * - ``unit/bank/test_table_bank.py``
      - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
-       and its write-back rule, error injection and its races
+       and its write-back rule, error injection and its races, each in five bank shapes. One
+       shape is built with ``EARLY_SLOT``, where a maintenance read between a scrub read and its
+       write-back drops the write-back and the next sweep corrects the word
    * - ``unit/bank/test_inject_tree.py``
      - injection fan-out by table id, unowned targets skipped at once
    * - ``unit/front/test_front_*.py``
@@ -119,9 +121,15 @@ Unit tests
        chain with the new copy's bank held busy, chains that fail at their bound, overflow and
        TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
        bucket followed by reuse of its slot and the delete of the lost rule, patterns, range
-       tables, use counts back at zero, and the rule change rate. After every command the bank
-       contents and rule table locations must equal the placement reference, and a checker fails
-       the test in any cycle in which a committed rule is in no slot
+       tables, use counts back at zero, and the rule change rate. Inserts whose chain meets an
+       uncorrectable word are run with the error before any move, after one move, after two moves
+       (at the read that also gives the staged word), in a chain that passes one bucket twice, and
+       in a moved rule's rule table entry. The reference applies the moves written and empties
+       the slot that the last one left, and the last moved rule is then deleted from its one slot.
+       After every command the bank contents and rule table locations must equal the placement
+       reference, and a checker fails the test in any cycle in which a committed rule is in no
+       slot. The bound checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule
+       still held in the slot it left
 
 Top-level tests
 ---------------
