@@ -17,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/apl_lookup_if.sv" -match "*single_error*"
 lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'staged'*"
 lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'commit_done'*"
 lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'rsp_*"
+
+// The ECMP manager returns every pool block through deferred free and never frees on its
+// allocator port
+lint_off -rule UNUSEDSIGNAL -file "*/apl_alloc_if.sv" -match "*: 'free_ready'*"

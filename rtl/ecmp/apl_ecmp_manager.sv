@@ -17,7 +17,8 @@ module apl_ecmp_manager
     apl_maint_if.engine next_hop_maint,
 
     // Bucket pool allocator
-    apl_alloc_if.client alloc
+          apl_alloc_if.client alloc,
+    input logic               frees_pending
 );
 
   // A lookup reads the pool exactly this many cycles after the descriptor, since the pipeline
@@ -41,7 +42,7 @@ module apl_ecmp_manager
     StateCommit,
     StateCommitWait,
     StateSettle,
-    StateRelease,
+    StateReturn,
     StateAuditRead,
     StateAuditWait
   } state_e;
@@ -419,7 +420,7 @@ module apl_ecmp_manager
         if (now.answered == map_words) begin
           next.port = PortGroup;
           next.table_id = TableGroup;
-          next.unlinks = !is_create && !now.reserve_used;
+          next.unlinks = !is_create && (!now.reserve_used || now.rewrite);
           next.last = !now.reserve_used || now.rewrite;
           next.state = StateStage;
           path_next.stage_addr = table_address(32'(target_field));
@@ -447,7 +448,11 @@ module apl_ecmp_manager
 
       StateCommitWait: begin
         next.settle = SettleWidth'(SettleCycles);
-        if (commit_done) next.state = now.reserve_used ? StateSettle : StateIdle;
+        if (commit_done) begin
+          if (now.rewrite) next.state = StateReturn;
+          else if (now.reserve_used) next.state = StateSettle;
+          else next.state = StateIdle;
+        end
       end
 
       // Give back the reserve by moving the group into its old block again
@@ -458,13 +463,14 @@ module apl_ecmp_manager
           next.answered = '0;
           next.port = PortBucket;
           next.rewrite = 1'b1;
-          next.state = now.rewrite ? StateRelease : StateBuild;
+          next.state = StateBuild;
           path_next.write_base = path.old_base;
         end
       end
 
-      StateRelease: begin
-        if (alloc.free_valid && alloc.free_ready) next.state = StateIdle;
+      // Wait for the reserve block to come back through deferred free
+      StateReturn: begin
+        if (!frees_pending) next.state = StateIdle;
       end
 
       StateAuditRead: begin
@@ -624,7 +630,7 @@ module apl_ecmp_manager
   assign commit.free_valid = now.state == StateFree;
   assign commit.free = '{
           allocator: AllocatorIdWidth'(BucketAllocator),
-          addr: BlockAddrWidth'(path.old_base),
+          addr: BlockAddrWidth'(now.rewrite ? path.new_base : path.old_base),
           size_class: size_class
       };
 
@@ -646,8 +652,10 @@ module apl_ecmp_manager
   assign alloc.alloc_valid = now.state == StateAllocate;
   assign alloc.alloc_size = size_class;
   assign alloc.alloc_reserve = is_remove;
-  assign alloc.free_valid = now.state == StateRelease;
-  assign alloc.free_addr = path.new_base;
-  assign alloc.free_size = size_class;
+
+  // Every block goes back through deferred free, never straight to the allocator
+  assign alloc.free_valid = 1'b0;
+  assign alloc.free_addr = '0;
+  assign alloc.free_size = '0;
 
 endmodule

@@ -234,6 +234,7 @@ module apl_top
   logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
   logic [RuleAllocator-1:0] alloc_lost;
   logic [ResultAllocator:0] route_frees_pending;
+  logic pool_frees_pending;
   logic ecc_inject_valid;
   logic [1:0] ecc_inject_bits;
   logic [4:0] ecc_inject_lane;
@@ -527,6 +528,7 @@ module apl_top
       .epoch_can_advance  (epoch_can_advance),
       .frees_pending      (frees_pending),
       .route_frees_pending(route_frees_pending),
+      .pool_frees_pending (pool_frees_pending),
       .deferred_level     (deferred_level),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),
@@ -563,7 +565,8 @@ module apl_top
       .group_maint   (group_maint),
       .bucket_maint  (bucket_maint),
       .next_hop_maint(next_hop_maint),
-      .alloc         (bucket_alloc)
+      .alloc         (bucket_alloc),
+      .frees_pending (pool_frees_pending)
   );
 
   // ACL update engine

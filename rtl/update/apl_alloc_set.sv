@@ -25,6 +25,7 @@ module apl_alloc_set
     output logic                                          epoch_can_advance,
     output logic                                          frees_pending,
     output logic                 [     ResultAllocator:0] route_frees_pending,
+    output logic                                          pool_frees_pending,
     output logic                 [DeferredCountWidth-1:0] deferred_level,
 
     // Released rule IDs
@@ -78,9 +79,11 @@ module apl_alloc_set
       .deferred_level   (deferred_level)
   );
 
-  // Report route frees not yet back in their allocators
+  // Report frees not yet back in their allocators
   assign route_frees_pending = allocator_pending[ResultAllocator:0] |
       release_busy[ResultAllocator:0];
+
+  assign pool_frees_pending = allocator_pending[BucketAllocator] || release_busy[BucketAllocator];
 
   // Pass released rule IDs to the ACL engine
   assign rule_release_valid = release_valid[RuleAllocator];

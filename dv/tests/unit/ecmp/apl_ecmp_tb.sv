@@ -69,7 +69,8 @@ module apl_ecmp_tb
     output logic release_valid,
     input logic release_ready,
     output logic [PoolPtrWidth-1:0] release_addr,
-    output logic [SizeClassWidth-1:0] release_size
+    output logic [SizeClassWidth-1:0] release_size,
+    input logic frees_pending
 );
 
   apl_command_if command ();
@@ -100,7 +101,8 @@ module apl_ecmp_tb
       .group_maint   (group_maint),
       .bucket_maint  (bucket_maint),
       .next_hop_maint(next_hop_maint),
-      .alloc         (alloc)
+      .alloc         (alloc),
+      .frees_pending (frees_pending)
   );
 
   // Commands

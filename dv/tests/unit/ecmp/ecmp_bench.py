@@ -352,6 +352,10 @@ class PoolAllocator:
             self.give(address, size)
         dut.release_ready.value = int(release_ready)
 
+        # Show frees as pending from filing until they are back in the allocator
+        filed = bench.frees or any(token[4] for token in bench.tokens)
+        dut.frees_pending.value = int(bool(self.pending or filed))
+
     def idle(self):
         dut = self.bench.dut
         dut.alloc_ready.value = 0
@@ -360,6 +364,7 @@ class PoolAllocator:
         dut.grant_addr.value = 0
         dut.grant_reserve.value = 0
         dut.release_ready.value = 0
+        dut.frees_pending.value = 0
 
 
 class Owners:

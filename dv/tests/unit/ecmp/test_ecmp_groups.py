@@ -235,6 +235,21 @@ async def test_group_uneven(dut):
     bench.report()
 
 
+def check_reserve_return(bench, pending, commits, grant):
+    """A remove that took the reserve commits twice and sends the reserve block through
+    deferred free with the second commit, then waits for it"""
+    _, address, size, _ = grant
+    bench.log.info(f"reserve block {address:#x} class {size}, frees {pending.frees}")
+    assert [(commit[2], commit[3]) for commit in commits] == [(0, 0), (1, 1)], (
+        f"commits (unlinks, last) {[(commit[2], commit[3]) for commit in commits]}"
+    )
+    assert pending.frees == [(address, size)], f"frees {pending.frees}"
+    assert not pending.releases, f"blocks freed straight to the allocator: {pending.releases}"
+    assert all(entry[1] != address for entry in bench.allocator.pending), (
+        "command ended before the reserve block was back"
+    )
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_group_pool_full(dut):
     """TABLE_FULL from the pool, waits for pending frees, and removes that take the reserve"""
@@ -265,8 +280,8 @@ async def test_group_pool_full(dut):
             f"{pending.done - pending.accepted} cycles"
         )
         if used:
-            assert len(commits) == 2 and [commit[3] for commit in commits] == [0, 1]
-            assert pending.releases, "reserve block not given back"
+            check_reserve_return(bench, pending, commits, used[0])
+            assert sorted(bench.allocator.free[5]) == sorted(before), "reserve not back at the end"
         await bench.drain()
         assert sorted(bench.allocator.free[5]) == sorted(before), "reserve not restored"
 
@@ -290,7 +305,9 @@ async def test_group_pool_full(dut):
             group = bench.model.tables().groups[index]
             pending = await run_checked(bench, remove(index, group.members()[-1]))
             assert [grant[3] for grant in pending.grants] == [True], "reserve not taken"
-            assert len(pending.releases) == 1, "reserve not given back"
+            commits = [commit for commit in pending.commits if commit[1] != 63]
+            check_reserve_return(bench, pending, commits, pending.grants[0])
+            assert len(bench.allocator.free[5]) == 1, "reserve not back at the end"
             await bench.drain()
             assert len(bench.allocator.free[5]) == 1, "reserve not restored"
         await delete_all(bench)
