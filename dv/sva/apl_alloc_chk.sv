@@ -42,10 +42,9 @@ module apl_alloc_chk
   // Clean latencies, in cycles after the handshake
   localparam int unsigned GrantLatency = 5;
   localparam int unsigned RefuseLatency = 2;
-  localparam int unsigned FreeBusyCycles = 3;
-  // Longest operation without errors (an allocation that splits), and the wait behind the other
-  // three requesters
-  localparam int unsigned LongestOperation = 8;
+  // Longest operation without errors (an allocation that splits from the largest order to the
+  // smallest, one bitmap word per cycle), and the wait behind the other three requesters
+  localparam int unsigned LongestOperation = 2 * MAX_ORDER + 7;
   localparam int unsigned AcceptBound = 3 * LongestOperation;
   localparam int unsigned MaxClass = MIN_CLASS + MAX_ORDER;
   localparam int unsigned WaitWidth = 8;
@@ -64,6 +63,7 @@ module apl_alloc_chk
   logic [WaitWidth-1:0] free_wait;
   logic [WaitWidth-1:0] release_wait;
   logic lost_event;
+  logic [WaitWidth-1:0] busy_left;
 
   assign alloc_accept = alloc_valid && alloc_ready;
   assign free_accept = free_valid && free_ready;
@@ -152,9 +152,20 @@ module apl_alloc_chk
   assert property (release_wait <= WaitWidth'(AcceptBound + 2 * (MAX_ORDER + 1)))
   else $error("release waits %0d cycles", release_wait);
 
-  // Finish a released free in a fixed number of cycles
-  assert property (release_accept |=> release_busy [* FreeBusyCycles] ##1 !release_busy)
-  else $error("released free not written in %0d cycles", FreeBusyCycles);
+  // Finish a released free in a fixed number of cycles, a read and a write per order from its own
+  // up and one decode cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_left <= '0;
+    end else if (release_accept) begin
+      busy_left <= WaitWidth'(2 * (int'(MaxClass) - int'(release_size) + 1) + 1);
+    end else if (busy_left != '0) begin
+      busy_left <= busy_left - 1'b1;
+    end
+  end
+
+  assert property (release_busy == (busy_left != '0))
+  else $error("released free busy for the wrong number of cycles");
 
   // Finish an injection only while one is asked for
   assert property (inject_done |-> inject_valid)

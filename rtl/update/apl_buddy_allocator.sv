@@ -49,13 +49,14 @@ module apl_buddy_allocator
     RequestInject
   } request_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StateInit,
     StateIdle,
     StateChoose,
     StateFindRead,
     StateFindDecode,
     StatePick,
+    StateSplitTake,
     StateSplitRead,
     StateSplitDecode,
     StateSplitWrite,
@@ -123,22 +124,44 @@ module apl_buddy_allocator
   order_t                          report_first;
   logic                            report_last;
 
-  logic       [        Orders-1:0] sweep_done;
-  logic       [        Orders-1:0] any_free;
-  logic       [        Orders-1:0] read_enable;
-  logic       [        Orders-1:0] read_first;
+  order_t                          step;
+  logic                            step_last;
+  logic       [WordIndexWidth-1:0] step_word;
+  logic                            sweep_done;
+  logic       [    OrderSlots-1:0] any_free;
+  logic       [WordIndexWidth-1:0] first_word        [OrderSlots];
+  logic                            word_read;
+  logic                            word_write;
+  order_t                          word_order;
+  logic       [WordIndexWidth-1:0] word_address;
+  logic                            bitmap_valid;
+  order_t                          bitmap_order;
+  logic       [WordIndexWidth-1:0] bitmap_index;
+  logic       [      WordBits-1:0] bitmap_free;
+  logic                            bitmap_single;
+  logic                            bitmap_double;
   logic       [      WordBits-1:0] read_free         [OrderSlots];
   logic       [WordIndexWidth-1:0] word_index        [OrderSlots];
   logic       [    OrderSlots-1:0] read_single;
   logic       [    OrderSlots-1:0] read_double;
-  logic       [     CodeWidth-1:0] stored_code       [OrderSlots];
+  logic       [     CodeWidth-1:0] stored_code;
   logic       [     CodeWidth-1:0] inject_code;
-  logic       [        Orders-1:0] write_enable;
-  logic       [      WordBits-1:0] write_free        [    Orders];
-  logic       [        Orders-1:0] write_raw;
+  logic       [      WordBits-1:0] write_free;
+  logic       [      WordBits-1:0] selected_free;
+  logic       [      WordBits-1:0] change_mask;
+  logic       [      BitWidth-1:0] change_bit;
+  logic                            change;
+  logic                            change_set;
+  logic                            write_clear;
+  logic       [      BitWidth-1:0] buddy_bit;
+  logic       [    OrderSlots-1:0] buddy_free;
+  logic                            write_raw;
   logic       [     CodeWidth-1:0] raw_code;
-  logic       [        Orders-1:0] count_up;
-  logic       [        Orders-1:0] count_down;
+  // verilator lint_off UNUSEDSIGNAL
+  // The orders past the largest have no count.
+  logic       [    OrderSlots-1:0] count_up;
+  logic       [    OrderSlots-1:0] count_down;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [FreeCountWidth-1:0] count_q           [    Orders];
 
   // Check parameters
@@ -270,7 +293,7 @@ module apl_buddy_allocator
   end
 
   // Pick the lowest free block of the word found
-  assign pick_free = read_free[find_order];
+  assign pick_free = selected_free;
 
   apl_prio_enc #(
       .WIDTH(WordBits)
@@ -288,10 +311,8 @@ module apl_buddy_allocator
   always_comb begin
     chain_stop = '0;
     for (int order = 0; order < Orders; order++) begin
-      logic [BitWidth-1:0] buddy_bit;
-      buddy_bit = BitWidth'(unit_q >> order) ^ BitWidth'(1);
       chain_stop[order] = order_t'(order) >= op_order
-          && (read_double[order] || order == MAX_ORDER || !read_free[order][buddy_bit]);
+          && (read_double[order] || order == MAX_ORDER || !buddy_free[order]);
     end
   end
 
@@ -305,128 +326,169 @@ module apl_buddy_allocator
 
   assign chain_retire = !chain_found || read_double[chain_end];
 
-  // Drive the bitmap ports and counts for the current step
-  // Keep the stored word of the injected class only, as the other classes are never injected
+  // Walk the orders of a split or a free one word per cycle
   always_ff @(posedge clk) begin
-    if (state == StateInjectDecode) inject_code <= stored_code[op_order];
+    if (!rst_n) begin
+      step <= '0;
+    end else if (accept) begin
+      unique case (chosen)
+        RequestFree: step <= alloc.free_size - order_t'(MIN_CLASS);
+        RequestRelease: step <= release_size - order_t'(MIN_CLASS);
+        RequestAlloc, RequestInject: step <= inject_order;
+      endcase
+    end else if (state == StatePick || state == StateSplitDecode || state == StateFreeDecode) begin
+      step <= op_order;
+    end else if (state == StateSplitRead || state == StateSplitWrite || state == StateFreeRead
+                 || state == StateFreeWrite) begin
+      step <= step + order_t'(1);
+    end
+  end
+
+  always_comb begin
+    if (state == StateFreeRead || state == StateFreeWrite) begin
+      step_last = step == order_t'(MAX_ORDER);
+    end else begin
+      step_last = step + order_t'(1) == find_order;
+    end
+  end
+
+  assign step_word = WordIndexWidth'(unit_q >> (32'(step) + BitWidth));
+
+  assign buddy_bit = BitWidth'(unit_q >> bitmap_order) ^ BitWidth'(1);
+
+  // Keep the stored word for an injection
+  always_ff @(posedge clk) begin
+    if (state == StateInjectDecode) inject_code <= stored_code;
   end
 
   assign raw_code = inject_code ^ (inject_two ? CodeWidth'(3) : CodeWidth'(1));
 
+  // Drive the bitmap port and the counts for the current step
+  // Every write changes at most one bit of the word read last for its order, so one decoder
+  // serves the take, the split and both ends of a merge.
   always_comb begin
-    read_enable = '0;
-    read_first = '0;
-    write_enable = '0;
-    write_raw = '0;
+    logic [BitWidth-1:0] own_bit;
+
+    word_read = 1'b0;
+    word_write = 1'b0;
+    word_order = step;
+    word_address = step_word;
+    write_clear = 1'b0;
+    change = 1'b0;
+    change_set = 1'b0;
+    write_raw = 1'b0;
     count_up = '0;
     count_down = '0;
     report_set = '0;
     report_set_double = '0;
+    own_bit = BitWidth'(unit_q >> step);
+    change_bit = own_bit;
 
-    for (int order = 0; order < Orders; order++) begin
-      logic [BitWidth-1:0] own_bit;
-      logic in_request;
-      logic in_split;
-
-      own_bit = BitWidth'(unit_q >> order);
-      in_request = order_t'(order) >= op_order;
-      in_split = in_request && order_t'(order) < find_order;
-      write_free[order] = read_free[order];
-
-      case (state)
-        StateFindRead: begin
-          read_enable[order] = order_t'(order) == find_order;
-          read_first[order]  = 1'b1;
+    case (state)
+      StateFindRead: begin
+        word_read = 1'b1;
+        word_order = find_order;
+        word_address = first_word[find_order];
+      end
+      StatePick: begin
+        word_write = pick_lose;
+        word_order = find_order;
+        word_address = word_index[find_order];
+        write_clear = 1'b1;
+        report_set[find_order] = pick_lose || read_single[find_order];
+        report_set_double[find_order] = pick_lose;
+      end
+      StateSplitTake: begin
+        word_write = 1'b1;
+        word_order = find_order;
+        word_address = word_index[find_order];
+        change = 1'b1;
+        change_bit = BitWidth'(unit_q >> find_order);
+        count_down[find_order] = 1'b1;
+      end
+      StateSplitRead, StateFreeRead: word_read = 1'b1;
+      StateSplitWrite: begin
+        word_write = 1'b1;
+        write_clear = read_double[step];
+        change = 1'b1;
+        change_set = 1'b1;
+        change_bit = own_bit | BitWidth'(1);
+        count_up[step] = !read_double[step];
+        report_set[step] = read_single[step] || read_double[step];
+        report_set_double[step] = read_double[step];
+      end
+      StateFreeWrite: begin
+        word_write  = 1'b1;
+        write_clear = read_double[step];
+        if (!chain_retire && step < chain_end) begin
+          change = 1'b1;
+          change_bit = own_bit ^ BitWidth'(1);
+          count_down[step] = !read_double[step];
+        end else if (!chain_retire && step == chain_end) begin
+          change = 1'b1;
+          change_set = 1'b1;
+          count_up[step] = !read_double[step];
         end
-        StatePick: begin
-          if (order_t'(order) == find_order) begin
-            write_enable[order] = pick_lose;
-            write_free[order] = '0;
-            report_set[order] = pick_lose || read_single[order];
-            report_set_double[order] = pick_lose;
-          end
-        end
-        StateSplitRead: begin
-          if (order_t'(order) == find_order) begin
-            write_enable[order] = 1'b1;
-            write_free[order][own_bit] = 1'b0;
-            count_down[order] = 1'b1;
-          end
-          read_enable[order] = in_split;
-        end
-        StateSplitWrite: begin
-          if (in_split) begin
-            write_enable[order] = 1'b1;
-            if (read_double[order]) write_free[order] = '0;
-            else write_free[order][own_bit|BitWidth'(1)] = 1'b1;
-            count_up[order] = !read_double[order];
-            report_set[order] = read_single[order] || read_double[order];
-            report_set_double[order] = read_double[order];
-          end
-        end
-        StateFreeRead: read_enable[order] = in_request;
-        StateFreeWrite: begin
-          if (in_request) begin
-            write_enable[order] = 1'b1;
-            if (read_double[order]) begin
-              write_free[order] = '0;
-            end else if (!chain_retire && order_t'(order) < chain_end) begin
-              write_free[order][own_bit^BitWidth'(1)] = 1'b0;
-              count_down[order] = 1'b1;
-            end else if (!chain_retire && order_t'(order) == chain_end) begin
-              write_free[order][own_bit] = 1'b1;
-              count_up[order] = 1'b1;
-            end
-            report_set[order] = read_single[order] || read_double[order];
-            report_set_double[order] = read_double[order];
-          end
-        end
-        StateInjectRead: read_enable[order] = order_t'(order) == op_order;
-        StateInjectWrite: begin
-          write_enable[order] = order_t'(order) == op_order;
-          write_raw[order] = 1'b1;
-        end
-        default: ;
-      endcase
-    end
+        report_set[step] = read_single[step] || read_double[step];
+        report_set_double[step] = read_double[step];
+      end
+      StateInjectRead: word_read = 1'b1;
+      StateInjectWrite: begin
+        word_write = 1'b1;
+        write_raw  = 1'b1;
+      end
+      default: ;
+    endcase
   end
 
-  // Place one bitmap per size class
+  assign selected_free = read_free[word_order];
+  assign change_mask   = change ? WordBits'(1) << change_bit : '0;
+
+  always_comb begin
+    if (write_clear) write_free = '0;
+    else if (change_set) write_free = selected_free | change_mask;
+    else write_free = selected_free & ~change_mask;
+  end
+
+  // Hold every order's free bitmap in one RAM
+  apl_buddy_bitmap #(
+      .UNITS (UNITS),
+      .ORDERS(Orders)
+  ) u_bitmap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep_done (sweep_done),
+      .any_free   (any_free),
+      .first_word (first_word),
+      .read       (word_read),
+      .write      (word_write),
+      .order      (word_order),
+      .word       (word_address),
+      .write_free (write_free),
+      .write_raw  (write_raw),
+      .raw_code   (raw_code),
+      .read_valid (bitmap_valid),
+      .read_order (bitmap_order),
+      .read_index (bitmap_index),
+      .read_free  (bitmap_free),
+      .read_single(bitmap_single),
+      .read_double(bitmap_double),
+      .stored_code(stored_code)
+  );
+
   for (genvar order = 0; order < Orders; order++) begin : gen_class
-    localparam int unsigned Words = order_words(order);
-    localparam int unsigned WordWidth = width_of(Words);
+    // Keep the last word read of each order, and the bit of the buddy of a free
+    always_ff @(posedge clk) begin
+      if (bitmap_valid && bitmap_order == order_t'(order)) begin
+        buddy_free[order]  <= bitmap_free[buddy_bit];
+        read_free[order]   <= bitmap_free;
+        word_index[order]  <= bitmap_index;
+        read_single[order] <= bitmap_single;
+        read_double[order] <= bitmap_double;
+      end
+    end
 
-    logic [WordWidth-1:0] first_word;
-    logic [WordWidth-1:0] read_word;
-    logic [WordWidth-1:0] read_index;
-
-    assign read_word = read_first[order] ? first_word : WordWidth'(unit_q >> (order + BitWidth));
-
-    apl_buddy_bitmap #(
-        .BLOCKS   (order_blocks(order)),
-        .INIT_FREE(order == MAX_ORDER)
-    ) u_bitmap (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .sweep_done (sweep_done[order]),
-        .any_free   (any_free[order]),
-        .first_word (first_word),
-        .read       (read_enable[order]),
-        .read_word  (read_word),
-        .read_free  (read_free[order]),
-        .read_index (read_index),
-        .read_single(read_single[order]),
-        .read_double(read_double[order]),
-        .stored_code(stored_code[order]),
-        .write      (write_enable[order]),
-        .write_free (write_free[order]),
-        .write_raw  (write_raw[order]),
-        .raw_code   (raw_code)
-    );
-
-    assign word_index[order] = WordIndexWidth'(read_index);
-
-    // Count free blocks of the class
+    // Count free blocks of the order
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         count_q[order] <= (order == MAX_ORDER) ? FreeCountWidth'(order_blocks(order)) : '0;
@@ -438,13 +500,13 @@ module apl_buddy_allocator
     end
   end
 
-  // Tie off the classes past the largest
+  // Tie off the orders past the largest
   for (genvar order = Orders; order < OrderSlots; order++) begin : gen_absent
+    assign buddy_free[order]  = 1'b0;
     assign read_free[order]   = '0;
     assign word_index[order]  = '0;
     assign read_single[order] = 1'b0;
     assign read_double[order] = 1'b0;
-    assign stored_code[order] = '0;
   end
 
   // Report counts by size class
@@ -459,7 +521,7 @@ module apl_buddy_allocator
   always_comb begin
     state_next = state;
     unique case (state)
-      StateInit: if (&sweep_done) state_next = StateIdle;
+      StateInit: if (sweep_done) state_next = StateIdle;
       StateIdle: begin
         if (accept) begin
           unique case (chosen)
@@ -472,17 +534,18 @@ module apl_buddy_allocator
       StateChoose: state_next = usable_found ? StateFindRead : StateIdle;
       StateFindRead: state_next = StateFindDecode;
       StateFindDecode: state_next = StatePick;
-      StatePick: state_next = pick_lose ? StateReport : StateSplitRead;
-      StateSplitRead: begin
-        if (find_order != op_order) state_next = StateSplitDecode;
+      StatePick: state_next = pick_lose ? StateReport : StateSplitTake;
+      StateSplitTake: begin
+        if (find_order != op_order) state_next = StateSplitRead;
         else if (report_mask != '0) state_next = StateReport;
         else state_next = StateIdle;
       end
+      StateSplitRead: if (step_last) state_next = StateSplitDecode;
       StateSplitDecode: state_next = StateSplitWrite;
-      StateFreeRead: state_next = StateFreeDecode;
+      StateFreeRead: if (step_last) state_next = StateFreeDecode;
       StateFreeDecode: state_next = StateFreeWrite;
       StateSplitWrite, StateFreeWrite: begin
-        state_next = (report_mask | report_set) != '0 ? StateReport : StateIdle;
+        if (step_last) state_next = (report_mask | report_set) != '0 ? StateReport : StateIdle;
       end
       StateInjectRead: state_next = StateInjectDecode;
       StateInjectDecode: state_next = StateInjectWrite;

@@ -198,7 +198,10 @@ async def reset_counts(dut):
     """Init length and the free counts after reset, allocator by allocator"""
     bench = start(dut)
     init = await bench.reset()
-    longest = max(units for units, _, _ in bench.shapes) // 64
+    longest = max(
+        sum(-(-(units >> order) // 64) for order in range(largest - smallest + 1))
+        for units, smallest, largest in bench.shapes
+    )
     assert init == longest, f"init_done after {init} cycles, expected {longest}"
     for client in range(CLIENTS):
         assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"

@@ -22,12 +22,20 @@ CONFIGS = {
     "pool_default": dict(UNITS=16416, MIN_CLASS=3, MAX_ORDER=2, ADDR_W=18),
 }
 
-# Latencies the allocator is built for, in cycles after the handshake
+# Latencies the allocator is built for, in cycles after the handshake. A free reads and then
+# writes one bitmap word per order from its own order up, and a split does the same for the
+# orders below the block it found.
 GRANT_LATENCY = 5
 REFUSE_LATENCY = 2
-FREE_CYCLES = 4
-ALLOC_CYCLES = 8
 ALLOC_CYCLES_WHOLE = 6
+
+
+def free_cycles(bench, size_class):
+    return 2 * (bench.max_class - size_class + 1) + 2
+
+
+def alloc_cycles(bench, size_class):
+    return ALLOC_CYCLES_WHOLE + 1 + 2 * (bench.max_class - size_class)
 
 SOURCE_ALLOCATOR = 3
 COUNT_BITS = 20
@@ -301,7 +309,10 @@ class Bench:
             await self.step()
         await self.step()
 
-    async def settle(self, cycles=12):
+    async def settle(self, cycles=None):
+        # Long enough for a free of the smallest class and its error reports
+        if cycles is None:
+            cycles = 4 * (self.max_order + 1) + 12
         for _ in range(cycles):
             await self.step()
         assert self.expect_grant is None and not self.expect_events, "allocator still busy"
@@ -384,9 +395,9 @@ def start(dut):
 
 
 def expected_init(bench):
-    """The sweep writes word k of every bitmap at the edge that starts cycle k, and init_done
-    rises with the cycle after the last word of the smallest class"""
-    return bench.model.words(0)
+    """The sweep writes word k of the bitmap RAM at the edge that starts cycle k, and init_done
+    rises with the cycle after the last word of the largest class"""
+    return sum(bench.model.words(order) for order in range(bench.max_order + 1))
 
 
 @cocotb.test()
@@ -465,7 +476,7 @@ async def split_merge_latency(dut):
             await bench.step()
     await bench.settle()
     spacing = bench.latency["accept spacing"]
-    assert set(spacing) == {FREE_CYCLES}, f"free spacing {dict(spacing)}"
+    assert set(spacing) == {free_cycles(bench, bench.min_class)}, f"free spacing {dict(spacing)}"
     assert model.class_counts() == model.reset_counts()
 
     # Occupancy of an allocation, up to the handshake of a free queued behind it
@@ -473,7 +484,7 @@ async def split_merge_latency(dut):
     second = (await bench.alloc(bench.max_class))[1]
     await bench.settle()
     for size_class, victim, expected in (
-        (bench.min_class, first, ALLOC_CYCLES),
+        (bench.min_class, first, alloc_cycles(bench, bench.min_class)),
         (bench.max_class, second, ALLOC_CYCLES_WHOLE),
     ):
         bench.offers["alloc"] = (size_class, 0)
@@ -493,7 +504,8 @@ async def split_merge_latency(dut):
 
     grant = bench.latency["grant"]
     assert set(grant) == {GRANT_LATENCY}, f"grant latencies {dict(grant)}"
-    assert set(bench.latency["release busy"]) == {FREE_CYCLES - 1}
+    busy = {free_cycles(bench, size_class) - 1 for size_class in range(bench.min_class, bench.max_class + 1)}
+    assert set(bench.latency["release busy"]) <= busy, f"release busy {dict(bench.latency['release busy'])}"
     bench.report_latency()
 
 
@@ -579,7 +591,7 @@ async def random_traffic(dut):
     assert set(grant) == {GRANT_LATENCY}, f"grant latencies {dict(grant)}"
     spacing = bench.latency["accept spacing"]
     bench.log.info(f"{bench.name}: free counts back at reset values {bench.model.reset_counts()}")
-    assert min(spacing) >= min(REFUSE_LATENCY, FREE_CYCLES)
+    assert min(spacing) >= min(REFUSE_LATENCY, free_cycles(bench, bench.max_class))
 
 
 @cocotb.test()
