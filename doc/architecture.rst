@@ -897,6 +897,13 @@ index. A group's buckets are one block of 8 pool words (64 buckets) or 32 pool w
 buckets). A member change writes a whole new bucket array and commits it with one descriptor
 write, and the old array goes to deferred free. The reassignment rule is in :doc:`interface`.
 
+A member remove that took the pool reserve restores it as described under Reserve. Its first
+commit files nothing and does not advance the epoch. The manager then waits ``BucketReadCycle -
+GroupReadCycle`` (2) cycles after the commit is written, because a lookup reads the pool exactly
+that long after the descriptor, and writes the new buckets into the old block. The second commit
+points the group at the old block again and files the reserve block. The manager takes its next
+command only once no free of the pool allocator is left in deferred free or on its way back.
+
 An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 36. A
 next-hop index at or above the next-hop depth, or an entry that is not valid, makes the next hop
 invalid.
@@ -1013,10 +1020,20 @@ engine uses the node and result allocators, and only the ECMP manager uses the p
 The size class is log2 of the block size in table words. A request takes the lowest-addressed free
 block of the smallest class that fits, splits it, and leaves the upper halves free. A free merges
 the block with its buddy while the buddy is free. Each class has a free bitmap with one bit per
-aligned block, held in 64-bit words with SECDED in a RAM, and summary levels in flops with one bit
-per word below that has a free block. Priority encoders over the summaries find a free block in a
-fixed number of steps, so allocation and free take a bounded number of cycles and no loop searches
-a RAM. Init sets every allocator to all blocks free in the same sweep as the tables.
+aligned block, held in 64-bit words with SECDED. The bitmaps of all classes of one allocator share
+one single-port RAM, smallest class first, and a class keeps a summary in flops with one bit per
+word that has a free block. The RAM is at least 64 words deep, the depth of the smallest macro,
+because the bitmaps of a 1,024-node bank (31 words) would otherwise be built from flops. A priority
+encoder over the summary finds the word to read, so no loop searches a RAM.
+
+The RAM takes one word access per cycle. An allocation reads the word that the summary points at
+and is granted 5 cycles after its request, whatever it splits. It then writes that word, and for a
+split reads and then writes one word for each class below the block it found. A free reads one
+word for each class from its own class up to the largest, and then writes them back with the merge
+applied, so a free of class k in an allocator whose largest class is m keeps the allocator busy for
+2 (m - k + 1) + 2 cycles. Each allocator serves one request at a time, and a refused allocation is
+answered 2 cycles after its request. After reset each allocator writes every word of its RAM, one
+per cycle, and then accepts requests with every block free.
 
 A grant is Ok, Pending (no block fits but frees for this allocator are waiting in deferred free,
 so the client waits and asks again) or Full. An engine allocates everything a command needs before

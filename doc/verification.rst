@@ -84,7 +84,9 @@ Unit tests
        interrupts, error log, an access in the first cycle after reset
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
-       words, epoch unit release rule with an empty epoch, full deferred-free queue
+       words, epoch unit release rule with an empty epoch, full deferred-free queue, an allocation
+       that meets the release of the only block that can serve it at every offset (Pending or Ok,
+       never Full)
    * - ``unit/acl/test_acl_lookup.py``
      - the ACL lookup path against a linear priority scan of the rules, every group and both
        tables, overflow entries, priority ties, rule-table actions, token commits under traffic at
@@ -107,7 +109,8 @@ Unit tests
        reset in mid-traffic and a request in the first cycle after init
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
-       reserve, audits, reset
+       reserve (the reserve block filed with the second commit and back before the next command),
+       audits, reset
    * - ``unit/cuckoo/test_cuckoo_plan.py``
      - the shared cuckoo planner against a Python model of the placement procedure with random
        read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim
