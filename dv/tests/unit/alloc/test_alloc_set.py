@@ -283,6 +283,60 @@ async def pending_while_held(dut):
 
 
 @cocotb.test()
+async def grant_during_release(dut):
+    """An allocation that meets the release of the only block that can serve it, at every offset
+    from before the release leaves the queue to after it is back, is Pending or Ok, never Full"""
+    bench = start(dut)
+    await bench.reset()
+    units, smallest, largest = bench.shapes[POOL]
+    blocks = units >> (largest - smallest)
+
+    # Fill the pool up to its reserve, the last largest block but one in smallest blocks
+    for _ in range(blocks - 2):
+        grants = await bench.allocate({POOL: largest})
+        assert grants[POOL][0] == OK
+    pieces = []
+    for _ in range(1 << (largest - smallest)):
+        grants = await bench.allocate({POOL: smallest})
+        assert grants[POOL][0] == OK
+        pieces.append(grants[POOL][1])
+    grants = await bench.allocate({POOL: smallest})
+    assert grants[POOL][0] == FULL, "pool not full up to its reserve"
+    held = pieces[-1]
+
+    # Offer a smallest block, which only the held one can give, around its release
+    window = 2 * (largest - smallest + 1) + 6
+    for offset in range(-3, window):
+        bench.busy = 0b0001
+        bench.current = 0
+        bench.filing.append((POOL, held, smallest))
+        while bench.filing:
+            await bench.step()
+        bench.current = 1
+        await bench.run(2)
+        bench.grants = {}
+        if offset < 0:
+            bench.requests = {POOL: smallest}
+            await bench.run(-offset)
+            bench.busy = 0
+        else:
+            bench.busy = 0
+            await bench.run(offset)
+            bench.requests = {POOL: smallest}
+        while POOL not in bench.grants:
+            await bench.step()
+        status, addr, _ = bench.grants[POOL]
+        statuses = [status]
+        while status == PENDING:
+            status, addr, _ = (await bench.allocate({POOL: smallest}))[POOL]
+            statuses.append(status)
+        assert status == OK, f"offset {offset}: grants {statuses}"
+        assert addr == held, f"offset {offset}: granted {addr:#x}, expected {held:#x}"
+        bench.log.info(f"{bench.build}: offset {offset:3d}: grants {statuses}")
+    bench.log.info(f"{bench.build}: no Full while the only usable block was being released")
+
+
+@cocotb.test()
 async def injection_steering(dut):
     """An injected double error reaches only its target allocator"""
     bench = start(dut)
