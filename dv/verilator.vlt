@@ -12,8 +12,3 @@ lint_off -rule UNUSEDPARAM -file "*/apl_pkg.sv"
 // Stages use the corrected data and leave single-bit errors to the bank's error sideband
 lint_off -rule UNUSEDSIGNAL -file "*/apl_lookup_if.sv" -match "*single_error*"
 
-// The host table's maintenance ports are held idle at the top level until the route engine drives
-// them, so nothing reads their responses
-lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'staged'*"
-lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'commit_done'*"
-lint_off -rule UNUSEDSIGNAL -file "*/apl_maint_if.sv" -match "*: 'rsp_*"

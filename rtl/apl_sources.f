@@ -44,6 +44,8 @@ update/apl_route_control.sv
 update/apl_route_engine.sv
 host/apl_host_stash.sv
 host/apl_host_table.sv
+host/apl_host_mover.sv
+host/apl_host_update.sv
 front/apl_intake.sv
 front/apl_epoch_counter.sv
 front/apl_range_matcher.sv

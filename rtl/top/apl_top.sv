@@ -540,18 +540,20 @@ module apl_top
 
   // Route update engine
   apl_route_engine u_route_engine (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .command      (route_command),
-      .commit       (route_commit),
-      .root_maint   (root_maint),
-      .short_a_maint(short_a_maint),
-      .short_b_maint(short_b_maint),
-      .node_maint   (node_maint),
-      .result_maint (result_maint),
-      .node_alloc   (node_alloc),
-      .result_alloc (result_alloc),
-      .frees_pending(route_frees_pending)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .command         (route_command),
+      .commit          (route_commit),
+      .root_maint      (root_maint),
+      .short_a_maint   (short_a_maint),
+      .short_b_maint   (short_b_maint),
+      .node_maint      (node_maint),
+      .result_maint    (result_maint),
+      .host_way_maint  (host_way_maint),
+      .host_stash_maint(host_stash_maint),
+      .node_alloc      (node_alloc),
+      .result_alloc    (result_alloc),
+      .frees_pending   (route_frees_pending)
   );
 
   // ECMP group manager
@@ -594,20 +596,5 @@ module apl_top
 
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
       (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
-
-  // Hold the host table's maintenance ports idle until the route engine drives them
-  for (genvar way = 0; way < HostWays; way++) begin : gen_host_way_idle
-    assign host_way_maint[way].req_valid = 1'b0;
-    assign host_way_maint[way].req_op = MaintRead;
-    assign host_way_maint[way].req_addr = '0;
-    assign host_way_maint[way].req_data = '0;
-    assign host_way_maint[way].req_tag = '0;
-  end
-
-  assign host_stash_maint.req_valid = 1'b0;
-  assign host_stash_maint.req_op = MaintRead;
-  assign host_stash_maint.req_addr = '0;
-  assign host_stash_maint.req_data = '0;
-  assign host_stash_maint.req_tag = '0;
 
 endmodule

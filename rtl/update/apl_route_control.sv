@@ -58,7 +58,18 @@ module apl_route_control
     input  logic                       stage_taken,
     input  logic [     RouteBanks-1:0] staged,
     input  logic [     RouteBanks-1:0] commit_done,
-    input  logic                       quiet
+    input  logic                       quiet,
+
+    // Host table commands
+    output logic                             host_start,
+    output apl_host_command_t                host_command,
+    input  logic                             host_done,
+    input  logic                             host_finish_valid,
+    output logic                             host_finish_ready,
+    input  apl_table_t                       host_finish_table,
+    input  apl_status_e                      host_finish_status,
+    input  apl_ecc_e                         host_finish_ecc,
+    input  logic              [LaneBits-1:0] host_finish_data
 );
 
   localparam int unsigned Ipv4Length = 32;
@@ -89,13 +100,15 @@ module apl_route_control
     CtlDrain,
     CtlRebuild,
     CtlReclaim,
-    CtlReport
+    CtlReport,
+    CtlHost
   } control_state_e;
 
   control_state_e                               state;
 
   // Command fields
   logic           [                        7:0] opcode;
+  logic                                         zero_lanes;
   logic           [               SeqWidth-1:0] seq;
   logic           [           VrfFieldBits-1:0] vrf_field;
   logic                                         family_field;
@@ -115,6 +128,8 @@ module apl_route_control
 
   logic                                         route_opcode;
   logic                                         audit;
+  logic                                         host_table;
+  logic                                         host;
   apl_route_op_e                                route_op;
   logic                                         index_bad;
   logic                                         bad_command;
@@ -156,6 +171,7 @@ module apl_route_control
   always_ff @(posedge clk) begin
     if (command.valid && command.ready) begin
       opcode        <= descriptor[7:0];
+      zero_lanes    <= descriptor[8];
       seq           <= command.seq;
       vrf_field     <= descriptor[8*16+:VrfFieldBits];
       family_field  <= descriptor[8*18];
@@ -174,9 +190,7 @@ module apl_route_control
   assign audit_lane  = vrf_field[15:8];
 
   // Check the fields
-  // Routes and audits of the host table (IPv6 /128, ways and stash) are refused like commands
-  // for an absent engine, because that table is not built. The dispatcher has already checked an
-  // audit's address against the table depth.
+  // The dispatcher has already checked an audit's address and lane against the table.
   always_comb begin
     route_opcode = 1'b1;
     audit = 1'b0;
@@ -194,19 +208,26 @@ module apl_route_control
     if (kind_field) index_bad = 32'(index_field) >= EcmpGroups;
     else index_bad = 32'(index_field) >= NextHopDepth;
 
-    if (audit) begin
+    host_table = audit_table == 8'(TableHostWay0) || audit_table == 8'(TableHostWay1) ||
+        audit_table == 8'(TableHostStash);
+    host = audit ? host_table : family_field && length == LengthWidth'(HostLength);
+
+    if (audit && host_table) begin
+      bad_command = audit_table == 8'(TableHostStash) && route_op != RouteAuditRead;
+    end else if (audit) begin
       bad_command = audit_table > 8'(TableResult) || audit_lane != '0 ||
           address_field[AddressFieldBits-1:RouteAddrWidth] != '0;
     end else begin
       bad_command = !route_opcode || 32'(vrf_field) >= VrfCount ||
           (route_op != RouteDelete && index_bad);
       if (family_field) begin
-        bad_command |= length >= LengthWidth'(HostLength);
+        bad_command |= length > LengthWidth'(HostLength);
       end else begin
         bad_command |= length > LengthWidth'(Ipv4Length);
       end
     end
-    unsupported = !audit && family_field && length > LengthWidth'(Ipv6TrieLength);
+    unsupported = !audit && family_field && length > LengthWidth'(Ipv6TrieLength) &&
+        length < LengthWidth'(HostLength);
   end
 
   // Place the prefix in the walk key
@@ -240,6 +261,18 @@ module apl_route_control
         decoded.target <= TargetTrie;
         decoded.stage  <= full ? last : LevelWidth'(length[LengthWidth-1:2]) - 1'b1;
       end
+    end
+
+    if (state == CtlDecode) begin
+      host_command.op <= route_op;
+      host_command.vrf <= vrf_field[VrfWidth-1:0];
+      host_command.addr <= payload;
+      host_command.route <= '{kind: apl_route_kind_e'(kind_field), index: index_field};
+      host_command.table_id <= audit_table[TableIdWidth-1:0];
+      host_command.lane <= audit_lane[LaneIndexWidth-1:0];
+      host_command.index <= address_field[HostIndexWidth-1:0];
+      host_command.data <= payload;
+      host_command.zero_lanes <= zero_lanes;
     end
 
     if (state == CtlTarget) begin
@@ -287,7 +320,10 @@ module apl_route_control
     end else begin
       case (state)
         CtlIdle: if (command.valid) state <= CtlDecode;
-        CtlDecode: state <= (bad_command || unsupported) ? CtlReport : CtlTarget;
+        CtlDecode: begin
+          if (bad_command || unsupported) state <= CtlReport;
+          else state <= host ? CtlHost : CtlTarget;
+        end
         CtlTarget: state <= CtlPath;
         CtlPath: if (path_done) state <= path_ends ? CtlReport : CtlPlan;
         CtlPlan: begin
@@ -316,6 +352,7 @@ module apl_route_control
         CtlRebuild: state <= CtlWrite;
         CtlReclaim: if (frees_pending == '0) state <= CtlIdle;
         CtlReport: if (commit.req_ready) state <= CtlIdle;
+        CtlHost: if (host_done) state <= CtlIdle;
         default: state <= CtlIdle;
       endcase
     end
@@ -336,6 +373,14 @@ module apl_route_control
       default:   ;
     endcase
   end
+
+  // Hand a host command over once its fields are registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) host_start <= 1'b0;
+    else host_start <= state == CtlDecode && host && !bad_command && !unsupported;
+  end
+
+  assign host_finish_ready = state == CtlHost && commit.req_ready;
 
   assign path_start = state == CtlTarget;
   assign plan_start = state == CtlPath && path_done && !path_ends;
@@ -461,19 +506,35 @@ module apl_route_control
   assign write_finished = copy_written && single_pending == '0 && !stage_pending &&
       unlink_pending == '0 && !free_valid && quiet && !trimming;
 
-  assign commit.req_valid = state == CtlCommit || state == CtlReport;
-  assign commit.req_table = (state == CtlCommit) ? apl_table_t'(commit_bank) : TableNone;
+  assign commit.req_valid = state == CtlCommit || state == CtlReport ||
+      (state == CtlHost && host_finish_valid);
+
+  always_comb begin
+    case (state)
+      CtlCommit: commit.req_table = apl_table_t'(commit_bank);
+      CtlHost:   commit.req_table = host_finish_table;
+      default:   commit.req_table = TableNone;
+    endcase
+  end
+
   assign commit.req_unlinks = state == CtlCommit && unlink_need != '0;
 
   // A restore ends with its second commit, and its first commit advances the epoch with no frees
   assign commit.req_last = !restoring || rebuilt;
-  assign commit.req_completion = '{
-          data: audit_read ? PayloadBits'(path_word) : '0,
-          reserved: '0,
-          ecc: audit_read ? path_word_ecc : EccClean,
-          status: (state == CtlCommit) ? StatusOk : status,
-          opcode: apl_opcode_e'(opcode),
-          seq: seq
-      };
+  always_comb begin
+    commit.req_completion = '{
+        data: audit_read ? PayloadBits'(path_word) : '0,
+        reserved: '0,
+        ecc: audit_read ? path_word_ecc : EccClean,
+        status: (state == CtlCommit) ? StatusOk : status,
+        opcode: apl_opcode_e'(opcode),
+        seq: seq
+    };
+    if (state == CtlHost) begin
+      commit.req_completion.data = host_finish_data;
+      commit.req_completion.ecc = host_finish_ecc;
+      commit.req_completion.status = host_finish_status;
+    end
+  end
 
 endmodule

@@ -16,6 +16,8 @@ module apl_route_engine
     apl_maint_if.engine short_b_maint,
     apl_maint_if.engine node_maint   [1:Stages],
     apl_maint_if.engine result_maint,
+    apl_maint_if.engine host_way_maint  [2],
+    apl_maint_if.engine host_stash_maint,
 
     apl_alloc_if.client node_alloc  [1:Stages],
     apl_alloc_if.client result_alloc,
@@ -61,8 +63,8 @@ module apl_route_engine
   logic               [     LevelWidth-1:0]                     depth;
   apl_root_word_t                                               root_word;
   apl_short_word_t                                              short_word;
-  apl_node_word_t                                               node_word     [1:Stages];
-  logic               [   NodePtrWidth-1:0]                     node_addr     [1:Stages];
+  apl_node_word_t                                               node_word          [1:Stages];
+  logic               [   NodePtrWidth-1:0]                     node_addr          [1:Stages];
 
   // Planner
   logic                                                         plan_start;
@@ -133,48 +135,85 @@ module apl_route_engine
   logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr;
   logic               [RouteAllocators-1:0][SizeClassWidth-1:0] free_size;
 
+  // Host table commands
+  logic                                                         host_start;
+  apl_host_command_t                                            host_command;
+  logic                                                         host_done;
+  logic                                                         host_finish_valid;
+  logic                                                         host_finish_ready;
+  apl_table_t                                                   host_finish_table;
+  apl_status_e                                                  host_finish_status;
+  apl_ecc_e                                                     host_finish_ecc;
+  logic               [       LaneBits-1:0]                     host_finish_data;
+
   // Command control
   apl_route_control u_control (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .command           (command),
+      .commit            (commit),
+      .decoded           (decoded),
+      .path_start        (path_start),
+      .path_done         (path_done),
+      .path_ecc          (path_ecc),
+      .path_word         (path_word),
+      .path_word_ecc     (path_word_ecc),
+      .plan_start        (plan_start),
+      .plan_done         (plan_done),
+      .exists            (exists),
+      .not_found         (not_found),
+      .stage_only        (stage_only),
+      .copy_need         (copy_need),
+      .single_need       (single_need),
+      .unlink_need       (unlink_need),
+      .unlink_addr       (file_addr),
+      .unlink_class      (file_class),
+      .commit_bank       (commit_bank),
+      .read_start        (read_start),
+      .read_done         (read_done),
+      .copy_ecc          (copy_ecc),
+      .write_start       (write_start),
+      .write_done        (write_done),
+      .alloc_start       (alloc_start),
+      .alloc_done        (alloc_done),
+      .alloc_failed      (alloc_failed),
+      .reserve_used      (reserve_used),
+      .restore           (restore),
+      .trimming          (trimming),
+      .frees_pending     (frees_pending),
+      .single_valid      (single_valid),
+      .single_taken      (single_taken),
+      .stage_valid       (stage_valid),
+      .stage_taken       (stage_taken),
+      .staged            (staged),
+      .commit_done       (commit_done),
+      .quiet             (quiet),
+      .host_start        (host_start),
+      .host_command      (host_command),
+      .host_done         (host_done),
+      .host_finish_valid (host_finish_valid),
+      .host_finish_ready (host_finish_ready),
+      .host_finish_table (host_finish_table),
+      .host_finish_status(host_finish_status),
+      .host_finish_ecc   (host_finish_ecc),
+      .host_finish_data  (host_finish_data)
+  );
+
+  // Update the host table
+  apl_host_update u_host (
       .clk          (clk),
       .rst_n        (rst_n),
-      .command      (command),
-      .commit       (commit),
-      .decoded      (decoded),
-      .path_start   (path_start),
-      .path_done    (path_done),
-      .path_ecc     (path_ecc),
-      .path_word    (path_word),
-      .path_word_ecc(path_word_ecc),
-      .plan_start   (plan_start),
-      .plan_done    (plan_done),
-      .exists       (exists),
-      .not_found    (not_found),
-      .stage_only   (stage_only),
-      .copy_need    (copy_need),
-      .single_need  (single_need),
-      .unlink_need  (unlink_need),
-      .unlink_addr  (file_addr),
-      .unlink_class (file_class),
-      .commit_bank  (commit_bank),
-      .read_start   (read_start),
-      .read_done    (read_done),
-      .copy_ecc     (copy_ecc),
-      .write_start  (write_start),
-      .write_done   (write_done),
-      .alloc_start  (alloc_start),
-      .alloc_done   (alloc_done),
-      .alloc_failed (alloc_failed),
-      .reserve_used (reserve_used),
-      .restore      (restore),
-      .trimming     (trimming),
-      .frees_pending(frees_pending),
-      .single_valid (single_valid),
-      .single_taken (single_taken),
-      .stage_valid  (stage_valid),
-      .stage_taken  (stage_taken),
-      .staged       (staged),
-      .commit_done  (commit_done),
-      .quiet        (quiet)
+      .start        (host_start),
+      .command      (host_command),
+      .done         (host_done),
+      .finish_valid (host_finish_valid),
+      .finish_ready (host_finish_ready),
+      .finish_table (host_finish_table),
+      .finish_status(host_finish_status),
+      .finish_ecc   (host_finish_ecc),
+      .finish_data  (host_finish_data),
+      .way_maint    (host_way_maint),
+      .stash_maint  (host_stash_maint)
   );
 
   // Read the path

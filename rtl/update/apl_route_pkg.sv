@@ -85,6 +85,24 @@ package apl_route_pkg;
     logic [WordWidth-1:0]      audit_data;
   } apl_route_command_t;
 
+  // Host table command, for /128 routes and audits of tables 18, 19 and 43
+  localparam int unsigned HostIndexWidth = max_of(
+      width_of(HostBuckets), width_of(HostStashEntries)
+  );
+  localparam int unsigned LaneIndexWidth = 3;
+
+  typedef struct packed {
+    apl_route_op_e             op;
+    logic [VrfWidth-1:0]       vrf;
+    logic [AddrWidth-1:0]      addr;
+    apl_route_word_t           route;
+    apl_table_t                table_id;
+    logic [LaneIndexWidth-1:0] lane;
+    logic [HostIndexWidth-1:0] index;
+    logic [LaneBits-1:0]       data;
+    logic                      zero_lanes;
+  } apl_host_command_t;
+
   // Size class of an array of count words
   function automatic logic [SizeClassWidth-1:0] class_of(input logic [CopyCountWidth-1:0] count);
     if (count <= 1) return 3'd0;

@@ -82,22 +82,34 @@ module apl_route_engine_tb
       .DATA_W($bits(apl_route_word_t))
   ) result_maint ();
 
+  apl_maint_if #(
+      .ADDR_W(width_of(HostBuckets)),
+      .DATA_W($bits(apl_host_bucket_word_t))
+  ) host_way_maint[2] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(HostStashEntries)),
+      .DATA_W($bits(apl_host_entry_t))
+  ) host_stash_maint ();
+
   apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
   apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
 
   apl_route_engine u_engine (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .command      (command),
-      .commit       (commit),
-      .root_maint   (root_maint),
-      .short_a_maint(short_a_maint),
-      .short_b_maint(short_b_maint),
-      .node_maint   (node_maint),
-      .result_maint (result_maint),
-      .node_alloc   (node_alloc),
-      .result_alloc (result_alloc),
-      .frees_pending(frees_pending)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .command         (command),
+      .commit          (commit),
+      .root_maint      (root_maint),
+      .short_a_maint   (short_a_maint),
+      .short_b_maint   (short_b_maint),
+      .node_maint      (node_maint),
+      .result_maint    (result_maint),
+      .host_way_maint  (host_way_maint),
+      .host_stash_maint(host_stash_maint),
+      .node_alloc      (node_alloc),
+      .result_alloc    (result_alloc),
+      .frees_pending   (frees_pending)
   );
 
   // Connect the command and commit ports
@@ -145,6 +157,29 @@ module apl_route_engine_tb
   end
 
   `undef APL_ROUTE_TB_MAINT
+
+  // Keep the host table's ports closed, because its commands are tested on their own bench
+  for (genvar way = 0; way < 2; way++) begin : gen_host_way
+    assign host_way_maint[way].req_ready = 1'b0;
+    assign host_way_maint[way].rsp_valid = 1'b0;
+    assign host_way_maint[way].rsp_op = MaintRead;
+    assign host_way_maint[way].rsp_tag = '0;
+    assign host_way_maint[way].rsp_data = '0;
+    assign host_way_maint[way].rsp_ecc = EccClean;
+    assign host_way_maint[way].rsp_lane_ecc = '0;
+    assign host_way_maint[way].staged = 1'b0;
+    assign host_way_maint[way].commit_done = 1'b0;
+  end
+
+  assign host_stash_maint.req_ready = 1'b0;
+  assign host_stash_maint.rsp_valid = 1'b0;
+  assign host_stash_maint.rsp_op = MaintRead;
+  assign host_stash_maint.rsp_tag = '0;
+  assign host_stash_maint.rsp_data = '0;
+  assign host_stash_maint.rsp_ecc = EccClean;
+  assign host_stash_maint.rsp_lane_ecc = '0;
+  assign host_stash_maint.staged = 1'b0;
+  assign host_stash_maint.commit_done = 1'b0;
 
   // Flatten the allocator ports, node banks first
   `define APL_ROUTE_TB_ALLOC(port, id, addr_w) \

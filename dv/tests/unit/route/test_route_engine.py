@@ -97,9 +97,7 @@ class RouteTest:
             return STATUS_BAD_COMMAND
         if command.opcode != OP_ROUTE_DELETE and index >= limit:
             return STATUS_BAD_COMMAND
-        if command.family == trie.IPV6 and command.length == 128:
-            return STATUS_BAD_COMMAND
-        if command.family == trie.IPV6 and command.length > 64:
+        if command.family == trie.IPV6 and 64 < command.length < 128:
             return STATUS_UNSUPPORTED_LENGTH
         prefix = host_prefix(command.family, command.prefix, command.length)
         present = self.routes.get(command.vrf, command.family, prefix, command.length) is not None
@@ -614,7 +612,7 @@ async def test_ecc_errors(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_refused(dut):
-    """Bad fields, unsupported IPv6 lengths and host routes complete without touching a bank"""
+    """Bad fields and unsupported IPv6 lengths complete without touching a bank"""
     test = RouteTest(dut, 18)
     await test.start()
     geometry = test.bench.geometry
@@ -627,7 +625,6 @@ async def test_refused(dut):
         await test.run(opcode, 0, trie.IPV6, 255, 0)
         for length in (65, 100, 127):
             await test.run(opcode, 0, trie.IPV6, length, 1 << 127)
-        await test.run(opcode, 0, trie.IPV6, 128, 1 << 127)
         await test.run(opcode, 0, trie.IPV4, 20, 0x0A000000, route=NEXT_HOP_DEPTH[test.build])
         await test.run(opcode, 0, trie.IPV4, 20, 0x0A000000, route=(1 << 16) | ECMP_GROUPS[test.build])
     await test.delete_all()
@@ -701,10 +698,9 @@ async def test_audits(dut):
     await test.audit(OP_AUDIT_WRITE, trie.TABLE_RESULT, pointer, data=route)
     test.check_lookups()
 
-    # Tables of the absent host table, another engine's table and a second lane
-    for table in (18, 19, 20, 43):
-        await test.audit(OP_AUDIT_READ, table, 0, expect=STATUS_BAD_COMMAND)
-        await test.audit(OP_AUDIT_WRITE, table, 0, expect=STATUS_BAD_COMMAND)
+    # Another engine's table and a second lane
+    await test.audit(OP_AUDIT_READ, 20, 0, expect=STATUS_BAD_COMMAND)
+    await test.audit(OP_AUDIT_WRITE, 20, 0, expect=STATUS_BAD_COMMAND)
     await test.audit(OP_AUDIT_READ, trie.TABLE_RESULT, 0, lane=1, expect=STATUS_BAD_COMMAND)
     await test.delete_all()
     test.report("audits")
@@ -748,7 +744,7 @@ async def random_commands(test, count, live_limit, spread=6):
             prefix, length = rng.choice(live)
             await test.insert(vrf, family, length, prefix)
         elif roll < 0.52:
-            length = rng.choice((33, 65, 99, 128)) if family == trie.IPV6 else 33
+            length = rng.choice((33, 65, 99, 129)) if family == trie.IPV6 else 33
             await test.run(rng.choice(list(OP_NAMES)), vrf, family, length, rng.getrandbits(32))
         else:
             length = random_length(rng, family)

@@ -1,0 +1,692 @@
+// IPv6 host table update
+
+module apl_host_update
+  import apl_pkg::*;
+  import apl_route_pkg::*;
+#(
+    localparam int unsigned Ways = 2,
+    localparam int unsigned MaxMoves = 8,
+    localparam int unsigned IndexWidth = width_of(HostBuckets),
+    localparam int unsigned StashIndexWidth = width_of(HostStashEntries),
+    localparam int unsigned SlotWidth = $clog2(HostSlots),
+    localparam int unsigned MoveWidth = $clog2(MaxMoves + 1),
+    localparam int unsigned BucketWordWidth = $bits(apl_host_bucket_word_t),
+    localparam int unsigned EntryWidth = $bits(apl_host_entry_t)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Command from the route control
+    input  logic              start,
+    input  apl_host_command_t command,
+    output logic              done,
+
+    // Commit request, or the completion of a command that commits nothing
+    output logic                       finish_valid,
+    input  logic                       finish_ready,
+    output apl_table_t                 finish_table,
+    output apl_status_e                finish_status,
+    output apl_ecc_e                   finish_ecc,
+    output logic        [LaneBits-1:0] finish_data,
+
+    apl_maint_if.engine way_maint  [Ways],
+    apl_maint_if.engine stash_maint
+);
+
+  localparam int unsigned HashWidth = 144;
+  localparam logic [31:0] Crc32 = 32'h04C11DB7;
+  localparam logic [31:0] Crc32c = 32'h1EDC6F41;
+  localparam int unsigned StashCountWidth = StashIndexWidth + 1;
+  localparam int unsigned StashLaneWidth = (EntryWidth + 1) / 2;
+
+  // Requests are tagged by step, and stash lookups also by entry
+  localparam int unsigned TagKindWidth = 3;
+  localparam int unsigned EntryTagWidth = MaintTagWidth - TagKindWidth;
+
+  typedef enum logic [TagKindWidth-1:0] {
+    KindLookup,
+    KindPlan,
+    KindMove,
+    KindStage,
+    KindAudit
+  } tag_e;
+
+  typedef enum logic [3:0] {
+    StateIdle,
+    StateLookup,
+    StateDecide,
+    StatePlan,
+    StateMove,
+    StateStage,
+    StateSettle,
+    StateCommit,
+    StateFinish,
+    StateReport,
+    StateAuditRead,
+    StateAuditWait,
+    StateAuditDecide
+  } state_e;
+
+  state_e                                                          state;
+  apl_host_command_t                                               held;
+  apl_host_entry_t                                                 item;
+  logic                                                            audit_stash;
+  logic                                                            audit_way;
+  logic                  [            Ways-1:0][   IndexWidth-1:0] item_home;
+  logic                  [            Ways-1:0][   IndexWidth-1:0] home;
+
+  // Lookup of both homes and the stash
+  logic                  [            Ways-1:0]                    way_sent;
+  logic                  [            Ways-1:0]                    way_answered;
+  logic                  [ StashCountWidth-1:0]                    stash_sent;
+  logic                  [ StashCountWidth-1:0]                    stash_answered;
+  apl_host_bucket_word_t [            Ways-1:0]                    home_word;
+  logic                  [            Ways-1:0]                    home_lost;
+  logic                  [            Ways-1:0][    HostSlots-1:0] home_match;
+  logic                  [HostStashEntries-1:0]                    stash_used;
+  logic                  [HostStashEntries-1:0]                    stash_match;
+  logic                                                            stash_rsp_valid;
+  logic                  [   VrfFieldWidth-1:0]                    stash_rsp_vrf;
+  logic                  [       AddrWidth-1:0]                    stash_rsp_addr;
+  logic                  [   EntryTagWidth-1:0]                    stash_rsp_index;
+  logic                                                            lookup_done;
+  logic                                                            found;
+  logic                                                            found_stash;
+  logic                                                            found_way;
+  logic                  [       SlotWidth-1:0]                    found_slot;
+  logic                  [ StashIndexWidth-1:0]                    found_entry;
+  logic                                                            stash_free;
+  logic                  [ StashIndexWidth-1:0]                    free_entry;
+  apl_host_entry_t                                                 new_entry;
+  apl_host_bucket_word_t                                           found_word;
+
+  // Planner and mover
+  logic                                                            plan_start;
+  logic                                                            plan_read_valid;
+  logic                                                            plan_read_ready;
+  logic                                                            plan_read_table;
+  logic                  [      IndexWidth-1:0]                    plan_read_bucket;
+  logic                                                            probe_valid;
+  logic                                                            probe_way;
+  apl_ecc_e                                                        probe_ecc;
+  apl_host_bucket_word_t                                           probe_word;
+  logic                  [       HostSlots-1:0]                    probe_used;
+  logic                  [       HostSlots-1:0][   IndexWidth-1:0] probe_home;
+  logic                  [       HostSlots-1:0][   IndexWidth-1:0] slot_home0;
+  logic                  [       HostSlots-1:0][   IndexWidth-1:0] slot_home1;
+  logic                                                            plan_done;
+  logic                                                            plan_found;
+  logic                                                            plan_error;
+  logic                  [       MoveWidth-1:0]                    plan_moves;
+  logic                  [          MaxMoves:0]                    plan_table;
+  logic                  [          MaxMoves:0][   IndexWidth-1:0] plan_bucket;
+  logic                  [          MaxMoves:0][    SlotWidth-1:0] plan_slot;
+  apl_host_bucket_word_t                                           placed_word;
+  logic                                                            mover_start;
+  logic                                                            mover_busy;
+  logic                                                            mover_error;
+  logic                                                            mover_valid;
+  logic                                                            mover_way;
+  apl_maint_op_e                                                   mover_op;
+  logic                  [      IndexWidth-1:0]                    mover_bucket;
+  apl_host_bucket_word_t                                           mover_data;
+
+  // Way responses merged, for the one-at-a-time reads of the planner and mover
+  logic                  [            Ways-1:0]                    way_ready;
+  logic                  [            Ways-1:0]                    way_staged;
+  logic                  [            Ways-1:0]                    way_commit_done;
+  logic                  [            Ways-1:0]                    way_rsp_valid;
+  apl_host_bucket_word_t [            Ways-1:0]                    way_rsp_data;
+  apl_ecc_e              [            Ways-1:0]                    way_rsp_ecc;
+  apl_ecc_e              [            Ways-1:0][   MaintLanes-1:0] way_rsp_lane_ecc;
+  logic                  [            Ways-1:0][MaintTagWidth-1:0] way_rsp_tag;
+  logic                  [            Ways-1:0]                    way_rsp_stage;
+  tag_e                                                            stash_rsp_kind;
+  logic                                                            any_rsp_valid;
+  logic                  [   MaintTagWidth-1:0]                    any_rsp_tag;
+  apl_host_bucket_word_t                                           any_rsp_data;
+  apl_ecc_e                                                        any_rsp_ecc;
+
+  // Staged commit word and audit word
+  logic                                                            target_stash;
+  logic                                                            target_way;
+  logic                  [      IndexWidth-1:0]                    target_bucket;
+  logic                  [ StashIndexWidth-1:0]                    target_entry;
+  apl_host_bucket_word_t                                           stage_word;
+  apl_ecc_e                                                        word_ecc;
+  apl_ecc_e              [      MaintLanes-1:0]                    lane_ecc;
+  apl_ecc_e                                                        lane_status;
+  logic                                                            other_lane_lost;
+  logic                  [        LaneBits-1:0]                    bucket_lane;
+  logic                  [        LaneBits-1:0]                    stash_lane;
+  apl_host_bucket_word_t                                           merged_word;
+  logic                                                            stage_valid;
+  logic                                                            stage_ready;
+  logic                                                            target_staged;
+  logic                                                            target_read;
+  logic                                                            target_commit_done;
+  apl_status_e                                                     status;
+  apl_ecc_e                                                        reply_ecc;
+  logic                  [        LaneBits-1:0]                    reply_data;
+
+  // Name the command
+  assign audit_stash = held.table_id == TableHostStash;
+  assign audit_way   = held.table_id == TableHostWay1;
+
+  always_comb begin
+    item       = '0;
+    item.valid = 1'b1;
+    item.vrf   = VrfFieldWidth'(held.vrf);
+    item.addr  = held.addr;
+    item.route = held.route;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      held <= command;
+      home <= item_home;
+    end
+  end
+
+  // Hash the new route into both ways
+  apl_crc #(
+      .DATA_W(HashWidth),
+      .POLY  (Crc32),
+      .OUT_W (IndexWidth)
+  ) u_item_home0 (
+      .data({6'b0, VrfFieldWidth'(command.vrf), command.addr}),
+      .crc (item_home[0])
+  );
+
+  apl_crc #(
+      .DATA_W(HashWidth),
+      .POLY  (Crc32c),
+      .OUT_W (IndexWidth)
+  ) u_item_home1 (
+      .data({6'b0, VrfFieldWidth'(command.vrf), command.addr}),
+      .crc (item_home[1])
+  );
+
+  // Flatten the way ports
+  for (genvar way = 0; way < Ways; way++) begin : gen_way
+    logic lookup_valid;
+    logic plan_valid;
+    logic move_valid;
+    logic stage_here;
+
+    assign lookup_valid = state == StateLookup && !way_sent[way];
+    assign plan_valid   = state == StatePlan && plan_read_valid && plan_read_table == 1'(way);
+    assign move_valid   = mover_valid && mover_way == 1'(way);
+    assign stage_here   = stage_valid && !target_stash && target_way == 1'(way);
+
+    always_comb begin
+      way_maint[way].req_valid = 1'b0;
+      way_maint[way].req_op = MaintRead;
+      way_maint[way].req_addr = home[way];
+      way_maint[way].req_data = stage_word;
+      way_maint[way].req_tag = MaintTagWidth'(KindLookup);
+      if (lookup_valid) begin
+        way_maint[way].req_valid = 1'b1;
+      end else if (plan_valid) begin
+        way_maint[way].req_valid = 1'b1;
+        way_maint[way].req_addr  = plan_read_bucket;
+        way_maint[way].req_tag   = MaintTagWidth'(KindPlan);
+      end else if (move_valid) begin
+        way_maint[way].req_valid = 1'b1;
+        way_maint[way].req_tag   = MaintTagWidth'(KindMove);
+        way_maint[way].req_op    = mover_op;
+        way_maint[way].req_addr  = mover_bucket;
+        way_maint[way].req_data  = mover_data;
+      end else if (stage_here) begin
+        way_maint[way].req_valid = 1'b1;
+        way_maint[way].req_op    = MaintStage;
+        way_maint[way].req_addr  = target_bucket;
+        way_maint[way].req_tag   = MaintTagWidth'(KindStage);
+      end else if (state == StateAuditRead && !audit_stash && audit_way == 1'(way)) begin
+        way_maint[way].req_valid = 1'b1;
+        way_maint[way].req_addr  = IndexWidth'(held.index);
+        way_maint[way].req_tag   = MaintTagWidth'(KindAudit);
+      end
+    end
+
+    assign way_ready[way] = way_maint[way].req_ready;
+    assign way_staged[way] = way_maint[way].staged;
+    assign way_commit_done[way] = way_maint[way].commit_done;
+    assign way_rsp_valid[way] = way_maint[way].rsp_valid;
+    assign way_rsp_tag[way] = way_maint[way].rsp_tag;
+    assign way_rsp_stage[way] = way_maint[way].rsp_valid && way_maint[way].rsp_op == MaintStage;
+    assign way_rsp_data[way] = way_maint[way].rsp_data;
+    assign way_rsp_ecc[way] = way_maint[way].rsp_ecc;
+    assign way_rsp_lane_ecc[way] = way_maint[way].rsp_lane_ecc;
+  end
+
+  assign any_rsp_valid = |way_rsp_valid;
+  assign any_rsp_tag   = way_rsp_valid[1] ? way_rsp_tag[1] : way_rsp_tag[0];
+  assign any_rsp_data  = way_rsp_valid[1] ? way_rsp_data[1] : way_rsp_data[0];
+  assign any_rsp_ecc   = way_rsp_valid[1] ? way_rsp_ecc[1] : way_rsp_ecc[0];
+
+  // Drive the stash port
+  always_comb begin
+    stash_maint.req_valid = 1'b0;
+    stash_maint.req_op = MaintRead;
+    stash_maint.req_addr = StashIndexWidth'(stash_sent);
+    stash_maint.req_data = stage_word[0];
+    stash_maint.req_tag = {EntryTagWidth'(stash_sent), KindLookup};
+    if (state == StateLookup && stash_sent != StashCountWidth'(HostStashEntries)) begin
+      stash_maint.req_valid = 1'b1;
+    end else if (stage_valid && target_stash) begin
+      stash_maint.req_valid = 1'b1;
+      stash_maint.req_op    = MaintStage;
+      stash_maint.req_addr  = target_entry;
+      stash_maint.req_tag   = MaintTagWidth'(KindStage);
+    end else if (state == StateAuditRead && audit_stash) begin
+      stash_maint.req_valid = 1'b1;
+      stash_maint.req_addr  = StashIndexWidth'(held.index);
+      stash_maint.req_tag   = MaintTagWidth'(KindAudit);
+    end
+  end
+
+  // Read both homes and every stash entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_sent <= '0;
+      way_answered <= '0;
+      stash_sent <= '0;
+      stash_answered <= '0;
+    end else if (state != StateLookup) begin
+      way_sent <= '0;
+      way_answered <= '0;
+      stash_sent <= '0;
+      stash_answered <= '0;
+    end else begin
+      for (int way = 0; way < Ways; way++) begin
+        if (way_ready[way]) way_sent[way] <= 1'b1;
+        if (way_rsp_valid[way] && way_rsp_tag[way] == MaintTagWidth'(KindLookup))
+          way_answered[way] <= 1'b1;
+      end
+      if (stash_maint.req_valid && stash_maint.req_ready) stash_sent <= stash_sent + 1'b1;
+      if (stash_maint.rsp_valid && stash_rsp_kind == KindLookup) begin
+        stash_answered <= stash_answered + 1'b1;
+      end
+    end
+  end
+
+  assign lookup_done = &way_answered && stash_answered == StashCountWidth'(HostStashEntries);
+
+  // Note where the route already sits
+  assign {stash_rsp_valid, stash_rsp_vrf, stash_rsp_addr} = stash_maint.rsp_data[EntryWidth-1:$bits(
+      apl_route_word_t
+  )];
+  assign stash_rsp_kind = tag_e'(stash_maint.rsp_tag[TagKindWidth-1:0]);
+  assign stash_rsp_index = stash_maint.rsp_tag[MaintTagWidth-1:TagKindWidth];
+
+  always_ff @(posedge clk) begin
+    for (int way = 0; way < Ways; way++) begin
+      if (way_rsp_valid[way] && way_rsp_tag[way] == MaintTagWidth'(KindLookup)) begin
+        home_word[way] <= way_rsp_data[way];
+        home_lost[way] <= way_rsp_ecc[way] == EccUncorrectable;
+        for (int slot = 0; slot < HostSlots; slot++) begin
+          home_match[way][slot] <= way_rsp_data[way][slot].valid &&
+              way_rsp_data[way][slot].vrf == item.vrf && way_rsp_data[way][slot].addr == item.addr;
+        end
+      end
+    end
+    if (stash_maint.rsp_valid && stash_rsp_kind == KindLookup) begin
+      for (int entry = 0; entry < HostStashEntries; entry++) begin
+        if (stash_rsp_index == EntryTagWidth'(entry)) begin
+          stash_used[entry] <= stash_rsp_valid;
+          stash_match[entry] <= stash_rsp_valid && stash_rsp_vrf == item.vrf &&
+              stash_rsp_addr == item.addr;
+        end
+      end
+    end
+  end
+
+  // Take the lowest match, way 0 first, then way 1, then the stash
+  always_comb begin
+    found = 1'b0;
+    found_stash = 1'b0;
+    found_way = 1'b0;
+    found_slot = '0;
+    found_entry = '0;
+    for (int entry = HostStashEntries - 1; entry >= 0; entry--) begin
+      if (stash_match[entry]) begin
+        found = 1'b1;
+        found_stash = 1'b1;
+        found_entry = StashIndexWidth'(entry);
+      end
+    end
+    for (int way = Ways - 1; way >= 0; way--) begin
+      for (int slot = HostSlots - 1; slot >= 0; slot--) begin
+        if (home_match[way][slot]) begin
+          found = 1'b1;
+          found_stash = 1'b0;
+          found_way = 1'(way);
+          found_slot = SlotWidth'(slot);
+        end
+      end
+    end
+  end
+
+  // Find the lowest free stash entry
+  always_comb begin
+    stash_free = 1'b0;
+    free_entry = '0;
+    for (int entry = HostStashEntries - 1; entry >= 0; entry--) begin
+      if (!stash_used[entry]) begin
+        stash_free = 1'b1;
+        free_entry = StashIndexWidth'(entry);
+      end
+    end
+  end
+
+  // Replace keeps the slot with the new route, and delete clears it
+  assign new_entry = held.op == RouteDelete ? '0 : item;
+
+  always_comb begin
+    found_word = home_word[found_way];
+    found_word[found_slot] = new_entry;
+  end
+
+  always_comb begin
+    placed_word = home_word[plan_table[0]];
+    placed_word[plan_slot[0]] = item;
+  end
+
+  // Search for a place with the shared planner
+  assign plan_start = state == StateDecide && held.op == RouteInsert && !(|home_lost) && !found;
+  assign plan_read_ready = way_ready[plan_read_table];
+
+  apl_cuckoo_plan #(
+      .BUCKET_W (IndexWidth),
+      .SLOTS    (HostSlots),
+      .MAX_MOVES(MaxMoves)
+  ) u_plan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (plan_start),
+      // verilator lint_off PINCONNECTEMPTY
+      // The planner is idle whenever a command reaches its decision.
+      .start_ready   (),
+      // verilator lint_on PINCONNECTEMPTY
+      .start_chain   (1'b1),
+      .start_home0   (home[0]),
+      .start_home1   (home[1]),
+      .read_valid    (plan_read_valid),
+      .read_ready    (plan_read_ready),
+      .read_table    (plan_read_table),
+      .read_bucket   (plan_read_bucket),
+      .rsp_valid     (probe_valid),
+      .rsp_error     (probe_ecc == EccUncorrectable),
+      .rsp_used      (probe_used),
+      .rsp_other_home(probe_home),
+      .done          (plan_done),
+      .plan_found    (plan_found),
+      .plan_error    (plan_error),
+      .plan_moves    (plan_moves),
+      .plan_table    (plan_table),
+      .plan_bucket   (plan_bucket),
+      .plan_slot     (plan_slot)
+  );
+
+  // Register each probed bucket, then hash its entries into the other way
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid <= 1'b0;
+    end else begin
+      probe_valid <= any_rsp_valid && any_rsp_tag == MaintTagWidth'(KindPlan);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_rsp_valid) begin
+      probe_way  <= way_rsp_valid[1];
+      probe_ecc  <= any_rsp_ecc;
+      probe_word <= any_rsp_data;
+    end
+  end
+
+  for (genvar slot = 0; slot < HostSlots; slot++) begin : gen_probe
+    apl_crc #(
+        .DATA_W(HashWidth),
+        .POLY  (Crc32),
+        .OUT_W (IndexWidth)
+    ) u_home0 (
+        .data({6'b0, probe_word[slot].vrf, probe_word[slot].addr}),
+        .crc (slot_home0[slot])
+    );
+
+    apl_crc #(
+        .DATA_W(HashWidth),
+        .POLY  (Crc32c),
+        .OUT_W (IndexWidth)
+    ) u_home1 (
+        .data({6'b0, probe_word[slot].vrf, probe_word[slot].addr}),
+        .crc (slot_home1[slot])
+    );
+
+    assign probe_used[slot] = probe_word[slot].valid;
+    assign probe_home[slot] = probe_way ? slot_home0[slot] : slot_home1[slot];
+  end
+
+  // Run the moves of a chain and stage the item
+  assign mover_start = state == StatePlan && plan_done && plan_found && !plan_error &&
+      plan_moves != '0;
+
+  apl_host_mover #(
+      .MAX_MOVES(MaxMoves)
+  ) u_mover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (mover_start),
+      .moves      (plan_moves),
+      .plan_table (plan_table),
+      .plan_bucket(plan_bucket),
+      .plan_slot  (plan_slot),
+      .item       (item),
+      .busy       (mover_busy),
+      .error      (mover_error),
+      .req_valid  (mover_valid),
+      .req_ready  (way_ready[mover_way]),
+      .req_way    (mover_way),
+      .req_op     (mover_op),
+      .req_bucket (mover_bucket),
+      .req_data   (mover_data),
+      .rsp_valid  (any_rsp_valid && any_rsp_tag == MaintTagWidth'(KindMove)),
+      .rsp_data   (any_rsp_data),
+      .rsp_ecc    (any_rsp_ecc)
+  );
+
+  // Pick the lane of an audit
+  apl_acl_engine_lane #(
+      .WIDTH(BucketWordWidth)
+  ) u_lane (
+      .word       (stage_word),
+      .lane       (5'(held.lane)),
+      .new_data   (held.data),
+      .zero_others(held.zero_lanes),
+      .lane_data  (bucket_lane),
+      .merged     (merged_word)
+  );
+
+  assign stash_lane = held.lane[0] ? LaneBits'(stage_word[0][EntryWidth-1:StashLaneWidth]) :
+      LaneBits'(stage_word[0][StashLaneWidth-1:0]);
+
+  always_comb begin
+    lane_status = EccClean;
+    other_lane_lost = 1'b0;
+    for (int lane = 0; lane < MaintLanes; lane++) begin
+      if (32'(held.lane) == lane) begin
+        lane_status = lane_ecc[lane];
+      end else if (lane_ecc[lane] == EccUncorrectable) begin
+        other_lane_lost = 1'b1;
+      end
+    end
+  end
+
+  // Stage the commit word on its bank, whose one staging register must be empty
+  assign stage_ready = target_stash ? stash_maint.req_ready : way_ready[target_way];
+  assign stage_valid = state == StateStage &&
+      !(target_stash ? stash_maint.staged : way_staged[target_way]);
+  assign target_staged = target_stash ? stash_maint.rsp_valid && stash_maint.rsp_op == MaintStage :
+      way_rsp_stage[target_way];
+  assign target_read = target_stash ? stash_maint.rsp_valid && stash_rsp_kind == KindAudit :
+      way_rsp_valid[target_way] && way_rsp_tag[target_way] == MaintTagWidth'(KindAudit);
+  assign target_commit_done = target_stash ? stash_maint.commit_done : way_commit_done[target_way];
+
+  // Sequence the command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= StateIdle;
+    end else begin
+      case (state)
+        StateIdle: begin
+          if (start) begin
+            if (command.op == RouteAuditRead || command.op == RouteAuditWrite ||
+                command.op == RouteAuditRepair) begin
+              state <= StateAuditRead;
+            end else begin
+              state <= StateLookup;
+            end
+          end
+        end
+
+        StateLookup: if (lookup_done) state <= StateDecide;
+
+        StateDecide: begin
+          if (|home_lost) state <= StateReport;
+          else if (held.op == RouteInsert) state <= found ? StateReport : StatePlan;
+          else state <= found ? StateStage : StateReport;
+        end
+
+        StatePlan: begin
+          if (plan_done) begin
+            if (plan_error) state <= StateReport;
+            else if (plan_found && plan_moves != '0) state <= StateMove;
+            else if (plan_found || stash_free) state <= StateStage;
+            else state <= StateReport;
+          end
+        end
+
+        StateMove: begin
+          if (!mover_busy) state <= mover_error ? StateReport : StateCommit;
+        end
+
+        StateStage:  if (stage_valid && stage_ready) state <= StateSettle;
+        StateSettle: if (target_staged) state <= StateCommit;
+        StateCommit: if (finish_ready) state <= StateFinish;
+        StateFinish: if (target_commit_done) state <= StateIdle;
+        StateReport: if (finish_ready) state <= StateIdle;
+
+        StateAuditRead: begin
+          if (audit_stash ? stash_maint.req_ready : way_ready[audit_way]) state <= StateAuditWait;
+        end
+
+        StateAuditWait: if (target_read) state <= StateAuditDecide;
+
+        StateAuditDecide: begin
+          if (held.op == RouteAuditRead || audit_stash) state <= StateReport;
+          else if (held.op == RouteAuditRepair && word_ecc != EccUncorrectable)
+            state <= StateReport;
+          else if (!held.zero_lanes && other_lane_lost) state <= StateReport;
+          else state <= StateStage;
+        end
+
+        default: state <= StateIdle;
+      endcase
+    end
+  end
+
+  // Choose the word to stage and its bank
+  always_ff @(posedge clk) begin
+    case (state)
+      StateIdle: begin
+        if (start) begin
+          target_stash  <= command.table_id == TableHostStash;
+          target_way    <= command.table_id == TableHostWay1;
+          target_bucket <= IndexWidth'(command.index);
+          target_entry  <= StashIndexWidth'(command.index);
+        end
+      end
+
+      StateDecide: begin
+        target_stash  <= found_stash;
+        target_way    <= found_way;
+        target_bucket <= home[found_way];
+        target_entry  <= found_entry;
+        if (found_stash) stage_word[0] <= new_entry;
+        else stage_word <= found_word;
+      end
+
+      StatePlan: begin
+        if (plan_done) begin
+          target_stash  <= !plan_found;
+          target_way    <= plan_table[0];
+          target_bucket <= plan_bucket[0];
+          target_entry  <= free_entry;
+          if (plan_found) stage_word <= placed_word;
+          else stage_word[0] <= item;
+        end
+      end
+
+      StateAuditWait: begin
+        if (target_read) begin
+          stage_word <= target_stash ? BucketWordWidth'(stash_maint.rsp_data) :
+              way_rsp_data[target_way];
+          word_ecc <= target_stash ? stash_maint.rsp_ecc : way_rsp_ecc[target_way];
+          lane_ecc <= target_stash ? stash_maint.rsp_lane_ecc : way_rsp_lane_ecc[target_way];
+        end
+      end
+
+      StateAuditDecide: stage_word <= merged_word;
+
+      default: ;
+    endcase
+  end
+
+  // Record the outcome of a command that commits nothing
+  always_ff @(posedge clk) begin
+    case (state)
+      StateIdle: begin
+        status     <= StatusOk;
+        reply_ecc  <= EccClean;
+        reply_data <= '0;
+      end
+
+      StateDecide: begin
+        if (|home_lost) status <= StatusEccError;
+        else if (held.op == RouteInsert) status <= StatusExists;
+        else status <= StatusNotFound;
+      end
+
+      StatePlan: status <= plan_error ? StatusEccError : StatusTableFull;
+      StateMove: status <= StatusEccError;
+
+      StateAuditDecide: begin
+        if (held.op == RouteAuditRead) begin
+          reply_ecc  <= audit_stash ? EccClean : lane_status;
+          reply_data <= audit_stash ? stash_lane : bucket_lane;
+        end else if (audit_stash) begin
+          status <= StatusBadCommand;
+        end else if (held.op == RouteAuditRepair && word_ecc != EccUncorrectable) begin
+          status <= StatusNotRepaired;
+        end else if (!held.zero_lanes && other_lane_lost) begin
+          status <= StatusEccError;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Hand the request to the route control
+  assign finish_valid = state == StateCommit || state == StateReport;
+  assign finish_table = state == StateReport ? TableNone :
+      target_stash ? TableHostStash : (target_way ? TableHostWay1 : TableHostWay0);
+  assign finish_status = state == StateCommit ? StatusOk : status;
+  assign finish_ecc = reply_ecc;
+  assign finish_data = reply_data;
+
+  assign done = (state == StateReport && finish_ready) || (state == StateFinish && target_commit_done);
+
+endmodule
