@@ -39,3 +39,42 @@ bind apl_host_stash apl_handshake_chk #(
     .ready(maint.req_ready),
     .data ({maint.req_op, maint.req_addr, maint.req_data})
 );
+
+bind apl_host_update apl_host_update_chk u_host_update_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .start            (start),
+    .busy             (state != StateIdle),
+    .done             (done),
+    .finish_valid     (finish_valid),
+    .finish_table     (finish_table),
+    .finish_fire      (finish_valid && finish_ready),
+    .stash_req_fire   (stash_maint.req_valid && stash_maint.req_ready),
+    .stash_req_op     (stash_maint.req_op),
+    .stash_staged     (stash_maint.staged),
+    .stash_commit_done(stash_maint.commit_done),
+    .way_staged       (way_staged)
+);
+
+bind apl_host_update apl_handshake_chk #(
+    .WIDTH($bits(apl_table_t) + $bits(apl_status_e))
+) u_host_finish_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(finish_valid),
+    .ready(finish_ready),
+    .data ({finish_table, finish_status})
+);
+
+bind apl_host_mover apl_host_mover_chk u_host_mover_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start && state == StateIdle),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_op     (req_op),
+    .rsp_valid  (rsp_valid),
+    .write_slot (HostSlots'(1) << (state == StateStage ? plan_slot[0] : current_slot)),
+    .target_word(target_word),
+    .write_word (write_word)
+);

@@ -22,6 +22,8 @@ apl_cuckoo_plan_chk.sv
 apl_acl_engine_chk.sv
 apl_host_table_chk.sv
 apl_host_stash_chk.sv
+apl_host_update_chk.sv
+apl_host_mover_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
