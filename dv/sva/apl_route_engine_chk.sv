@@ -52,6 +52,7 @@ module apl_route_engine_chk
   logic                                           command_accept;
   logic                                           request_fire;
   logic                                           table_commit;
+  logic                                           route_commit;
   logic [     RouteBanks-1:0]                     bank_grant;
   logic [     RouteBanks-1:0]                     write_grant;
   logic [     RouteBanks-1:0]                     stage_grant;
@@ -84,6 +85,9 @@ module apl_route_engine_chk
   assign command_accept = command_valid && command_ready;
   assign request_fire   = commit_req_valid && commit_req_ready;
   assign table_commit   = commit_req_table != TableNone;
+
+  // Host commits stage their word on the host ports, which the host update checker follows
+  assign route_commit   = table_commit && 32'(commit_req_table) < RouteBanks;
 
   // Classify the bank traffic
   always_comb begin
@@ -124,7 +128,7 @@ module apl_route_engine_chk
         stages <= stages + CountWidth'($countones(stage_grant));
       end
       if (request_fire && commit_req_last) committed <= 1'b1;
-      if (request_fire && table_commit) begin
+      if (request_fire && route_commit) begin
         awaiting <= 1'b1;
         awaiting_bank <= commit_req_table[BankIdWidth-1:0];
       end else if (awaiting && bank_commit_done[awaiting_bank]) begin
@@ -166,7 +170,7 @@ module apl_route_engine_chk
   assert property ((|stage_grant) |-> stages == '0 && $countones(stage_grant) == 1)
   else $error("route engine: second commit word staged in one command");
 
-  assert property (request_fire && table_commit |-> stages == CountWidth'(1) &&
+  assert property (request_fire && route_commit |-> stages == CountWidth'(1) &&
       commit_req_table == apl_table_t'(stage_bank))
   else $error("route engine: commit request without its staged word");
 
