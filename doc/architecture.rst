@@ -881,10 +881,62 @@ Both ways are table banks with SECDED in five lanes, scrub, error injection and 
 has no check bits. Its maintenance port has the timing of a bank port (responses in order,
 ``BankReadLatency`` cycles after the grant), and it is ready in every cycle after reset except
 the stash commit cycle. Because every lookup compares every stash entry, a stash change that
-lookups can see is made only by a staged commit. Reset clears the stash entries. An insert first checks that the
-route is absent from both buckets and the stash, then places it with the procedure above (one
-group of two ways), then takes the lowest free stash entry, and completes with TABLE_FULL if all
-of these fail. A replace commits the entry in place and a delete commits it invalid.
+lookups can see is made only by a staged commit. Reset clears the stash entries.
+
+Host table updates
+~~~~~~~~~~~~~~~~~~
+
+The route engine hands every IPv6 /128 route command and every audit of tables 18, 19 and 43 to
+``apl_host_update``, which owns the two way ports and the stash port. The route control decodes
+the command and decides BAD_COMMAND and UNSUPPORTED_LENGTH itself. It then passes the command on
+and forwards the unit's commit request or completion to the commit sequencer, and it takes its next
+command only when the unit reports the command done. Host commands therefore keep command queue
+order with every other route command.
+
+A route command reads both home buckets and all eight stash entries. If either home bucket is
+uncorrectable, the command completes with ECC_ERROR. Otherwise the lowest matching entry (way 0,
+then way 1, then the stash) decides EXISTS and NOT_FOUND. A replace stages the home bucket or the
+stash entry with the route changed in place, and a delete stages it with the entry cleared to
+zero. An insert of an absent route runs the shared planner in chain mode from its two homes, and
+the outcome is one of the following:
+
+* A free slot in h0 or h1. The home bucket read by the lookup is staged with the new entry.
+* A chain of 1 to 8 moves. ``apl_host_mover`` executes it from the free end as the ACL mover does
+  (each read issued after the previous write is acknowledged, the old copy overwritten only after
+  the new copy is acknowledged) and stages the home bucket with the item over the first victim.
+* No chain. The new entry is staged at the lowest free stash entry. With the stash full the insert
+  completes with TABLE_FULL and nothing has been written.
+
+An uncorrectable bucket read by the search gives ECC_ERROR, again with nothing written. The
+planner's responses are registered, and their four entries are hashed into the other way in the
+following cycle, so no CRC sits behind a bank's read data. Every host command commits at most one
+word, of table 18, 19 or 43, and requests the commit only after the staged word has been
+acknowledged.
+
+A /128 route takes no result-table entry. Its route word is held in the host entry (route
+[16:0]), and a host hit skips the result table, so an insert has nothing to allocate and a delete
+nothing to free. A replace changes the inline route with the one commit of the entry's word.
+
+A host delete files no free and does not set ``epoch_advance``, as the epoch rule below states for
+every commit that unlinks nothing. The next insert can reuse the freed slot while lookups that
+read the slot before the delete are still in flight, and this needs no epoch. Those lookups read
+both ways in cycle 26 and carry the words in their own registers, and the stash is compared in
+cycle 28 and changes only in a token's cycle 28. The slot is written again either by a later token,
+which reaches cycles 26 and 28 after every older lookup, or by a move, which copies an entry that
+is already visible in its other home. No lookup can therefore see the reuse.
+
+An audit reads the addressed word through its port. A read returns the lane and the lane's own
+status, and the stash always reports clean. A write or repair of a way word merges the lane into
+the corrected word (or into zeros with ZERO_LANES), stages it and commits it, under the ECC_ERROR
+and NOT_REPAIRED rules of :doc:`interface`. An audit write or repair of the stash completes with
+BAD_COMMAND, because the stash is a flop table.
+
+A move can meet an uncorrectable bucket only if an error is injected between the search and the
+moves. When no move has been written yet, the insert completes with ECC_ERROR at once. Otherwise
+the entry moved last is held in its old and its new slot, so the mover writes its old bucket back
+with that slot cleared before the insert completes with ECC_ERROR. The new copy is already
+acknowledged, so the entry stays visible, and every entry is again held in exactly one slot. The
+moves already made are kept, and each of them has placed its entry in its other home.
 
 ECMP and next hops
 ------------------
@@ -1147,11 +1199,5 @@ injection, the request front end, the root and walk stages, the result stage wit
 FIFO, the ACL lookup path (groups, overflow array, priority and rule table read), the route update
 engine with its reserve restore, the buddy allocators and the epoch unit, the ECMP group manager,
 and the control unit (AXI4 command and completion windows, dispatcher, commit sequencer, AXI4-Lite
-registers and error log), the shared cuckoo planner, the ACL update engine, and the lookup side
-of the IPv6 host table (hashes, two way banks, the stash and the compare).
-
-The following units are specified here and not yet built:
-
-* Host table updates. The IPv6 host table lookup side is built and connected, but its
-  maintenance ports are held idle at the top level, so the ways and the stash stay empty, and the
-  route engine completes a /128 route command and a host-table audit with BAD_COMMAND.
+registers and error log), the shared cuckoo planner, the ACL update engine, and the IPv6 host
+table (hashes, two way banks, the stash and the compare, and its update path in the route engine).

@@ -33,7 +33,7 @@ module apl_host_mover
     input  apl_ecc_e                               rsp_ecc
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StateIdle,
     StateReadTarget,
     StateReadSource,
@@ -41,7 +41,9 @@ module apl_host_mover
     StateWrite,
     StateWriteWait,
     StateStage,
-    StateStageWait
+    StateStageWait,
+    StateUndo,
+    StateUndoWait
   } state_e;
 
   state_e                                 state;
@@ -49,6 +51,7 @@ module apl_host_mover
   logic                  [           1:0] reads_open;
   logic                                   target_loaded;
   logic                                   fault;
+  logic                                   moved;
   apl_host_bucket_word_t                  target_word;
   apl_host_bucket_word_t                  source_word;
   apl_host_bucket_word_t                  write_word;
@@ -92,6 +95,7 @@ module apl_host_mover
   always_comb begin
     write_word = target_word;
     if (state == StateStage) write_word[plan_slot[0]] = item;
+    else if (state == StateUndo) write_word[current_slot] = '0;
     else write_word[current_slot] = moved_entry;
   end
 
@@ -109,7 +113,7 @@ module apl_host_mover
         req_way    = previous_table;
         req_bucket = previous_bucket;
       end
-      StateWrite: begin
+      StateWrite, StateUndo: begin
         req_valid = 1'b1;
         req_op = MaintWrite;
       end
@@ -130,6 +134,7 @@ module apl_host_mover
       step <= '0;
       reads_open <= '0;
       fault <= 1'b0;
+      moved <= 1'b0;
       error <= 1'b0;
     end else begin
       case (state)
@@ -139,6 +144,7 @@ module apl_host_mover
             step <= moves;
             reads_open <= '0;
             fault <= 1'b0;
+            moved <= 1'b0;
             error <= 1'b0;
           end
         end
@@ -165,8 +171,8 @@ module apl_host_mover
             reads_open <= reads_open - 2'd1;
             if (reads_open == 2'd1) begin
               error <= fault || rsp_ecc == EccUncorrectable;
-              if (fault || rsp_ecc == EccUncorrectable) state <= StateIdle;
-              else state <= StateWrite;
+              if (!fault && rsp_ecc != EccUncorrectable) state <= StateWrite;
+              else state <= moved ? StateUndo : StateIdle;
             end
           end
         end
@@ -178,6 +184,7 @@ module apl_host_mover
         // Overwrite the old copy only once the new one is acknowledged
         StateWriteWait: begin
           if (rsp_valid) begin
+            moved <= 1'b1;
             step  <= step - 1'b1;
             state <= step == MoveWidth'(1) ? StateStage : StateReadSource;
           end
@@ -191,12 +198,22 @@ module apl_host_mover
           if (rsp_valid) state <= StateIdle;
         end
 
+        // Clear the older copy of the entry moved last, which is visible in its new slot, so that
+        // an abandoned chain leaves every entry in exactly one slot.
+        StateUndo: begin
+          if (req_fire) state <= StateUndoWait;
+        end
+
+        StateUndoWait: begin
+          if (rsp_valid) state <= StateIdle;
+        end
+
         default: state <= StateIdle;
       endcase
 
       // Note an uncorrectable word among the reads
       if (rsp_valid && rsp_ecc == EccUncorrectable && state != StateWriteWait &&
-          state != StateStageWait) begin
+          state != StateStageWait && state != StateUndoWait) begin
         fault <= 1'b1;
       end
     end

@@ -19,6 +19,7 @@ WAYS = host_table.WAYS
 STASH_PORT = WAYS
 ENTRY_BITS = host_table.ENTRY_BITS
 MAINT_LANES = 21
+TAG_MOVE = 2
 
 OP_INSERT, OP_REPLACE, OP_DELETE, OP_AUDIT_READ, OP_AUDIT_WRITE, OP_AUDIT_REPAIR = range(6)
 OP_NAMES = ("insert", "replace", "delete", "audit read", "audit write", "audit repair")
@@ -75,6 +76,8 @@ class HostUpdateBench:
         self.done = False
         self.watched = {}
         self.changed = False
+        self.lose_move_read = None
+        self.move_reads = 0
 
     # Ports
 
@@ -220,6 +223,14 @@ class HostUpdateBench:
             data = int(dut.way_req_data.value) >> (host_table.BUCKET_BITS * port) & model.mask(host_table.BUCKET_BITS)
             tag = int(dut.way_req_tag.value) >> (8 * port) & 0xFF
         self.stats[("read", "write", "stage")[op]] += 1
+
+        # Break a bucket between the search and the moves when the test asks for it
+        if op == MAINT_READ and tag == TAG_MOVE and port != STASH_PORT:
+            self.move_reads += 1
+            if self.move_reads == self.lose_move_read:
+                self.lost[(port, address)] = {0}
+                self.log.info("cycle %d: way %d bucket %d lost before move read %d", self.cycle, port, address,
+                              self.move_reads)
         lanes = self.lane_status(port, address)
         ecc = ECC_UNCORRECTABLE if ECC_UNCORRECTABLE in lanes else ECC_CLEAN
         answer = self.word(port, address) if op == MAINT_READ else 0
@@ -262,6 +273,7 @@ class HostUpdateBench:
         dut.command_zero_lanes.value = zero_lanes
         dut.start.value = 1
         self.completion = None
+        self.move_reads = 0
         first = self.cycle
         await self.step()
         dut.start.value = 0

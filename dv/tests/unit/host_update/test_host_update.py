@@ -33,6 +33,7 @@ from host_update_bench import (  # noqa: E402
     STATUS_TABLE_FULL,
     TABLE_NONE,
     HostUpdateBench,
+    entries_of,
 )
 
 BUILD = "small"
@@ -123,6 +124,11 @@ class HostUpdateTest:
         for index in range(host_table.STASH_ENTRIES):
             value, care = self.table.stash_word(index)
             assert bench.stash[index] & care == value, f"{when}: stash {index} {bench.stash[index]:#x}"
+
+        # Hold every route in exactly one slot
+        held = [key for way in bench.ways for word in way for key in entries_of(word)]
+        held += [key for entry in bench.stash for key in entries_of(entry)]
+        assert len(held) == len(set(held)), f"{when}: a route is held in two slots"
 
     async def audit(self, op, table, index, lane=0, data=0, zero_lanes=0):
         completion, _ = await self.bench.run(op, table=table, index=index, lane=lane, data=data,
@@ -312,6 +318,55 @@ async def test_audits(dut):
     completion = await test.audit(OP_AUDIT_WRITE, table, bucket, 0, 0, zero_lanes=1)
     assert completion.status == STATUS_OK and bench.ways[way][bucket] == 0, completion
     test.log.info(f"audits: {dict(bench.stats)}")
+
+
+def load_backdoor(test, count):
+    """Place count random routes in the model and copy its words into the bench"""
+    for _ in range(count):
+        test.table.insert(*test.fresh(), (0, 3))
+    for way in range(host_table.WAYS):
+        for bucket in range(BUCKETS):
+            test.bench.ways[way][bucket] = test.table.bucket_word(way, bucket)[0]
+    for index in range(host_table.STASH_ENTRIES):
+        test.bench.stash[index] = test.table.stash_word(index)[0]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_abandoned_chain(dut):
+    """An uncorrectable bucket met after one and after two moves leaves every route in one slot"""
+    test = HostUpdateTest(dut, 35)
+    await test.start()
+    bench = test.bench
+    load_backdoor(test, 100)
+    test.check_words("after the backdoor load")
+    for moves in (1, 2):
+        while True:
+            vrf, address = test.fresh()
+            placement = test.table.plan(vrf, address)
+            if len(placement.chain) >= moves + 1:
+                break
+
+        # Break the source bucket of move moves + 1, read after moves writes
+        bench.lose_move_read = moves + 2
+        live = {entry.key: test.homes(*entry.key) for entry in test.table.entries()}
+        bench.watched = live
+        completion, _ = await bench.run(OP_INSERT, vrf, address, (0, 4))
+        bench.watched = {}
+        bench.lose_move_read = None
+        assert completion.status == STATUS_ECC_ERROR and completion.table == TABLE_NONE, completion
+
+        # Expect the moves made so far, then the older copy of the last one cleared
+        targets = placement.chain[1:] + [placement.free]
+        for victim, target in list(zip(placement.chain, targets))[::-1][:moves]:
+            test.table._put(target, test.table._get(victim))
+            test.table._put(victim, None)
+        lost = [key for key in bench.lost]
+        bench.lost.clear()
+        test.check_words(f"after a chain abandoned after {moves} moves")
+        test.log.info(f"chain of {len(placement.chain)} abandoned after {moves} moves at bucket {lost}")
+
+        # Insert the route again once the bucket is sound
+        await test.route(OP_INSERT, vrf, address, (0, 4), expect=STATUS_OK)
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
