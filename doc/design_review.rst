@@ -52,8 +52,9 @@ advances far rarer than the pipeline drain.
        ``unit/route/test_route_engine.py`` (busy banks at commit, checker assertion that the
        commit follows every acknowledgement), ``unit/acl_engine/test_acl_engine.py`` (two-move
        chain with the new copy's bank held busy, visibility checked in every cycle),
-       ``top/test_top_acl.py`` (two-move chain at 97% load with lookups on the moved rules).
-       Planned: proof
+       ``top/test_top_acl.py`` (two-move chain at 97% load with lookups on the moved rules),
+       ``unit/host_update/test_host_update.py`` (host chains of up to 8 moves with both way ports
+       backpressured, every route checked visible after every write). Planned: proof
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a

@@ -912,7 +912,8 @@ UNSUPPORTED_LENGTH, ECC_ERROR, then NOT_FOUND, EXISTS, GROUP_NOT_EMPTY or NOT_RE
 TABLE_FULL. The one BAD_COMMAND that depends on table contents, the removal of a group's last
 member, is checked after NOT_FOUND. ECC_ERROR is returned when a word that the command has to read
 is uncorrectable. For route commands those words are the path from the root to the prefix's node
-and every node and result array the command copies. Every command returns OK when no condition in
+and every node and result array the command copies. For a /128 command they are its two home
+buckets, and for an insert of an absent route also every bucket that its placement search reads. Every command returns OK when no condition in
 the table holds.
 
 .. list-table::
@@ -1406,6 +1407,9 @@ Requests that meet
      - No effect. A block is reused only after every lookup that could read it has left
    * - Two commands on one prefix, or on prefixes that share nodes
      - Queue order. The second sees the first (an insert after an insert gives EXISTS)
+   * - A /128 delete, then an insert that takes the freed way slot or stash entry
+     - Queue order. A lookup accepted before the delete's completion may still return the deleted
+       route, and a lookup accepted after the insert's completion returns the new one
    * - Two commands on one rule ID
      - Queue order. An insert after a delete of the same ID waits until the ID is released, then
        succeeds

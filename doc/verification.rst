@@ -105,6 +105,19 @@ Unit tests
        to exactly the lookups behind their token, a double-bit error trapping the lookups that
        read the bucket and logged with it, scrub of a single-bit error, audit reads of every word,
        reset in mid-traffic and a request in the first cycle after init
+   * - ``unit/host_update/test_host_update.py``
+     - the host table's update unit with both way banks, the stash and the commit tokens modelled
+       in Python (random port backpressure, responses after the read latency, one staging register
+       per bank), every stored word compared with ``dv/model/host_table.py`` after each command:
+       an insert into the empty table, an insert with a free slot in way 1 only, EXISTS and
+       NOT_FOUND, replace and delete in both ways and the stash, a random fill whose chains reach
+       8 moves and fail at their bound and by a repeated slot, stash fallback, a full stash giving
+       TABLE_FULL with no word changed, every moved route visible after every write, audit reads
+       of every lane of a way word and a stash entry, audit write with and without ZERO_LANES,
+       repair (NOT_REPAIRED, then a commit over a lost lane), ECC_ERROR for route commands and
+       audit writes that meet a lost bucket, a bucket lost after one and after two moves of a chain
+       (ECC_ERROR, every route then held in exactly one slot), and reset in mid-insert followed by
+       a command in the first cycle after reset
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve, audits, reset
