@@ -93,8 +93,6 @@ def audit_text(command):
 class HostRouteModel(commands.RouteModel):
     """Route model whose /128 routes are placed by the specification's cuckoo procedure"""
 
-    host_table = True
-
     def __init__(self, build):
         self.placement = host_table.HostTable(model.BUILDS[build.name].host_buckets)
         self.last_placement = None
