@@ -237,8 +237,6 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* /128 route commands and host-table audits, which the host tests exercise once the host table's
-  update path is built.
 * Host-table capacity at 1/16 scale with the /128 share of the generated mix.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
   reclamation safety, make-before-break visibility and bucket-only ECMP updates.

@@ -9,7 +9,6 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
-import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 
 import apl_model as model  # noqa: E402
@@ -30,6 +29,9 @@ class HostTest(RouteTest):
     """Route test whose model places /128 routes and whose runner takes audits and injections"""
 
     audits_host = True
+    # Lanes that hold an injected single-bit error, which audits report as corrected until a
+    # commit rewrites the word (scrub is off, SCRUB_INTERVAL 0)
+    corrected = frozenset()
 
     def make_model(self):
         return host.HostRouteModel(self.build)
@@ -107,9 +109,13 @@ class HostTest(RouteTest):
                 continue
             value, care = placement.lane(fields["table"], fields["address"], fields["lane"])
             broken = self.host_word(fields["table"], fields["address"]) in self.model.tables().broken
-            if completion.ecc != host.ECC_CLEAN and not broken:
+            allowed = (host.ECC_CLEAN,)
+            if (fields["table"], fields["address"], fields["lane"]) in self.corrected:
+                allowed = (host.ECC_CLEAN, host.ECC_CORRECTED)
+            if completion.ecc not in allowed and not broken:
                 wrong += 1
-                self.runner.fail(f"{host.audit_text(command)} {when}", "ecc 0 (clean)", f"ecc {completion.ecc}")
+                expected = " or ".join(f"ecc {ecc}" for ecc in allowed)
+                self.runner.fail(f"{host.audit_text(command)} {when}", expected, f"ecc {completion.ecc}")
             elif not broken and completion.data & care != value:
                 wrong += 1
                 self.runner.fail(
@@ -376,7 +382,9 @@ class HostEccTest(HostTest):
 
         # Correct a single-bit error in way 1 and the stash audit stays clean
         target = rng.randrange(buckets)
-        await runner.inject(host_table.TABLE_WAYS[1], target, rng.randrange(5), 1, None)
+        lane = rng.randrange(5)
+        await runner.inject(host_table.TABLE_WAYS[1], target, lane, 1, None)
+        self.corrected = frozenset({(host_table.TABLE_WAYS[1], target, lane)})
         await self.host_lookups(routes, each=1)
         single = await registers.read("ECC_SINGLE_COUNT")
         self.logger.info(f"single-bit error in way 1 bucket {target}: ECC_SINGLE_COUNT {single}")
@@ -408,7 +416,6 @@ async def error_counts_clear(registers):
 
 
 SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
-HOST_MISSING = "the /128 route command path and host-table audits are not built: /128 commands complete with BAD_COMMAND (README known issues)"
 
 
 def run(testcase, name):
@@ -416,7 +423,6 @@ def run(testcase, name):
     apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
 
 
-@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
 def test_top_host_small():
     run(SMALL_TESTS, "top_host_small")
 
