@@ -159,10 +159,12 @@ Top-level tests
        drain, the cross-engine pairs, a full table with an insert right after a delete, free
        counts after everything is deleted and a FENCE, the route-change rate, and (selected with
        ``-m capacity``) the 1/16-scale capacity run on the generated mix in
-       ``dv/tests/cases/dc_prefix_mix.py``. Two fast checks go with it: the mix's demand per node
-       bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), and a
-       replay of the mix in the capacity test's order through the buddy allocator model, which
-       must place every prefix at the 1/16-scale depths
+       ``dv/tests/cases/dc_prefix_mix.py``, whose IPv6 share holds 30% /128 host routes that the
+       run places through the host table. Three fast checks go with it: the mix's demand per node
+       bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
+       mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
+       and a replay of the mix in the capacity test's order through the buddy allocator and host
+       table models, which must place every prefix at the 1/16-scale depths
    * - ``top/test_top_builds.py``
      - the ``min`` and ``max`` builds at the ends of the parameter ranges: the ``BUILD_``
        registers, routes of both families in the first and last VRF down to node bank 14, a group

@@ -16,7 +16,7 @@ GROUP_SHARE = 0.05
 # subnets of /24 carry most IPv4 routes, pods advertise /16 to /23 aggregates over them, and the
 # longer routes come from small subnets, point-to-point links, loopbacks and host routes of
 # virtual machines and service addresses. IPv6 sites take /48s, racks /56s and subnets /64s under
-# per-VRF aggregates. Addresses are handed out in runs, as an address plan would, so that
+# per-VRF aggregates, and virtual machines take /128 host routes inside the subnets. Addresses are handed out in runs, as an address plan would, so that
 # neighbouring routes share trie nodes the way real ones do.
 VRF_SHARES = (0.4, 0.2, 0.2, 0.2)
 IPV4_SHARES = {"subnet": 0.55, "aggregate": 0.18, "small": 0.07, "link": 0.05, "host": 0.14, "short": 0.01}
@@ -30,6 +30,7 @@ LOOPBACK_OCTET = 251
 IPV6_SHARES = {"site": 0.45, "rack": 0.15, "subnet": 0.30, "aggregate": 0.07, "odd": 0.02, "short": 0.01}
 IPV6_AGGREGATES = {32: 1, 36: 1, 40: 2, 44: 2, 46: 1}
 IPV6_ODD = (52, 60, 62, 63)
+HOST_SHARE = 0.30
 SITES_PER_BLOCK = 96
 
 
@@ -116,9 +117,9 @@ def ipv4_routes(rng, count):
     return routes
 
 
-def ipv6_routes(rng, count, block):
-    """IPv6 prefixes of one VRF under its own /32 blocks as {(prefix, length)}"""
-    share = quotas(count, IPV6_SHARES)
+def ipv6_routes(rng, count, block, hosts):
+    """IPv6 prefixes of one VRF under its own /32 blocks as {(prefix, length)}, hosts of them /128"""
+    share = quotas(count - hosts, IPV6_SHARES)
     routes = set()
 
     def add(address, length):
@@ -150,6 +151,12 @@ def ipv6_routes(rng, count, block):
         parent = rng.choice(racks) if racks and rng.random() < 0.6 else rng.choice(sites)
         add(parent | rng.randrange(256) << 64, 64)
 
+    # Give virtual machines host routes inside the subnets
+    subnets = sorted(address for address, length in routes if length == 64)
+    target = len(routes) + hosts
+    while len(routes) < target:
+        add(rng.choice(subnets) | rng.getrandbits(64), 128)
+
     # Add aggregates over the sites, odd lengths, the default and short summaries
     target = len(routes) + share["aggregate"]
     while len(routes) < target:
@@ -171,8 +178,10 @@ def split(count, vrfs):
     return counts
 
 
-def generate(vrf_count, ipv4_count=IPV4_COUNT, ipv6_count=IPV6_COUNT, seed=SEED):
-    """Routes as (vrf, family, prefix, length, index, kind), shuffled as a control plane would send them"""
+def generate(vrf_count, ipv4_count=IPV4_COUNT, ipv6_count=IPV6_COUNT, seed=SEED, host_share=HOST_SHARE):
+    """Routes as (vrf, family, prefix, length, index, kind), shuffled as a control plane would send them.
+
+    A host share of 0 gives the mix without /128 routes that the trie-only capacity runs used."""
     rng = random.Random(seed)
     vrfs = min(vrf_count, len(VRF_SHARES))
     entries = []
@@ -180,7 +189,7 @@ def generate(vrf_count, ipv4_count=IPV4_COUNT, ipv6_count=IPV6_COUNT, seed=SEED)
         entries += [(vrf, IPV4, address, length) for address, length in sorted(ipv4_routes(rng, count))]
     for vrf, count in enumerate(split(ipv6_count, vrfs)):
         block = 0x2001_0DB8 + 0x100 * vrf if vrf % 2 == 0 else 0xFD00_0000 | rng.getrandbits(20) << 4
-        prefixes = sorted(ipv6_routes(rng, count, block))
+        prefixes = sorted(ipv6_routes(rng, count, block, int(count * host_share)))
         entries += [(vrf, IPV6, address, length) for address, length in prefixes]
     rng.shuffle(entries)
     routes = []

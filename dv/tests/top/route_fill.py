@@ -1,13 +1,16 @@
-"""Route inserts replayed through buddy models of the node and result allocators"""
+"""Route inserts replayed through buddy models of the allocators and the host table placement"""
 
 from collections import defaultdict
 
+import host_table
 import trie_image as trie
 from buddy_model import OK, BuddyModel
 
 NODE_ORDERS = 4
 RESULT_ORDERS = 5
 RESULTS = "result"
+HOSTS = "host"
+HOST_LENGTH = 128
 
 
 def size_class(count):
@@ -18,8 +21,9 @@ class TrieFill:
     """Tracks the bitmaps of every trie node and reallocates each array whose size an insert
     changes, new block first and old block freed after, as copy-on-write does"""
 
-    def __init__(self, geometry):
+    def __init__(self, geometry, host_buckets):
         self.geometry = geometry
+        self.hosts = host_table.HostTable(host_buckets)
         self.allocators = {
             stage: BuddyModel(depth, 0, NODE_ORDERS) for stage, depth in enumerate(geometry.node_depth, 1)
         }
@@ -93,8 +97,11 @@ class TrieFill:
     def replay(self, routes):
         """Insert routes in order until the first refusal; returns (inserted per family, refusal)"""
         inserted = defaultdict(int)
-        for vrf, family, prefix, length, _, _ in routes:
-            refused = self.insert(vrf, family, prefix, length)
+        for vrf, family, prefix, length, index, kind in routes:
+            if length == HOST_LENGTH:
+                refused = None if self.hosts.insert(vrf, prefix, (kind, index)).fits else HOSTS
+            else:
+                refused = self.insert(vrf, family, prefix, length)
             if refused is not None:
                 return inserted, (vrf, family, prefix, length, refused)
             inserted[family] += 1

@@ -18,6 +18,8 @@ from pyuvm import ConfigDB  # noqa: E402
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
+import host_stimulus as host  # noqa: E402
+import host_table  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_fill  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
@@ -613,6 +615,10 @@ class RouteRateTest(RouteTest):
         super().final_phase()
 
 
+class CapacityModel(host.HostRouteModel, commands.LatestModel):
+    """Newest version only, with /128 routes placed in the host table"""
+
+
 @pyuvm.test()
 class CapacityTest(RouteTest):
     """Data-center prefix mix inserted by command until the targets or the first TABLE_FULL"""
@@ -625,7 +631,7 @@ class CapacityTest(RouteTest):
     watchdog_cycles = 6000000
 
     def make_model(self):
-        return commands.LatestModel(self.build)
+        return CapacityModel(self.build)
 
     async def scenario(self):
         mix = dc_prefix_mix.generate(self.build.vrf_count)
@@ -659,6 +665,13 @@ class CapacityTest(RouteTest):
         )
         for line in commands.usage_lines(self.build, counts):
             self.logger.info(f"capacity: {line}")
+        placement = self.model.placement
+        slots = host_table.WAYS * self.build.host_buckets * host_table.SLOTS
+        hosts = sum(1 for _ in placement.entries())
+        self.logger.info(
+            f"capacity: {hosts} /128 routes in the host table, {hosts - placement.stash_count()} of {slots} "
+            f"way slots and {placement.stash_count()} stash entries in use"
+        )
 
         # Look up a sample of the routes against the final version
         rng = self.rng
@@ -778,8 +791,11 @@ def test_dc_prefix_mix():
     for family, peak, limit in ((IPV4, 24, 32), (IPV6, 48, 64)):
         lengths = [route[3] for route in routes if route[1] == family]
         assert len(lengths) == CAPACITY_TARGET[family]
-        assert max(lengths) <= limit
+        assert max(length for length in lengths if length != model.HOST_LENGTH) <= limit
         assert max(set(lengths), key=lengths.count) == peak
+    hosts = [route for route in routes if route[3] == model.HOST_LENGTH]
+    assert all(route[1] == IPV6 for route in hosts)
+    assert abs(len(hosts) / CAPACITY_TARGET[IPV6] - dc_prefix_mix.HOST_SHARE) < 0.01
     for vrf, family, prefix, length, _, _ in routes:
         assert prefix == stimulus.top_bits(family, prefix, length)
 
@@ -792,7 +808,8 @@ def test_dc_prefix_mix_demand():
     geometry = trie.BUILDS["scale16"]
     prefixes = {}
     for vrf, family, prefix, length, _, _ in dc_prefix_mix.generate(geometry.vrf_count):
-        prefixes.setdefault((vrf, family), {})[(prefix, length)] = 1
+        if length != model.HOST_LENGTH:
+            prefixes.setdefault((vrf, family), {})[(prefix, length)] = 1
     image = trie.build_image(prefixes, geometry)
     tables = [(f"node bank {stage}", trie.node_table(stage), 16) for stage in range(1, trie.STAGES + 1)]
     tables.append(("result table", trie.TABLE_RESULT, 32))
@@ -807,22 +824,43 @@ def test_dc_prefix_mix_demand():
     assert not short, f"below {DEMAND_MARGIN} times the mix's demand: {', '.join(short)}"
 
 
+def test_dc_prefix_mix_hosts():
+    """The mix's /128 routes placed by the host table model at the 1/16-scale bucket count"""
+    buckets = model.BUILDS["scale16"].host_buckets
+    table = host_table.HostTable(buckets)
+    hosts = [route for route in dc_prefix_mix.generate(16) if route[3] == model.HOST_LENGTH]
+    refused = [route for route in hosts if not table.insert(route[0], route[2], (route[5], route[4])).fits]
+    slots = host_table.WAYS * buckets * host_table.SLOTS
+    placed = sum(1 for _ in table.entries())
+    chains = {length: table.moves.count(length) for length in sorted(set(table.moves))}
+    print(
+        f"dc mix hosts: {placed} of {len(hosts)} /128 routes placed in {slots} way slots "
+        f"({100 * (placed - table.stash_count()) / slots:.1f}% full), stash {table.stash_count()}, "
+        f"chain lengths {chains}"
+    )
+    assert not refused, f"{len(refused)} /128 routes refused, the first {refused[0]}"
+    for vrf, _, prefix, _, index, kind in hosts:
+        assert table.find(vrf, prefix) is not None
+
+
 @pytest.mark.parametrize(
-    "node_depth, reaches",
+    "node_depth, host_share, reaches",
     [
-        (trie.BUILDS["scale16"].node_depth, True),
-        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, False),
+        (trie.BUILDS["scale16"].node_depth, dc_prefix_mix.HOST_SHARE, True),
+        (trie.BUILDS["scale16"].node_depth, 0, True),
+        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, 0, False),
     ],
 )
-def test_dc_prefix_mix_fill(node_depth, reaches):
-    """Replay of the mix through buddy models of the allocators, in the capacity test's order.
+def test_dc_prefix_mix_fill(node_depth, host_share, reaches):
+    """Replay of the mix through buddy models of the allocators and the host table, in the capacity
+    test's order.
 
-    The second case, with bank 11 at 1,024 words, must run out in bank 11 as the capacity test on
-    the build with those depths did."""
+    The last case, the mix without /128 routes and bank 11 at 1,024 words, must run out in bank 11
+    as the capacity test on the build with those depths did."""
     geometry = trie.BUILDS["scale16"]
     geometry = trie.Geometry(geometry.vrf_count, tuple(node_depth), geometry.result_depth)
-    fill = route_fill.TrieFill(geometry)
-    inserted, refused = fill.replay(dc_prefix_mix.generate(geometry.vrf_count))
+    fill = route_fill.TrieFill(geometry, model.BUILDS["scale16"].host_buckets)
+    inserted, refused = fill.replay(dc_prefix_mix.generate(geometry.vrf_count, host_share=host_share))
     print(f"dc mix fill: {inserted[IPV4]} IPv4 and {inserted[IPV6]} IPv6 in, refused {refused}")
     for allocator, depth in list(enumerate(node_depth, 1)) + [(route_fill.RESULTS, geometry.result_depth)]:
         used = fill.words_in_use(allocator)
