@@ -178,8 +178,17 @@ Top-level tests
        whose first stash placement follows a chain that ran past its bound of 8 moves, the stash
        filled and TABLE_FULL changing nothing, every lane of both ways and the stash audited against
        the placement, a double-bit error injected in a way bucket (trap results, the logged address,
-       ECC_ERROR for an insert that reads it, audit repair, then NOT_REPAIRED), free counts after
-       everything is deleted and a FENCE
+       ECC_ERROR for an insert that reads it, audit repair, then NOT_REPAIRED), stash entries read
+       by audit and refused for write and repair, an audit write that points a way entry at
+       another next hop, a ZERO_LANES write that clears a full bucket (its routes then absent and
+       inserted again), a double-bit error repaired by audit write after a write of another lane
+       gets ECC_ERROR, 400 random /128 commands mixed with shorter route changes and /64 routes
+       over the host routes at 83% load with output backpressure, IPv4 lookups whose whole address
+       field equals a /128 and IPv6 lookups with a VRF past the last (sharing the low VRF bits of a
+       /128) that never hit the host table, and free counts, ``ACL_RULES_USED`` and
+       ``ACL_OVERFLOW_USED`` at their reset values after everything is deleted and a FENCE.
+       ``test_host_churn_on_model`` runs the /128 churn on the model alone and checks that it
+       reaches every status, a cuckoo chain and the stash
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
        logged address, ECC_ERROR for every change that reads the node and OK for the others, an

@@ -1,5 +1,6 @@
 """Host routes, audits and error injection for the host and corner tests"""
 
+import dataclasses
 from dataclasses import dataclass, field
 
 from cocotb.triggers import Event
@@ -7,8 +8,10 @@ from cocotb.triggers import Event
 import apl_model as model
 import host_table
 import route_commands as commands
+import route_stimulus as stimulus
 import trie_image as trie
 from apl_model import IPV6, STATUS_ECC_ERROR, STATUS_OK, STATUS_TABLE_FULL
+from lookup_stimulus import request
 from route_commands import status_name
 
 HOST_LENGTH = model.HOST_LENGTH
@@ -69,16 +72,18 @@ def addresses_with_homes(rng, vrf, buckets, home0=None, home1=None, count=1, bas
 # Audit commands and their expectations
 @dataclass
 class Audit(model.Command):
-    """An audit command with the statuses the test accepts and the broken word a commit repairs"""
+    """An audit command with the statuses the test accepts, the broken word a commit repairs and
+    the change to the model's tables that a commit makes"""
 
     expect: tuple = (STATUS_OK,)
     repairs: object = None
+    changes: object = None
     completion: object = None
 
 
-def audit(opcode, table, address, lane=0, data=0, flags=0, expect=(STATUS_OK,), repairs=None):
+def audit(opcode, table, address, lane=0, data=0, flags=0, expect=(STATUS_OK,), repairs=None, changes=None):
     fields = {"table": table, "address": address, "lane": lane, "data": data}
-    return Audit(opcode, fields, flags, expect=tuple(expect), repairs=repairs)
+    return Audit(opcode, fields, flags, expect=tuple(expect), repairs=repairs, changes=changes)
 
 
 def audit_text(command):
@@ -162,6 +167,92 @@ class HostRouteModel(commands.RouteModel):
                 self.publish(tables)
                 return STATUS_ECC_ERROR
         return super().decide(command, device_status, strict)
+
+
+# Lookup traffic with aliases of the host routes
+class HostTraffic(stimulus.RouteTraffic):
+    """Route traffic that also sends lookups whose key bits equal a host route but must miss it.
+
+    An alias is (vrf, family, dst_addr) with the whole 128-bit address field as sent."""
+
+    def __init__(self, build, seed):
+        super().__init__(build, seed)
+        self.aliases = []
+        self.alias_share = 0.3
+        self.aliases_sent = 0
+
+    def __call__(self):
+        rng = self.rng
+        if self.aliases and rng.random() < self.alias_share:
+            vrf, family, address = rng.choice(self.aliases)
+            self.aliases_sent += 1
+            return dataclasses.replace(request(rng, vrf, family, address), dst_addr=address)
+        return super().__call__()
+
+
+def vrf_aliases(build, vrf, address):
+    """IPv6 lookups of a host address with VRFs past the last that share the VRF's low bits"""
+    vrfs = {vrf + step for step in (build.vrf_count, 2 * build.vrf_count, 512, 1024 - build.vrf_count)}
+    vrfs.add(stimulus.VRF_FIELD_VALUES - build.vrf_count + vrf)
+    return [(alias, IPV6, address) for alias in sorted(vrfs) if build.vrf_count <= alias < stimulus.VRF_FIELD_VALUES]
+
+
+# Random host route commands
+class HostChurn:
+    """/128 inserts, replaces and deletes under the route churn's IPv6 anchors, a fifth of them on
+    addresses that share one pair of homes so that chains and the stash are used"""
+
+    def __init__(self, rng, build, live_target=96, crowded=12):
+        self.rng = rng
+        self.build = build
+        self.live_target = live_target
+        self.vrfs = list(range(min(build.vrf_count, 8)))
+        anchor = stimulus.ANCHORS[IPV6][0]
+        self.crowded = addresses_with_homes(rng, 0, build.host_buckets, 2, 9, count=crowded, base=anchor)
+        self.live = set()
+
+    def candidate(self):
+        rng = self.rng
+        if rng.random() < 0.2:
+            return host_route(0, rng.choice(self.crowded))
+        vrf = rng.choice(self.vrfs)
+        base = rng.choice(stimulus.ANCHORS[IPV6]) ^ vrf << 116
+        return host_route(vrf, base | rng.getrandbits(64))
+
+    def __call__(self):
+        """One command and the route it names"""
+        rng = self.rng
+        live = self.live
+        weights = {
+            "insert": 30 if len(live) < self.live_target else 6,
+            "insert_present": 4,
+            "replace": 22,
+            "replace_absent": 3,
+            "delete": 12 if len(live) < self.live_target else 30,
+            "delete_absent": 3,
+        }
+        if not live:
+            for name in ("insert_present", "replace", "delete"):
+                weights[name] = 0
+        kind = rng.choices(list(weights), list(weights.values()))[0]
+        index, route_kind = stimulus.route_index(rng)
+        if kind in ("insert", "replace_absent", "delete_absent"):
+            target = self.candidate()
+            while target in live:
+                target = self.candidate()
+            if kind == "insert":
+                live.add(target)
+                return commands.insert(*target, index, route_kind), target
+            if kind == "replace_absent":
+                return commands.replace(*target, index, route_kind), target
+            return commands.delete(*target), target
+        target = rng.choice(sorted(live))
+        if kind == "insert_present":
+            return commands.insert(*target, index, route_kind), target
+        if kind == "replace":
+            return commands.replace(*target, index, route_kind), target
+        live.discard(target)
+        return commands.delete(*target), target
 
 
 # Command runner with audits and error injection
@@ -260,6 +351,8 @@ class HostRunner(commands.CommandRunner):
         tables = self.model.tables()
         if plain and completion.status == STATUS_OK and command.repairs is not None:
             tables = tables.with_broken(command.repairs, False)
+        if plain and completion.status == STATUS_OK and command.changes is not None:
+            tables = command.changes(tables)
         self.model.publish(tables)
         self.audits.append(command)
         self.statuses[(command.opcode, completion.status)] += 1

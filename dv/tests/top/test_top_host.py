@@ -38,7 +38,7 @@ class HostTest(RouteTest):
         self.rng = random.Random(self.seed + self.seed_offset)
         self.runner = host.HostRunner(self, self.window)
         self.runner.start()
-        self.traffic = stimulus.RouteTraffic(self.build, self.seed + self.seed_offset + 1)
+        self.traffic = host.HostTraffic(self.build, self.seed + self.seed_offset + 1)
         self.reset_counts = commands.reset_free_counts(self.build)
         await self.env.registers.probe()
         await self.check_free_counts("after init")
@@ -58,6 +58,10 @@ class HostTest(RouteTest):
             await self.audit_host_table("after every route was deleted")
         await self.stop_traffic(traffic)
         await self.check_free_counts("after every route and group was deleted and a fence completed")
+        for name in ("ACL_RULES_USED", "ACL_OVERFLOW_USED"):
+            used = await self.env.registers.read(name)
+            if used:
+                self.runner.fail(f"read {name} after everything was deleted", "0 (reset value)", f"{used}")
         self.logger.info(f"commands: {self.runner.status_summary()}")
 
     # Host routes
@@ -99,11 +103,12 @@ class HostTest(RouteTest):
                     reads.append(host.audit(model.OP_AUDIT_READ, table, address, lane))
         for first in range(0, len(reads), 32):
             await self.runner.run_all(reads[first : first + 32])
-        wrong = 0
+        wrong = refused = 0
         for command in reads:
             fields = command.fields
             completion = command.completion
             if completion is None or completion.status != STATUS_OK:
+                refused += 1
                 continue
             value, care = placement.lane(fields["table"], fields["address"], fields["lane"])
             broken = self.host_word(fields["table"], fields["address"]) in self.model.tables().broken
@@ -118,7 +123,7 @@ class HostTest(RouteTest):
                     f"{completion.data:#x}",
                 )
         self.logger.info(
-            f"audit {when}: {len(reads)} lanes of the ways and stash read, {wrong} differ from the placement, "
+            f"audit {when}: {len(reads)} lanes of the ways and stash read, {refused} not OK, {wrong} differ from the placement, "
             f"{sum(1 for _ in placement.entries())} entries with {placement.stash_count()} in the stash"
         )
 
@@ -127,6 +132,24 @@ class HostTest(RouteTest):
         if table == host_table.TABLE_STASH:
             return None
         return model.word_host(host_table.TABLE_WAYS.index(table), address)
+
+    async def check_logged(self, table, address):
+        registers = self.env.registers
+        double = await registers.read("ECC_DOUBLE_COUNT")
+        irq = await registers.read("IRQ_STATUS")
+        entries = await host.error_log(registers)
+        self.logger.info(
+            f"ECC_DOUBLE_COUNT {double}, IRQ_STATUS {irq:#x}, log: "
+            + ("; ".join(host.entry_text(entry) for entry in entries) or "empty")
+        )
+        if not double or not irq & host.IRQ_ECC_DOUBLE:
+            self.runner.fail("double-bit error read by lookups", "ECC_DOUBLE_COUNT above 0 and IRQ bit 3", f"{double}, {irq:#x}")
+        if not entries or entries[0][:2] != (table, address):
+            self.runner.fail(
+                "double-bit error read by lookups, then ERRLOG_HEAD",
+                f"first entry table {table} address {address}",
+                "; ".join(host.entry_text(entry) for entry in entries) or "empty log",
+            )
 
     async def host_lookups(self, routes, each=2):
         """Aim the background traffic at the routes' own addresses for about each lookups apiece"""
@@ -382,23 +405,241 @@ class HostEccTest(HostTest):
         self.logger.info(f"single-bit error in way 1 bucket {target}: ECC_SINGLE_COUNT {single}")
         await self.audit_host_table("after the repair")
 
-    async def check_logged(self, table, address):
+
+@pyuvm.test()
+class HostAuditTest(HostTest):
+    """Audits of way buckets and stash entries: reads, refused stash writes, writes that change a
+    route and clear a bucket, and a double-bit error repaired by an audit write"""
+
+    seed_offset = 140
+    window = 8
+
+    async def scenario(self):
+        rng = self.rng
+        runner = self.runner
         registers = self.env.registers
-        double = await registers.read("ECC_DOUBLE_COUNT")
-        irq = await registers.read("IRQ_STATUS")
-        entries = await host.error_log(registers)
+        placement = self.model.placement
+        buckets = self.build.host_buckets
+        way0, way1 = host_table.TABLE_WAYS
+        stash = host_table.TABLE_STASH
+        bad = (model.STATUS_BAD_COMMAND,)
+
+        # Give ten routes the same two homes, so that two of them go to the stash
+        homes = (3, 5)
+        crowded = [host.host_route(0, address) for address in host.addresses_with_homes(rng, 0, buckets, *homes, count=10)]
+        await self.insert_hosts(crowded)
+        await self.insert_hosts(self.fresh_hosts(12))
+        in_stash = [index for index, entry in enumerate(placement.stash) if entry is not None]
+        self.logger.info(f"audit: {sum(1 for _ in placement.entries())} host routes in, stash entries {in_stash}")
+        if len(in_stash) < 2:
+            runner.fail("ten host route inserts with the same two homes", "two stash entries in use", f"{in_stash}")
+            return
+        await self.host_lookups(crowded, each=3)
+        await self.audit_host_table("with routes in the stash")
+
+        # Refuse stash writes and repairs and audits outside the tables
+        entry = in_stash[0]
+        value, _ = placement.lane(stash, entry, 0)
+        refused = [
+            host.audit(model.OP_AUDIT_WRITE, stash, entry, 0, value ^ 1, expect=bad),
+            host.audit(model.OP_AUDIT_WRITE, stash, entry, 1, 0, host.ZERO_LANES, expect=bad),
+            host.audit(model.OP_AUDIT_REPAIR, stash, entry, 0, value, expect=bad),
+            host.audit(model.OP_AUDIT_READ, stash, host_table.STASH_ENTRIES, 0, expect=bad),
+            host.audit(model.OP_AUDIT_READ, stash, entry, len(host_table.STASH_LANES), expect=bad),
+            host.audit(model.OP_AUDIT_READ, way0, buckets, 0, expect=bad),
+            host.audit(model.OP_AUDIT_READ, way1, 0, len(host_table.BUCKET_LANES), expect=bad),
+        ]
+        await runner.run_all(refused)
+        await self.host_lookups([host.host_route(*placement.stash[entry].key)], each=6)
+        await self.audit_host_table("after refused stash writes", (stash,))
+
+        # Point one way-0 entry at another next hop by rewriting its lane, with no update running
+        slot = rng.choice([slot for slot, entry in enumerate(placement.ways[0][homes[0]]) if entry is not None])
+        target = placement.ways[0][homes[0]][slot]
+        lane, shift = route_lane(slot)
+        read = host.audit(model.OP_AUDIT_READ, way0, homes[0], lane)
+        await runner.run(read)
+        if read.completion is None or read.completion.status != STATUS_OK:
+            runner.fail(host.audit_text(read), "status OK", f"{read.completion}")
+            return
+        hop = rng.choice([hop for hop in stimulus.FORWARD_HOPS if (model.KIND_NEXT_HOP, hop) != target.route])
+        data = read.completion.data & ~(model.mask(host_table.ENTRY_ROUTE[1]) << shift) | hop << shift
+        location = (0, homes[0], slot)
+        changes = self.rewrite([(location, target, (model.KIND_NEXT_HOP, hop))])
+        await runner.run(host.audit(model.OP_AUDIT_WRITE, way0, homes[0], lane, data, changes=changes))
+        await self.host_lookups([host.host_route(*target.key)], each=8)
+
+        # Clear a full way-1 bucket with ZERO_LANES, then find its routes absent and insert them again
+        cleared = list(placement.ways[1][homes[1]])
+        changes = self.rewrite([((1, homes[1], slot), entry, None) for slot, entry in enumerate(cleared)])
+        await runner.run(host.audit(model.OP_AUDIT_WRITE, way1, homes[1], 0, 0, host.ZERO_LANES, changes=changes))
+        gone = [host.host_route(*entry.key) for entry in cleared if entry is not None]
+        await self.host_lookups(gone, each=4)
+        await self.audit_host_table("after a bucket was cleared by audit write", (way1,))
+        await runner.run_all([delete(*gone[0]), replace(*gone[-1], 3)], strict=True)
+        await self.insert_hosts(gone)
+        value, _ = placement.lane(way1, homes[1], 0)
+        await runner.run(host.audit(model.OP_AUDIT_REPAIR, way1, homes[1], 0, value, expect=(model.STATUS_NOT_REPAIRED,)))
+
+        # Break a lane of the way-1 bucket and read the trap results and the log
+        await registers.write("IRQ_STATUS", 0xFFFFFFFF)
+        await error_counts_clear(registers)
+        bucket = homes[1]
+        word = model.word_host(1, bucket)
+        victims = [host.host_route(*entry.key) for entry in placement.ways[1][bucket] if entry is not None]
+        victims += [host.host_route(*entry.key) for entry in placement.stash if entry is not None]
+        await runner.inject(way1, bucket, 2, 2, word)
+        await self.host_lookups(victims, each=3)
+        await self.check_logged(way1, bucket)
+
+        # Refuse a write of another lane, then repair the broken lane with an audit write
+        other, _ = placement.lane(way1, bucket, 0)
+        value, _ = placement.lane(way1, bucket, 2)
+        blocked = host.audit(model.OP_AUDIT_WRITE, way1, bucket, 0, other, expect=(model.STATUS_ECC_ERROR,))
+        broken = host.audit(model.OP_AUDIT_READ, way1, bucket, 2)
+        await runner.run_all([blocked, broken])
+        if broken.completion is not None and broken.completion.ecc != host.ECC_UNCORRECTABLE:
+            runner.fail(host.audit_text(broken), "ecc 2 (uncorrectable)", f"ecc {broken.completion.ecc}")
+        repair = host.audit(model.OP_AUDIT_WRITE, way1, bucket, 2, value, repairs=word)
+        again = host.audit(model.OP_AUDIT_REPAIR, way1, bucket, 2, value, expect=(model.STATUS_NOT_REPAIRED,))
+        await runner.run_all([repair, again])
+        await self.host_lookups(victims, each=3)
+        await self.audit_host_table("after the audit write repaired way 1")
+
+    def rewrite(self, changes):
+        """Model change of an audit write: (location, entry, new route or None) per slot"""
+        placement = self.model.placement
+
+        def change(tables):
+            for location, entry, route in changes:
+                if entry is None:
+                    continue
+                placement._put(location, None if route is None else host_table.HostEntry(entry.vrf, entry.address, route))
+                tables = tables.with_route(entry.vrf, IPV6, entry.address, host.HOST_LENGTH, route)
+            return tables
+
+        return change
+
+
+def route_lane(slot):
+    """(lane, bit within the lane) of the route field of one bucket slot"""
+    low = slot * host_table.ENTRY_BITS
+    start = 0
+    for lane, width in enumerate(host_table.BUCKET_LANES):
+        if start <= low and low + host_table.ENTRY_ROUTE[1] <= start + width:
+            return lane, low - start
+        start += width
+    raise AssertionError(f"stimulus: the route field of slot {slot} spans two lanes")
+
+
+@pyuvm.test()
+class HostChurnTest(HostTest):
+    """Random /128 inserts, replaces and deletes mixed with shorter route changes under traffic"""
+
+    seed_offset = 150
+    window = 16
+    ready = 0.6
+    watchdog_cycles = 1500000
+    host_commands = 400
+
+    async def scenario(self):
+        rng = self.rng
+        runner = self.runner
+        placement = self.model.placement
+        churn = stimulus.Churn(rng, self.build, self.traffic, 20)
+        hosts = host.HostChurn(rng, self.build)
+        covers = set()
+        recent = []
+        stash_peak = 0
+        start = self.cycle
+
+        for number in range(self.host_commands):
+            command, target = hosts()
+            runner.submit(command, strict=True)
+            self.traffic.aim(*target)
+            recent = (recent + [target])[-24:]
+
+            # Mix in shorter route changes and /64 routes over live host routes
+            if rng.random() < 0.4:
+                runner.submit(churn())
+            if hosts.live and rng.random() < 0.1:
+                owner = rng.choice(sorted(hosts.live))
+                cover = (owner[0], IPV6, stimulus.top_bits(IPV6, owner[2], 64), 64)
+                if cover in covers:
+                    covers.discard(cover)
+                    runner.submit(delete(*cover))
+                else:
+                    covers.add(cover)
+                    runner.submit(insert(*cover, rng.choice(stimulus.FORWARD_HOPS)))
+                self.traffic.aim(*cover)
+
+            if number % 8 == 7:
+                self.traffic.heat(recent)
+            if number % 50 == 49:
+                await runner.settle()
+                stash_peak = max(stash_peak, placement.stash_count())
+                self.logger.info(
+                    f"host churn: {number + 1} /128 commands in cycle {self.cycle}, "
+                    f"{sum(1 for _ in placement.entries())} host routes placed, stash {placement.stash_count()}, "
+                    f"{self.scoreboard.figures.checked} results checked"
+                )
+        await runner.settle()
+
+        moves = placement.moves
+        chains = {length: moves.count(length) for length in sorted(set(moves))}
+        figures = self.scoreboard.figures
         self.logger.info(
-            f"ECC_DOUBLE_COUNT {double}, IRQ_STATUS {irq:#x}, log: "
-            + ("; ".join(host.entry_text(entry) for entry in entries) or "empty")
+            f"host churn: {self.host_commands} /128 commands and the route churn in {self.cycle - start} cycles, "
+            f"chain lengths {chains}, stash peak {stash_peak}, lost {figures.lost}, checked {figures.checked}"
         )
-        if not double or not irq & host.IRQ_ECC_DOUBLE:
-            self.runner.fail("double-bit error read by lookups", "ECC_DOUBLE_COUNT above 0 and IRQ bit 3", f"{double}, {irq:#x}")
-        if not entries or entries[0][:2] != (table, address):
-            self.runner.fail(
-                "double-bit error read by lookups, then ERRLOG_HEAD",
-                f"first entry table {table} address {address}",
-                "; ".join(host.entry_text(entry) for entry in entries) or "empty log",
+        await self.audit_host_table("after the churn")
+
+
+@pyuvm.test()
+class HostAliasTest(HostTest):
+    """IPv4 lookups whose address field equals a /128, and lookups with a VRF past the last, never hit
+    the host table"""
+
+    seed_offset = 160
+
+    async def scenario(self):
+        rng = self.rng
+        runner = self.runner
+        build = self.build
+        vrfs = list(range(min(build.vrf_count, 2)))
+
+        # Place /128 routes at IPv4-mapped, IPv4-compatible and ordinary addresses in every VRF
+        ipv4 = [stimulus.ANCHORS[IPV4][0] | rng.getrandbits(16) for _ in range(3)]
+        addresses = [0xFFFF << 32 | address for address in ipv4] + ipv4
+        addresses += [host.HOST_ANCHOR | rng.getrandbits(64) for _ in range(3)]
+        hosts = [host.host_route(vrf, address) for vrf in vrfs for address in addresses]
+        covers = [(vrf, IPV4, stimulus.top_bits(IPV4, address, 24), 24) for vrf in vrfs for address in ipv4]
+        covers += [(vrf, IPV4, 0, 0) for vrf in vrfs]
+
+        # Send the aliases of every host route along with the normal traffic
+        aliases = []
+        for vrf, _, address, _ in hosts:
+            aliases.append((vrf, IPV4, address))
+            aliases += host.vrf_aliases(build, vrf, address)
+        self.traffic.aliases = aliases
+        self.logger.info(f"aliases: {len(aliases)} lookups that must miss {len(hosts)} host routes")
+
+        # Add and remove the host routes and the IPv4 routes under the aliases
+        steps = (
+            [insert(*route, stimulus.FORWARD_HOPS[number % 24]) for number, route in enumerate(hosts)],
+            [insert(*route, stimulus.DROP_HOP if route[3] else stimulus.TRAP_HOP) for route in covers],
+            [replace(*route, 0, KIND_GROUP) for route in hosts[::2]],
+            [delete(*route) for route in covers],
+            [delete(*route) for route in hosts[1::2]],
+        )
+        for number, batch in enumerate(steps):
+            await runner.run_all(batch, strict=True)
+            await self.cycles(600)
+            self.logger.info(
+                f"aliases: step {number} done in cycle {self.cycle}, {self.traffic.aliases_sent} aliases sent, "
+                f"{self.scoreboard.figures.checked} results checked"
             )
+        self.traffic.aliases = []
 
 
 async def error_counts_clear(registers):
@@ -419,6 +660,21 @@ def run(testcase, name):
 @pytest.mark.xfail(reason=HOST_MISSING, strict=False)
 def test_top_host_small():
     run(SMALL_TESTS, "top_host_small")
+
+
+@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+def test_top_host_audit_small():
+    run(["HostAuditTest"], "top_host_audit_small")
+
+
+@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+def test_top_host_churn_small():
+    run(["HostChurnTest"], "top_host_churn_small")
+
+
+@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+def test_top_host_alias_small():
+    run(["HostAliasTest"], "top_host_alias_small")
 
 
 def test_host_placement_on_model():
@@ -459,3 +715,29 @@ def test_host_placement_on_model():
     assert word & 0x1FFFF == 0x100AB and word >> 17 & model.mask(128) == entry.address
     assert word >> 145 & 0x3FF == 3 and word >> 155 == 1
     assert host_table.BUCKET_LANES == (125, 125, 125, 125, 124) and host_table.STASH_LANES == (78, 78)
+
+
+def test_host_churn_on_model():
+    """Dry run of the host churn against the model alone"""
+    build = model.BUILDS["small"]
+    reference = host.HostRouteModel(build)
+    for command in stimulus.setup_commands():
+        assert reference.execute(command) == STATUS_OK, commands.describe(command)
+
+    # Check that the churn reaches every status and fills the table past where chains start
+    churn = host.HostChurn(random.Random(SEED + HostChurnTest.seed_offset), build)
+    statuses = {}
+    stash_peak = 0
+    for _ in range(HostChurnTest.host_commands):
+        command, _ = churn()
+        status = reference.decide(command, STATUS_OK, strict=True)
+        name = (commands.OP_NAMES[command.opcode], commands.status_name(status))
+        statuses[name] = statuses.get(name, 0) + 1
+        stash_peak = max(stash_peak, reference.placement.stash_count())
+    moves = reference.placement.moves
+    print(f"host churn: statuses {sorted(statuses.items())}, stash peak {stash_peak}, chains {sorted(moves)[-4:]}")
+    for name in (("insert", "OK"), ("replace", "OK"), ("delete", "OK")):
+        assert statuses.get(name, 0) >= 50, name
+    for name in (("insert", "EXISTS"), ("replace", "NOT_FOUND"), ("delete", "NOT_FOUND")):
+        assert statuses.get(name, 0) >= 5, name
+    assert stash_peak >= 1 and max(moves) >= 1
