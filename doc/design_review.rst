@@ -107,8 +107,9 @@ advances far rarer than the pipeline drain.
        quarter of the IPv6 count, so the 1/16 mix could not reach 2K IPv6 prefixes.
      - medium
      - Each way has buckets of four entries, so a lookup compares eight entries and the stash.
-     - planned: host-table capacity test at 1/16 scale reaching the mix's /128 share, and the
-       data-center capacity test
+     - ``top/test_top_routes.py`` (the mix's 612 /128 routes placed by the host table model at
+       1/16 scale, in 60% of the way slots). Planned: the 1/16-scale capacity run with that share
+       placed through the host table
    * - 10
      - A delete took part of the one-block reserve. Its old block went back to the allocator as a
        smaller piece, the reserve never formed again, and a later delete at a full table failed

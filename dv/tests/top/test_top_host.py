@@ -639,6 +639,23 @@ class HostAliasTest(HostTest):
                 f"aliases: step {number} done in cycle {self.cycle}, {self.traffic.aliases_sent} aliases sent, "
                 f"{self.scoreboard.figures.checked} results checked"
             )
+
+        # Break both homes of one /128, whose aliases must neither read them nor trap
+        vrf, _, address, _ = hosts[0]
+        words = []
+        for way, bucket in enumerate(self.model.placement.homes(vrf, address)):
+            words.append((host_table.TABLE_WAYS[way], bucket, model.word_host(way, bucket)))
+        for table, bucket, word in words:
+            await runner.inject(table, bucket, 0, 2, word)
+        self.traffic.aliases = [alias for alias in aliases if alias[2] == address]
+        sent = self.traffic.aliases_sent
+        await self.cycles(800)
+        self.logger.info(f"aliases: {self.traffic.aliases_sent - sent} aliases of {host.host_text(hosts[0])} sent with both homes broken")
+
+        # Repair both homes by audit write
+        for table, bucket, word in words:
+            value, _ = self.model.placement.lane(table, bucket, 0)
+            await runner.run(host.audit(model.OP_AUDIT_WRITE, table, bucket, 0, value, repairs=word))
         self.traffic.aliases = []
 
 
