@@ -40,6 +40,7 @@ class HostTest(RouteTest):
         self.runner.start()
         self.traffic = host.HostTraffic(self.build, self.seed + self.seed_offset + 1)
         self.reset_counts = commands.reset_free_counts(self.build)
+        self.corrected = set()
         await self.env.registers.probe()
         await self.check_free_counts("after init")
 
@@ -112,9 +113,13 @@ class HostTest(RouteTest):
                 continue
             value, care = placement.lane(fields["table"], fields["address"], fields["lane"])
             broken = self.host_word(fields["table"], fields["address"]) in self.model.tables().broken
-            if completion.ecc != host.ECC_CLEAN and not broken:
+            statuses = (host.ECC_CLEAN,)
+            if (fields["table"], fields["address"]) in self.corrected:
+                statuses = (host.ECC_CLEAN, host.ECC_CORRECTED)
+            if completion.ecc not in statuses and not broken:
                 wrong += 1
-                self.runner.fail(f"{host.audit_text(command)} {when}", "ecc 0 (clean)", f"ecc {completion.ecc}")
+                expected = " or ".join(str(status) for status in statuses)
+                self.runner.fail(f"{host.audit_text(command)} {when}", f"ecc {expected}", f"ecc {completion.ecc}")
             elif not broken and completion.data & care != value:
                 wrong += 1
                 self.runner.fail(
@@ -397,9 +402,10 @@ class HostEccTest(HostTest):
         await runner.run_all([insert(*blocked, 9)], strict=True)
         await self.host_lookups(victims + [blocked], each=3)
 
-        # Correct a single-bit error in way 1 and the stash audit stays clean
+        # Correct a single-bit error in way 1, which stays in the word until a write reaches it
         target = rng.randrange(buckets)
         await runner.inject(host_table.TABLE_WAYS[1], target, rng.randrange(5), 1, None)
+        self.corrected.add((host_table.TABLE_WAYS[1], target))
         await self.host_lookups(routes, each=1)
         single = await registers.read("ECC_SINGLE_COUNT")
         self.logger.info(f"single-bit error in way 1 bucket {target}: ECC_SINGLE_COUNT {single}")
