@@ -672,7 +672,10 @@ async def error_counts_clear(registers):
 
 
 SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
-HOST_MISSING = "the /128 route command path and host-table audits are not built: /128 commands complete with BAD_COMMAND (README known issues)"
+HOST_CHECKER = (
+    "the route engine checker stops the run at the first /128 commit with 'commit request without its staged word' "
+    "(README known issues)"
+)
 
 
 def run(testcase, name):
@@ -680,22 +683,22 @@ def run(testcase, name):
     apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
 
 
-@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_small():
     run(SMALL_TESTS, "top_host_small")
 
 
-@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_audit_small():
     run(["HostAuditTest"], "top_host_audit_small")
 
 
-@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_churn_small():
     run(["HostChurnTest"], "top_host_churn_small")
 
 
-@pytest.mark.xfail(reason=HOST_MISSING, strict=False)
+@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_alias_small():
     run(["HostAliasTest"], "top_host_alias_small")
 
