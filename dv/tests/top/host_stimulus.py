@@ -98,8 +98,6 @@ def audit_text(command):
 class HostRouteModel(commands.RouteModel):
     """Route model whose /128 routes are placed by the specification's cuckoo procedure"""
 
-    host_table = True
-
     def __init__(self, build):
         self.placement = host_table.HostTable(model.BUILDS[build.name].host_buckets)
         self.last_placement = None
@@ -108,11 +106,6 @@ class HostRouteModel(commands.RouteModel):
     def reset(self):
         super().reset()
         self.placement.reset()
-
-    def present(self):
-        yield from super().present()
-        for vrf, address in self.tables().hosts:
-            yield host_route(vrf, address)
 
     @staticmethod
     def is_host(command):

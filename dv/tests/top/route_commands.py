@@ -144,18 +144,6 @@ def fence():
 class RouteModel(model.Model):
     """Reference model that skips the walk's word list while no word is broken"""
 
-    # Without the host table, the route engine answers every /128 route command with BAD_COMMAND
-    host_table = False
-
-    def host_route(self, command):
-        fields = command.fields
-        return (
-            not self.host_table
-            and command.opcode in ROUTE_OPS
-            and fields["family"] & 1 == IPV6
-            and fields["length"] == model.HOST_LENGTH
-        )
-
     def walk_reads(self, request, tables):
         if not tables.broken:
             return []
@@ -168,8 +156,6 @@ class RouteModel(model.Model):
         strict. A command the device failed is published as no change, because a failed command
         changes nothing, so its lookups are checked against what the device reported."""
         status, tables = self._apply(command, self.tables())
-        if self.host_route(command):
-            status = model.STATUS_BAD_COMMAND
         device_decides = (command.opcode, device_status) in model.DEVICE_DECIDES
         if status == model.STATUS_OK and device_decides and not strict:
             status = device_status
@@ -178,12 +164,15 @@ class RouteModel(model.Model):
         return status
 
     def present(self):
-        """Every trie route of the current version as (vrf, family, prefix, length)"""
-        for (vrf, family), lengths in self.tables().routes.items():
+        """Every route of the current version as (vrf, family, prefix, length), /128 routes last"""
+        tables = self.tables()
+        for (vrf, family), lengths in tables.routes.items():
             width = model.ADDRESS_BITS[family]
             for length, prefixes in lengths.items():
                 for bits in prefixes:
                     yield vrf, family, bits << (width - length) if length else 0, length
+        for vrf, address in tables.hosts:
+            yield vrf, IPV6, address, model.HOST_LENGTH
 
 
 class LatestModel(RouteModel):
