@@ -8,7 +8,7 @@ from cocotb.triggers import Event
 
 import apl_model as model
 import trie_image as trie
-from apl_model import IPV4
+from apl_model import IPV4, IPV6
 
 # Node bank depths and result depth of each build
 NODE_DEPTHS = {name: geometry.node_depth for name, geometry in trie.BUILDS.items()}

@@ -767,3 +767,5 @@ def test_host_churn_on_model():
     for name in (("insert", "EXISTS"), ("replace", "NOT_FOUND"), ("delete", "NOT_FOUND")):
         assert statuses.get(name, 0) >= 5, name
     assert stash_peak >= 1 and max(moves) >= 1
+    present = set(reference.present())
+    assert all(host.host_route(*entry.key) in present for entry in reference.placement.entries())
