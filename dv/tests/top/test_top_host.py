@@ -9,7 +9,6 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
-import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 
 import apl_model as model  # noqa: E402
@@ -30,6 +29,9 @@ class HostTest(RouteTest):
     """Route test whose model places /128 routes and whose runner takes audits and injections"""
 
     audits_host = True
+    # Lanes that hold an injected single-bit error, which audits report as corrected until a
+    # commit rewrites the word (scrub is off, SCRUB_INTERVAL 0)
+    corrected = frozenset()
 
     def make_model(self):
         return host.HostRouteModel(self.build)
@@ -40,7 +42,6 @@ class HostTest(RouteTest):
         self.runner.start()
         self.traffic = host.HostTraffic(self.build, self.seed + self.seed_offset + 1)
         self.reset_counts = commands.reset_free_counts(self.build)
-        self.corrected = set()
         await self.env.registers.probe()
         await self.check_free_counts("after init")
 
@@ -113,13 +114,13 @@ class HostTest(RouteTest):
                 continue
             value, care = placement.lane(fields["table"], fields["address"], fields["lane"])
             broken = self.host_word(fields["table"], fields["address"]) in self.model.tables().broken
-            statuses = (host.ECC_CLEAN,)
-            if (fields["table"], fields["address"]) in self.corrected:
-                statuses = (host.ECC_CLEAN, host.ECC_CORRECTED)
-            if completion.ecc not in statuses and not broken:
+            allowed = (host.ECC_CLEAN,)
+            if (fields["table"], fields["address"], fields["lane"]) in self.corrected:
+                allowed = (host.ECC_CLEAN, host.ECC_CORRECTED)
+            if completion.ecc not in allowed and not broken:
                 wrong += 1
-                expected = " or ".join(str(status) for status in statuses)
-                self.runner.fail(f"{host.audit_text(command)} {when}", f"ecc {expected}", f"ecc {completion.ecc}")
+                expected = " or ".join(f"ecc {ecc}" for ecc in allowed)
+                self.runner.fail(f"{host.audit_text(command)} {when}", expected, f"ecc {completion.ecc}")
             elif not broken and completion.data & care != value:
                 wrong += 1
                 self.runner.fail(
@@ -404,8 +405,9 @@ class HostEccTest(HostTest):
 
         # Correct a single-bit error in way 1, which stays in the word until a write reaches it
         target = rng.randrange(buckets)
-        await runner.inject(host_table.TABLE_WAYS[1], target, rng.randrange(5), 1, None)
-        self.corrected.add((host_table.TABLE_WAYS[1], target))
+        lane = rng.randrange(5)
+        await runner.inject(host_table.TABLE_WAYS[1], target, lane, 1, None)
+        self.corrected = frozenset({(host_table.TABLE_WAYS[1], target, lane)})
         await self.host_lookups(routes, each=1)
         single = await registers.read("ECC_SINGLE_COUNT")
         self.logger.info(f"single-bit error in way 1 bucket {target}: ECC_SINGLE_COUNT {single}")
@@ -672,10 +674,6 @@ async def error_counts_clear(registers):
 
 
 SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
-HOST_CHECKER = (
-    "the route engine checker stops the run at the first /128 commit with 'commit request without its staged word' "
-    "(README known issues)"
-)
 
 
 def run(testcase, name):
@@ -683,22 +681,18 @@ def run(testcase, name):
     apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
 
 
-@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_small():
     run(SMALL_TESTS, "top_host_small")
 
 
-@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_audit_small():
     run(["HostAuditTest"], "top_host_audit_small")
 
 
-@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_churn_small():
     run(["HostChurnTest"], "top_host_churn_small")
 
 
-@pytest.mark.xfail(reason=HOST_CHECKER, strict=False)
 def test_top_host_alias_small():
     run(["HostAliasTest"], "top_host_alias_small")
 
