@@ -183,10 +183,12 @@ Top-level tests
        drain, the cross-engine pairs, a full table with an insert right after a delete, free
        counts after everything is deleted and a FENCE, the route-change rate, and (selected with
        ``-m capacity``) the 1/16-scale capacity run on the generated mix in
-       ``dv/tests/cases/dc_prefix_mix.py``. Two fast checks go with it: the mix's demand per node
-       bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), and a
-       replay of the mix in the capacity test's order through the buddy allocator model, which
-       must place every prefix at the 1/16-scale depths
+       ``dv/tests/cases/dc_prefix_mix.py``, whose IPv6 share holds 30% /128 host routes that the
+       run places through the host table. Three fast checks go with it: the mix's demand per node
+       bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
+       mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
+       and a replay of the mix in the capacity test's order through the buddy allocator and host
+       table models, which must place every prefix at the 1/16-scale depths
    * - ``top/test_top_builds.py``
      - the ``min`` and ``max`` builds at the ends of the parameter ranges: the ``BUILD_``
        registers, routes of both families in the first and last VRF down to node bank 14, a group
@@ -200,8 +202,17 @@ Top-level tests
        whose first stash placement follows a chain that ran past its bound of 8 moves, the stash
        filled and TABLE_FULL changing nothing, every lane of both ways and the stash audited against
        the placement, a double-bit error injected in a way bucket (trap results, the logged address,
-       ECC_ERROR for an insert that reads it, audit repair, then NOT_REPAIRED), free counts after
-       everything is deleted and a FENCE
+       ECC_ERROR for an insert that reads it, audit repair, then NOT_REPAIRED), stash entries read
+       by audit and refused for write and repair, an audit write that points a way entry at
+       another next hop, a ZERO_LANES write that clears a full bucket (its routes then absent and
+       inserted again), a double-bit error repaired by audit write after a write of another lane
+       gets ECC_ERROR, 400 random /128 commands mixed with shorter route changes and /64 routes
+       over the host routes at 83% load with output backpressure, IPv4 lookups whose whole address
+       field equals a /128 and IPv6 lookups with a VRF past the last (sharing the low VRF bits of a
+       /128) that never hit the host table, and free counts, ``ACL_RULES_USED`` and
+       ``ACL_OVERFLOW_USED`` at their reset values after everything is deleted and a FENCE.
+       ``test_host_churn_on_model`` runs the /128 churn on the model alone and checks that it
+       reaches every status, a cuckoo chain and the stash
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
        logged address, ECC_ERROR for every change that reads the node and OK for the others, an
@@ -248,6 +259,8 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* Host-table capacity at 1/16 scale with the /128 share of the generated mix.
+* The 1/16-scale capacity run with the mix's /128 share placed through the host table. The
+  capacity test places that share and the model alone places all of it, but the run itself has not
+  been made since the host table's update path was built.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
   reclamation safety, make-before-break visibility and bucket-only ECMP updates.

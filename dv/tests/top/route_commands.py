@@ -8,7 +8,7 @@ from cocotb.triggers import Event
 
 import apl_model as model
 import trie_image as trie
-from apl_model import IPV4
+from apl_model import IPV4, IPV6
 
 # Node bank depths and result depth of each build
 NODE_DEPTHS = {name: geometry.node_depth for name, geometry in trie.BUILDS.items()}
@@ -164,12 +164,15 @@ class RouteModel(model.Model):
         return status
 
     def present(self):
-        """Every trie route of the current version as (vrf, family, prefix, length)"""
-        for (vrf, family), lengths in self.tables().routes.items():
+        """Every route of the current version as (vrf, family, prefix, length), /128 routes last"""
+        tables = self.tables()
+        for (vrf, family), lengths in tables.routes.items():
             width = model.ADDRESS_BITS[family]
             for length, prefixes in lengths.items():
                 for bits in prefixes:
                     yield vrf, family, bits << (width - length) if length else 0, length
+        for vrf, address in tables.hosts:
+            yield vrf, IPV6, address, model.HOST_LENGTH
 
 
 class LatestModel(RouteModel):
