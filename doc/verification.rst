@@ -152,7 +152,11 @@ Top-level tests
        deletes that succeed) with route changes at 83% load and output backpressure, the rule
        change rate, free counts after every rule is
        deleted, and the generated 512-rule set (``dv/tests/cases/acl_rule_set.py``) placed at the
-       1/16-scale build
+       1/16-scale build. In the mover error case an insert needs two moves, and the source bucket
+       of the second move is broken by backdoor in the cycle the first move's write lands. The
+       insert must give ECC_ERROR, the new rule must never match, the other rules must keep
+       matching, and after an audit write clears the bucket and every rule is deleted, lookups
+       aimed at the moved rules must find no match
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs

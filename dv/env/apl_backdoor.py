@@ -193,3 +193,35 @@ def route_tables(tables, routes):
         for (prefix, length), route in prefixes.items():
             tables = tables.with_route(vrf, family, prefix, length, route)
     return tables
+
+
+class AclBucketBackdoor:
+    """Stored code words of the ACL bucket banks, read and corrupted in place"""
+
+    def __init__(self, dut, groups, width):
+        self.width = width
+        self.banks = {}
+        for group in range(groups):
+            unit = dut.u_acl_lookup.gen_group[group].u_group
+            for table, bank in enumerate((unit.u_table0.u_bank, unit.u_table1.u_bank)):
+                self.banks[(group, table)] = trie.BankBackdoor(bank, width)
+
+    def read(self, group, table, bucket):
+        """Raw code word, check bits included"""
+        backdoor = self.banks[(group, table)]
+        row, offset = divmod(bucket, backdoor.tile_depth)
+        code = 0
+        for column, memory in enumerate(backdoor.rows[row]):
+            code |= int(memory[offset].value) << (column * backdoor.tile_width)
+        return code
+
+    def flip_two(self, group, table, bucket, lane):
+        """Invert data bits 0 and 1 of one lane, as a two-bit ECC_INJECT does"""
+        backdoor = self.banks[(group, table)]
+        widths = secded.lane_widths(self.width)
+        low = sum(width + secded.check_bits(width) for width in widths[:lane])
+        code = self.read(group, table, bucket) ^ 0b11 << low
+        row, offset = divmod(bucket, backdoor.tile_depth)
+        tile_mask = (1 << backdoor.tile_width) - 1
+        for column, memory in enumerate(backdoor.rows[row]):
+            memory[offset].value = code >> (column * backdoor.tile_width) & tile_mask

@@ -33,8 +33,10 @@ from acl_stimulus import (  # noqa: E402
     rule_delete,
     rule_insert,
 )
+from apl_backdoor import AclBucketBackdoor  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, AclAction  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 from route_commands import fence, insert  # noqa: E402
 
 SEED = 7321
@@ -749,6 +751,94 @@ class AclPlacementTest(AclTest):
         return target
 
 
+@pyuvm.test()
+class AclMoverErrorTest(AclTest):
+    """A bucket of a two-move chain broken between the first and the second move, then every rule deleted"""
+
+    seed_offset = 80
+    patterns = (PATTERN_PROTOCOL,)
+    corrupt_lane = 0
+
+    async def scenario(self):
+        setup = stimulus.chain_setup(self.seed + 2000, self.build, PATTERN_PROTOCOL, 2, 200)
+        if setup is None:
+            self.runner.fail("search for a two-move chain", "a rule set that needs one", "none found")
+            return
+        items, writes = setup
+        last = items[-1]
+        free, middle, home = (location[1:4] for location, _ in writes)
+        moved = [entry.rule_id for _, entry in writes[:-1]]
+        self.logger.info(
+            f"mover: {len(items) - 1} rules, then rule {last.rule_id} with moves "
+            + ", ".join(f"rule {entry.rule_id} to {location}" for location, entry in writes)
+        )
+
+        # Place the earlier rules and check where the moved ones sit
+        for item in items:
+            self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
+        await self.read_locations(moved)
+        self.traffic.hot = moved + [last.rule_id]
+        await self.cycles(400)
+
+        # Insert the rule and break its home bucket once the first move has landed. That bucket is
+        # the source of the second move and a home of the new rule, so the model expects ECC_ERROR.
+        self.buckets = AclBucketBackdoor(self.dut, self.build.acl_groups, acl_model.BUCKET_WORD_BITS)
+        ticket = self.runner.submit(self.command_for(last), strict=True)
+        landed, changed = await self.break_after_first_move(ticket, free, home, middle)
+        status = commands.status_name(ticket.status)
+        self.logger.info(
+            f"mover: insert of rule {last.rule_id} gave {status} {ticket.latency} cycles after its push, "
+            f"first move landed in cycle {landed}, bucket of the second move "
+            f"{'changed' if changed else 'unchanged'}"
+        )
+        if landed is None:
+            self.runner.fail(
+                f"insert of rule {last.rule_id} with two moves",
+                f"rule {moved[0]} written into {free} before the completion",
+                "bucket unchanged",
+            )
+        await self.cycles(800)
+
+        # Clear the broken bucket, then delete every rule with lookups aimed at all of them
+        group, table, bucket = home
+        table_id = acl_model.TABLE_BUCKET_FIRST + 2 * group + table
+        await self.runner.run(audit(model.OP_AUDIT_WRITE, table_id, bucket, zero_lanes=True), strict=True)
+        await self.cycles(400)
+        rules = sorted(self.model.tables().rules)
+        await self.runner.run_all([rule_delete(rule_id) for rule_id in rules], strict=True)
+        self.traffic.live = [item.rule_id for item in items]
+        self.logger.info(f"mover: {len(rules)} rules deleted by cycle {self.cycle}, lookups aimed at them")
+        await self.cycles(1500)
+
+    def command_for(self, item):
+        hop = route_stimulus.FORWARD_HOPS[item.rule_id % len(route_stimulus.FORWARD_HOPS)]
+        return stimulus.slot_rule_command(item, AclAction(action=model.ACL_REDIRECT, redirect=hop))
+
+    async def break_after_first_move(self, ticket, free, home, middle):
+        """Corrupt the home bucket once the free slot's bucket changes, until the insert completes.
+
+        Returns the cycle of the change and whether the middle bucket changed too."""
+        # Flip the word by backdoor in the cycle the write is seen, because an ECC_INJECT register
+        # write and its free-cycle read take longer than the gap before the mover's next read
+        start = self.buckets.read(*free)
+        before = self.buckets.read(*middle)
+        landed = None
+        while not ticket.done.is_set():
+            await RisingEdge(self.dut.clk)
+            if landed is None and self.buckets.read(*free) != start:
+                landed = self.cycle
+                number = self.scoreboard.command_pushed(landed)
+                group, table, bucket = home
+                table_id = acl_model.TABLE_BUCKET_FIRST + 2 * group + table
+                lane = self.corrupt_lane
+                self.model.publish(acl_model.inject(self.build, self.model.tables(), table_id, bucket, lane))
+                self.buckets.flip_two(group, table, bucket, lane)
+                self.scoreboard.command_completed(number, landed)
+                self.logger.info(f"mover: first move seen in cycle {landed}, bucket {home} corrupted")
+        return landed, self.buckets.read(*middle) != before
+
+
 SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRateTest"]
 
 
@@ -769,6 +859,15 @@ def test_top_acl_repair_small():
 
 def test_top_acl_churn_small():
     run("small", ["AclChurnTest"], "top_acl_churn_small")
+
+
+@pytest.mark.xfail(
+    reason="an insert whose mover reads an uncorrectable bucket after its first move leaves a stale "
+    "copy of the moved rule, which still matches after the rule is deleted",
+    strict=False,
+)
+def test_top_acl_mover_error_small():
+    run("small", ["AclMoverErrorTest"], "top_acl_mover_error_small")
 
 
 @pytest.mark.scale16
