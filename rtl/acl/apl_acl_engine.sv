@@ -105,12 +105,10 @@ module apl_acl_engine
   logic                    [     MaintTagWidth-1:0]                  slot_req_tag;
   logic                                                              slot_rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // Each step knows which answer it waits for, so the answered operation is not decoded.
+  // Each step knows which answer it waits for, so the answered operation is not decoded. Only
+  // probe reads are tagged, with the table they read in bit 0.
   apl_maint_op_e                                                     slot_rsp_op;
   apl_maint_op_e                                                     rule_rsp_op;
-  // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL
-  // Only probe reads are tagged, with the table they read.
   logic                    [     MaintTagWidth-1:0]                  slot_rsp_tag;
   // verilator lint_on UNUSEDSIGNAL
   apl_acl_bucket_word_t                                              slot_rsp_data;
@@ -136,12 +134,9 @@ module apl_acl_engine
   logic                                                              plan_read_table;
   logic                    [       BucketWidth-1:0]                  plan_read_bucket;
   logic                                                              probe_valid;
-  logic                                                              probe_table;
-  apl_ecc_e                                                          probe_ecc;
+  logic                                                              probe_error;
   logic                    [          AclSlots-1:0]                  probe_used;
   logic                    [          AclSlots-1:0][BucketWidth-1:0] probe_home;
-  logic                    [          AclSlots-1:0][BucketWidth-1:0] slot_home0;
-  logic                    [          AclSlots-1:0][BucketWidth-1:0] slot_home1;
   logic                                                              plan_done;
   logic                                                              plan_found;
   logic                                                              plan_error;
@@ -153,6 +148,7 @@ module apl_acl_engine
   logic                    [       BucketWidth-1:0]                  item_home1;
 
   // Mover and rule table updates
+  logic                                                              move_start;
   logic                                                              mover_busy;
   logic                                                              mover_error;
   logic                                                              mover_req_valid;
@@ -171,6 +167,7 @@ module apl_acl_engine
   logic                    [       RuleIdWidth-1:0]                  update_rule_id;
   apl_rule_word_t                                                    update_word;
   logic                                                              update_busy;
+  logic                                                              update_error;
   logic                                                              update_req_valid;
   apl_maint_op_e                                                     update_req_op;
   logic                    [     RuleAddrWidth-1:0]                  update_req_addr;
@@ -429,7 +426,7 @@ module apl_acl_engine
       .read_table    (plan_read_table),
       .read_bucket   (plan_read_bucket),
       .rsp_valid     (probe_valid),
-      .rsp_error     (probe_ecc == EccUncorrectable),
+      .rsp_error     (probe_error),
       .rsp_used      (probe_used),
       .rsp_other_home(probe_home),
       .done          (plan_done),
@@ -441,62 +438,53 @@ module apl_acl_engine
       .plan_slot     (plan_slot)
   );
 
-  // Register each probed bucket, then hash its rules into the other table
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      probe_valid <= 1'b0;
-    end else begin
-      probe_valid <= now.state == StatePlanWait && slot_rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_rsp_valid) begin
-      probe_table <= slot_rsp_tag[0];
-      probe_ecc   <= slot_rsp_ecc;
-    end
-  end
-
-  for (genvar slot = 0; slot < AclSlots; slot++) begin : gen_probe
-    apl_acl_hash u_slot_hash (
-        .value  (path.word[slot].value),
-        .pattern(path.group_pattern),
-        .home0  (slot_home0[slot]),
-        .home1  (slot_home1[slot])
-    );
-
-    assign probe_used[slot] = path.word[slot].valid;
-    assign probe_home[slot] = probe_table ? slot_home0[slot] : slot_home1[slot];
-  end
+  // Hash the rules of each probed bucket into the other table
+  apl_acl_engine_probe u_probe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsp_valid  (now.state == StatePlanWait && slot_rsp_valid),
+      .rsp_table  (slot_rsp_tag[0]),
+      .rsp_ecc    (slot_rsp_ecc),
+      .word       (path.word),
+      .pattern    (path.group_pattern),
+      .probe_valid(probe_valid),
+      .probe_error(probe_error),
+      .probe_used (probe_used),
+      .probe_home (probe_home)
+  );
 
   // Move the victims and stage the new rule
+  assign move_start = now.state == StatePlanWait && plan_done && plan_found && !plan_error;
+
   apl_acl_engine_mover #(
       .MAX_MOVES(MaxMoves)
   ) u_mover (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (now.state == StatePlanWait && plan_done && plan_found && !plan_error),
-      .moves        (plan_moves),
-      .plan_table   (plan_table),
-      .plan_bucket  (plan_bucket),
-      .plan_slot    (plan_slot),
-      .item         (rule_slot),
-      .busy         (mover_busy),
-      .error        (mover_error),
-      .req_valid    (mover_req_valid),
-      .req_ready    (slot_req_ready),
-      .req_table    (mover_req_table),
-      .req_op       (mover_req_op),
-      .req_bucket   (mover_req_bucket),
-      .req_data     (mover_req_data),
-      .rsp_valid    (slot_rsp_valid && now.state == StateMove),
-      .rsp_data     (slot_rsp_data),
-      .rsp_ecc      (slot_rsp_ecc),
-      .moved_valid  (moved_valid),
-      .moved_rule_id(moved_rule_id),
-      .moved_table  (moved_table),
-      .moved_bucket (moved_bucket),
-      .moved_slot   (moved_slot)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (move_start),
+      .moves           (plan_moves),
+      .plan_table      (plan_table),
+      .plan_bucket     (plan_bucket),
+      .plan_slot       (plan_slot),
+      .item            (rule_slot),
+      .busy            (mover_busy),
+      .error           (mover_error),
+      .relocations_done(!update_busy),
+      .relocation_error(update_error),
+      .req_valid       (mover_req_valid),
+      .req_ready       (slot_req_ready),
+      .req_table       (mover_req_table),
+      .req_op          (mover_req_op),
+      .req_bucket      (mover_req_bucket),
+      .req_data        (mover_req_data),
+      .rsp_valid       (slot_rsp_valid && now.state == StateMove),
+      .rsp_data        (slot_rsp_data),
+      .rsp_ecc         (slot_rsp_ecc),
+      .moved_valid     (moved_valid),
+      .moved_rule_id   (moved_rule_id),
+      .moved_table     (moved_table),
+      .moved_bucket    (moved_bucket),
+      .moved_slot      (moved_slot)
   );
 
   // Rule table writes run alongside the bucket moves
@@ -511,6 +499,8 @@ module apl_acl_engine
       .push_rule_id (update_rule_id),
       .push_word    (update_word),
       .busy         (update_busy),
+      .clear_error  (move_start),
+      .read_error   (update_error),
       .req_valid    (update_req_valid),
       .req_ready    (rule_req_ready),
       .req_op       (update_req_op),
