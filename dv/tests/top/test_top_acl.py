@@ -861,11 +861,6 @@ def test_top_acl_churn_small():
     run("small", ["AclChurnTest"], "top_acl_churn_small")
 
 
-@pytest.mark.xfail(
-    reason="an insert whose mover reads an uncorrectable bucket after its first move leaves a stale "
-    "copy of the moved rule, which still matches after the rule is deleted",
-    strict=False,
-)
 def test_top_acl_mover_error_small():
     run("small", ["AclMoverErrorTest"], "top_acl_mover_error_small")
 
