@@ -167,4 +167,5 @@ advances far rarer than the pipeline drain.
      - ``unit/acl_engine/test_acl_engine.py`` (error after one and after two moves, a repeated
        bucket, a broken rule table entry, each followed by the delete of the last moved rule), the
        checker ``apl_acl_move_chk`` (no slot a move left still holds its rule once the engine is
-       idle). Planned: the same at the top level
+       idle), ``top/test_top_acl.py`` (the source bucket of the second move broken in the cycle
+       the first move lands, then every rule deleted under lookups aimed at the moved rules)
