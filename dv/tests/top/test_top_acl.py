@@ -845,7 +845,7 @@ SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRateTest"
 def run(build, testcase, name):
     os.environ["APL_BUILD"] = build
     apl_sim.run(
-        "apl_top", "test_top_acl", build=build, seed=SEED, name=f"verif-acl/{name}", testcase=testcase
+        "apl_top", "test_top_acl", build=build, seed=SEED, name=f"top_acl/{name}", testcase=testcase
     )
 
 

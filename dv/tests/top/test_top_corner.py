@@ -341,7 +341,7 @@ SMALL_TESTS = ["NodeErrorCommitTest", "RepairBehindInsertTest", "ResetAccessTest
 
 def run(testcase, name):
     os.environ["APL_BUILD"] = "small"
-    apl_sim.run("apl_top", "test_top_corner", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
+    apl_sim.run("apl_top", "test_top_corner", build="small", seed=SEED, name=f"top_corner/{name}", testcase=testcase)
 
 
 def test_top_corner_small():

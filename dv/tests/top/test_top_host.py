@@ -678,7 +678,7 @@ SMALL_TESTS = ["HostPrecedenceTest", "HostChainTest", "HostEccTest"]
 
 def run(testcase, name):
     os.environ["APL_BUILD"] = "small"
-    apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"verif-host/{name}", testcase=testcase)
+    apl_sim.run("apl_top", "test_top_host", build="small", seed=SEED, name=f"top_host/{name}", testcase=testcase)
 
 
 def test_top_host_small():
