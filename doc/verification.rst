@@ -18,6 +18,13 @@ left out of ``make test`` because it takes close to an hour, and you run it with
 The top-level tests on the 1/16-scale build are also left out, because that model's C++ takes
 about half an hour to compile, and you run them with ``make test-scale16``.
 
+The models are built without ``--public-flat-rw``, because making every signal public multiplies
+the C++ of the larger builds. A test sees the signals of its toplevel module and its generate
+blocks, the RAM arrays that the backdoor loaders write, and the few internal signals named in
+``dv/verilator.vlt``. If you add a test that samples another internal signal, name it there, or
+the test stops with an ``AttributeError`` on that handle. The primitive tests under
+``dv/tests/unit/common`` build their small models with the stock runner and see every signal.
+
 Reference model and environment
 -------------------------------
 

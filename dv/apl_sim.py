@@ -7,7 +7,7 @@ import os
 import shutil
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 MODELS = ROOT / "build" / "sim" / "models"
@@ -31,6 +31,22 @@ if shutil.which("ccache") and "OBJCACHE" not in os.environ:
     os.environ.setdefault(
         "CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime"
     )
+
+
+# Keep public only the top level and the signals that dv/verilator.vlt names. The stock runner
+# makes every signal public, which multiplies the C++ of a large build several times over.
+PUBLIC = ["--public-depth", "1"]
+
+
+class ModelRunner(Verilator):
+    """Verilator runner without --public-flat-rw"""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        verilate = commands[0]
+        position = verilate.index("--public-flat-rw")
+        verilate[position : position + 1] = PUBLIC
+        return commands
 
 
 def model_dir(toplevel, build, sources, parameters, defines, build_args):
@@ -99,9 +115,9 @@ def run(
         build_args += ["--coverage-line", "--coverage-user"]
 
     # Build the model, or reuse the one another test built
-    build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args + OPTIMIZE)
+    build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args + OPTIMIZE + PUBLIC)
     print(f"apl_sim: building {name} ({build} build) in {build_dir}", flush=True)
-    runner = get_runner("verilator")
+    runner = ModelRunner()
     build_model(
         runner,
         build_dir,
