@@ -6,17 +6,21 @@ NPROC := $(shell nproc)
 PYTHON ?= python3
 SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 
+SHELL := /bin/bash
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
 .PHONY: ci lint test test-scale16 capacity elab model mutants synth format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
+# Time a phase of make ci and keep its exit status
+phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time $(2)
+
 # Run the mutants after the tests, so that their baselines reuse the models that the tests built
 ci:
-	$(MAKE) -j $(NPROC) --output-sync=target lint elab
-	$(MAKE) test
-	$(MAKE) mutants
+	@$(call phase,lint and elab,$(MAKE) -j $(NPROC) --output-sync=target lint elab)
+	@$(call phase,test,$(MAKE) test)
+	@$(call phase,mutants,$(MAKE) mutants)
 
 lint: $(BUILDS:%=lint-%) lint-format
 

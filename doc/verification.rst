@@ -9,14 +9,15 @@ runs on fixed seeds, starts from random initial state (``--x-initial unique`` an
 reference model or from an independent Python implementation, never from the design. You run the
 whole suite with ``make test`` and everything that CI runs with ``make ci``.
 
-``make ci`` runs lint and elaboration in parallel, then ``make test``, then ``make mutants``.
-Tests that build the same toplevel with the same build, sources and parameters share one
-Verilator model under ``build/sim/models``, built once under a lock, and ccache keeps the
-compiled C++ when it is installed. ``make test`` starts the top-level tests and the tests on the
-larger builds first, so that on two cores no long run is left to the end. The capacity run is
-left out of ``make test`` because it takes close to an hour, and you run it with ``make capacity``.
-The top-level tests on the 1/16-scale build are also left out, because that model's C++ takes
-about half an hour to compile, and you run them with ``make test-scale16``.
+``make ci`` runs lint and elaboration in parallel, then ``make test``, then ``make mutants``, and
+prints the wall and CPU time of each phase. Tests that build the same toplevel with the same build,
+sources and parameters share one Verilator model under ``build/sim/models``, built once under a
+lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
+tests and the tests on the larger builds first, so that on two cores no long run is left to the
+end. The capacity run is left out of ``make test`` because it takes close to an hour, and you run
+it with ``make capacity``. The top-level tests on the 1/16-scale build are also left out, because
+that model alone takes about 14 minutes of CPU time to compile and the tests on it have not been
+timed on two cores. You run them with ``make test-scale16``.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate
@@ -200,9 +201,9 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` across the units, 30 at
 first and more as each new unit's own tests passed, each a deliberate test bug planted only in a
 copy under ``build/mutants``. Each row names the narrowest test that kills it: a pytest node,
-optionally followed by one cocotb test of that node. ``make mutants``
-builds every mutant and runs only that test, and in the same pool runs each named test once on
-the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
+optionally followed by one cocotb test of that node. ``make mutants`` builds every mutant and
+runs only that test, stopping at its first failure, and in the same pool runs each named test once
+on the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
 target. Two rows are waived, with their reasons in the table.
 

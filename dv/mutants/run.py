@@ -64,6 +64,9 @@ def pytest(tree, node, testcases, log, build_only=False, timeout=None):
     if build_only:
         env["APL_SIM_BUILD_ONLY"] = "1"
 
+    # Stop the cocotb run at its first failure, because one failure already kills the mutant
+    env["COCOTB_MAX_FAILURES"] = "1"
+
     # Select the cocotb tests by name, in place of the list that the pytest node passes. A name
     # without parameters selects every parametrized case of that test.
     if testcases:
