@@ -6,7 +6,7 @@ import pytest
 SELECTED_ONLY = {
     "capacity": "capacity run on the 1/16-scale build, select it with -m capacity",
     "long": "max build: init sweep of 524,288 cycles, select it with -m long",
-    "scale16": "1/16-scale top level: its model takes about half an hour of C++ compile on one core, "
+    "scale16": "1/16-scale top level: its model alone takes about 14 CPU-minutes to compile, "
     "run it with make test-scale16",
 }
 
