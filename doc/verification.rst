@@ -15,9 +15,9 @@ sources and parameters share one Verilator model under ``build/sim/models``, bui
 lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
 end. The capacity run is left out of ``make test`` because it takes close to an hour, and you run
-it with ``make capacity``. The top-level tests on the 1/16-scale build are also left out, because
-that model alone takes about 14 minutes of CPU time to compile and the tests on it have not been
-timed on two cores. You run them with ``make test-scale16``.
+it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
+and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
+compile and the three tests about 5 minutes to run.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate

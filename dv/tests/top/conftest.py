@@ -6,15 +6,13 @@ import pytest
 SELECTED_ONLY = {
     "capacity": "capacity run on the 1/16-scale build, select it with -m capacity",
     "long": "max build: init sweep of 524,288 cycles, select it with -m long",
-    "scale16": "1/16-scale top level: its model alone takes about 14 CPU-minutes to compile, "
-    "run it with make test-scale16",
 }
 
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "capacity: long capacity run, selected only with -m capacity")
     config.addinivalue_line("markers", "long: top-level run of many minutes, selected only with -m long")
-    config.addinivalue_line("markers", "scale16: 1/16-scale top-level run, selected only with -m scale16")
+    config.addinivalue_line("markers", "scale16: 1/16-scale top-level run, which make test-scale16 runs alone")
 
 
 # Skip a selected-only run unless its marker is named in -m
