@@ -9,7 +9,7 @@ SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | s
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test test-scale16 capacity elab model mutants synth format sv-files
+.PHONY: ci lint test test-scale16 capacity elab model mutants synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Run the mutants after the tests, so that their baselines reuse the models that the tests built
@@ -83,6 +83,53 @@ $(SYNTH_BUILDS:%=synth-%): synth-%:
 	  END { if (!found) { print "synth: $* slack report is missing"; exit 1 } \
 	  if (bad) { print "synth: $* build misses 360 MHz"; exit 1 } }' $(APL_SYNTH_DIR)/$*.sta
 	@echo "synth: $* build meets 360 MHz"
+
+# Units synthesized alone, three at a time
+UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
+UNIT_BUILDS := $(sort $(shell awk '!/^\#/ && NF { print $$2 }' syn/units.txt))
+UNIT_JOBS ?= 3
+UNIT_TIMEOUT ?= 90m
+RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.f')
+
+.PHONY: $(UNITS:%=synth-unit-%)
+
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	$(MAKE) -j 2 $(UNIT_BUILDS:%=$(APL_SYNTH_DIR)/%.il)
+	$(MAKE) -j $(UNIT_JOBS) --output-sync=target -k $(UNITS:%=synth-unit-%); status=$$?; \
+	  echo "synth: unit summary"; \
+	  for unit in $(UNITS); do \
+	    cat $(APL_SYNTH_DIR)/$$unit.summary 2>/dev/null || echo "$$unit: no report"; done; \
+	  exit $$status
+
+$(APL_SYNTH_DIR)/%.il: $(RTL_FILES)
+	@mkdir -p $(APL_SYNTH_DIR)
+	@echo "synth: elaborating the $* build"
+	APL_BUILD=$* nice yosys -q -l $(APL_SYNTH_DIR)/$*.read.log -c syn/read.tcl
+
+# Fail on a missing checkpoint, report or slack line, and on a negative slack
+$(UNITS:%=synth-unit-%): synth-unit-%:
+	@rm -f $(APL_SYNTH_DIR)/$*.summary
+	@set -- $$(awk -v unit=$* '$$1 == unit { print $$2, $$3 "$$apl_top." $$4 }' syn/units.txt); \
+	  test -f $(APL_SYNTH_DIR)/$$1.il || { echo "synth: $(APL_SYNTH_DIR)/$$1.il is missing" >&2; exit 1; }; \
+	  echo "synth: yosys unit $* ($$1 build)"; \
+	  APL_BUILD=$$1 APL_UNIT=$* APL_MODULE="$$2" timeout $(UNIT_TIMEOUT) \
+	    nice yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/unit.tcl > /dev/null
+	@echo "synth: opensta unit $*"
+	@APL_UNIT=$* APL_REGISTERED_INPUTS=$$(awk -v unit=$* '$$1 == unit { print $$5 ",-" }' syn/units.txt) \
+	  timeout $(UNIT_TIMEOUT) nice sta -no_splash -exit syn/unit_sta.tcl \
+	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
+	@awk -v unit=$* 'FILENAME ~ /stat$$/ && $$NF == "cells" { cells = $$1 } \
+	  FILENAME ~ /stat$$/ && $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } \
+	  FILENAME ~ /sta$$/ && /^worst setup slack/ { slack = $$0; sub(/^[^:]*: /, "", slack); \
+	    value = $$5 + 0 } \
+	  END { if (cells == "" || slack == "") { print "synth: " unit " report is missing or unparsed"; \
+	    exit 1 } \
+	    printf "%s: %d cells, %d flops, worst setup slack %s\n", unit, cells, flops, slack; \
+	    if (cells > 40000) print unit ": over 40,000 cells"; if (value < 0) exit 1 }' \
+	  $(APL_SYNTH_DIR)/$*.stat $(APL_SYNTH_DIR)/$*.sta > $(APL_SYNTH_DIR)/$*.summary || \
+	  { cat $(APL_SYNTH_DIR)/$*.summary; tail -40 $(APL_SYNTH_DIR)/$*.sta; exit 1; }
+	@cat $(APL_SYNTH_DIR)/$*.summary
 
 ifneq ($(wildcard dv/murphi/Makefile.inc),)
 include dv/murphi/Makefile.inc

@@ -202,21 +202,50 @@ target. Two rows are waived, with their reasons in the table.
 Synthesis and timing
 --------------------
 
-``make synth`` synthesizes the 1/16-scale build and then the default build with Yosys, reading the
-sources through its slang front end with the unit hierarchy kept. The fakeram macros that the RAM
-wrappers place are read from their Liberty files as black boxes, and the logic is mapped to the
-ASAP7 RVT cells of the slow corner (SS). The cells that the platform keeps out of use
-(fractional drive strengths, scan flops and clock gates) are left out here too. OpenSTA then
-times the netlist at 360 MHz (2780 ps) with the constraints in ``syn/constraints.sdc``, which give every data port a fifth of the period
-outside the block. You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the platform
-files.
+``make synth-units`` synthesizes each unit of the lookup pipeline and of the command side as its
+own top, with the parameters of the 1/16-scale build. The largest table bank (node bank 5) is
+also run with the default build's depth. The units, their instances in ``apl_top`` and their
+builds are listed in ``syn/units.txt``. Yosys elaborates each build once through its slang front
+end with one module per instance and saves the result under ``build/synth``. Every unit is then
+flattened, the fakeram macros stay black boxes from their Liberty files, and ABC maps the logic
+to the ASAP7 RVT cells of the slow corner (SS) with a 2780 ps delay target. ABC is given a
+driving cell and an output load, so it buffers high-fanout nets. The cells that the platform
+keeps out of use (fractional drive strengths, scan flops and clock gates) are left out. Three
+units run at once under ``nice`` (``UNIT_JOBS``), and each run is stopped after 90 minutes
+(``UNIT_TIMEOUT``). You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the
+platform files.
 
-Paths from ``rst_n`` are not timed, because the reset net has no buffer tree before placement and
-its delay would mean nothing. Every other path is, with ideal clocks and without wire load. The
-target prints the cell count and area of every unit, the ten worst endpoints and the three worst
-paths in full. It fails when a library or either report is missing or when the worst setup slack
-is negative. One build can be run alone with ``make synth-scale16`` or ``make synth-default``.
+OpenSTA times every unit at 360 MHz (2780 ps) with ideal clocks and without wire load. Because a
+unit is timed without its neighbours, each port is given a share of the period outside the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Port
+     - Delay outside the unit
+   * - Input driven through logic in the neighbouring unit
+     - 834 ps (30%)
+   * - Input driven straight from a flop (listed per unit in ``syn/units.txt``)
+     - 278 ps (10%)
+   * - Output
+     - 834 ps (30%)
+
+Inputs are driven by a ``BUFx2`` cell, and every output carries 2 fF. Paths from ``rst_n`` are
+not timed, because the reset net has no buffer tree before placement and its delay would mean
+nothing. Note that a path which has logic in two units on both sides of a port is checked only
+against these shares, and not as a whole.
+
+For each unit the target prints the cell count, the flop count and the worst setup slack with the
+start and end of its path and its logic levels, and it marks a unit over 40,000 cells, the size
+that ``make pnr`` lays out at once. It fails when a checkpoint, a report or its slack line is
+missing or cannot be parsed, when a run times out, and when a slack is negative. One unit can be
+run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkpoint exists.
 Netlists, logs and reports are written to ``build/synth``.
+
+``make synth`` runs the same flow over the whole 1/16-scale and default builds, with the unit
+hierarchy kept. The 1/16-scale run did not finish within 110 minutes on a shared 8-core machine,
+and the default run has not been tried, so no whole-chip cell count or slack is produced.
 
 Planned tests
 -------------
