@@ -57,6 +57,9 @@ export APL_CELL_LIBS = $(APL_SEQ_LIB) \
 	$(foreach group,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
 	SIMPLE_RVT_SS_nldm_211120,$(ASAP7_LIB)/asap7sc7p5t_$(group).lib.gz)
 export APL_MACRO_LIBS = $(MACROS:%=$(ASAP7_LIB)/%.lib)
+ASAP7_LEF = $(FLOW_HOME)/platforms/asap7/lef
+export APL_LEFS = $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(MACROS:%=$(ASAP7_LEF)/%.lef)
 export APL_PERIOD_PS = 2780
 export APL_SYNTH_DIR = build/synth
 
@@ -115,9 +118,9 @@ $(UNITS:%=synth-unit-%): synth-unit-%:
 	  echo "synth: yosys unit $* ($$1 build)"; \
 	  APL_BUILD=$$1 APL_UNIT=$* APL_MODULE="$$2" timeout $(UNIT_TIMEOUT) \
 	    nice yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/unit.tcl > /dev/null
-	@echo "synth: opensta unit $*"
+	@echo "synth: openroad unit $*"
 	@APL_UNIT=$* APL_REGISTERED_INPUTS=$$(awk -v unit=$* '$$1 == unit { print $$5 ",-" }' syn/units.txt) \
-	  timeout $(UNIT_TIMEOUT) nice sta -no_splash -exit syn/unit_sta.tcl \
+	  timeout $(UNIT_TIMEOUT) nice openroad -no_splash -exit syn/unit_sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
 	@awk -v unit=$* 'FILENAME ~ /stat$$/ && $$NF == "cells" { cells = $$1 } \
 	  FILENAME ~ /stat$$/ && $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } \

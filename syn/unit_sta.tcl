@@ -3,6 +3,9 @@ set unit $::env(APL_UNIT)
 set out $::env(APL_SYNTH_DIR)
 set period_ps $::env(APL_PERIOD_PS)
 
+foreach lef $::env(APL_LEFS) {
+  read_lef $lef
+}
 foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
   read_liberty $lib
 }
@@ -42,8 +45,13 @@ set_output_delay -clock clk -min 0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# Buffer high-fanout nets before timing
+# Yosys leaves the nets that fan out to many macro pins unbuffered, and placement would buffer them.
+set_max_fanout 16 [current_design]
+repair_design -pre_placement -buffer_gain 4.0
+
 # Time data pins only
-# The reset net has no buffer tree before placement, so its fanout delay means nothing yet.
+# Reset timing is left to placement, which builds its buffer tree.
 set_false_path -from [get_ports rst_n]
 
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -format end
