@@ -209,14 +209,18 @@ builds are listed in ``syn/units.txt``. Yosys elaborates each build once through
 end with one module per instance and saves the result under ``build/synth``. Every unit is then
 flattened, the fakeram macros stay black boxes from their Liberty files, and ABC maps the logic
 to the ASAP7 RVT cells of the slow corner (SS) with a 2780 ps delay target. ABC is given a
-driving cell and an output load, so it buffers high-fanout nets. The cells that the platform
+driving cell and an output load, so it buffers the high-fanout nets inside the logic. The cells that the platform
 keeps out of use (fractional drive strengths, scan flops and clock gates) are left out. Three
 units run at once under ``nice`` (``UNIT_JOBS``), and each run is stopped after 90 minutes
 (``UNIT_TIMEOUT``). You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the
 platform files.
 
-OpenSTA times every unit at 360 MHz (2780 ps) with ideal clocks and without wire load. Because a
-unit is timed without its neighbours, each port is given a share of the period outside the unit:
+OpenROAD then reads the netlist with the platform's LEF and Liberty files and buffers every net
+with a fanout over 16 (``repair_design -pre_placement``). This matters for the nets that reach
+many macro pins, such as the enable and address of a 128-macro bank, which ABC does not see as
+loads. Its timer times every unit at 360 MHz (2780 ps) with ideal clocks and without wire load.
+Because a unit is timed without its neighbours, each port is given a share of the period outside
+the unit:
 
 .. list-table::
    :header-rows: 1
@@ -232,19 +236,18 @@ unit is timed without its neighbours, each port is given a share of the period o
      - 834 ps (30%)
 
 Inputs are driven by a ``BUFx2`` cell, and every output carries 2 fF. Paths from ``rst_n`` are
-not timed, because the reset net has no buffer tree before placement and its delay would mean
-nothing. Note that a path which has logic in two units on both sides of a port is checked only
+not timed, because the reset tree is built at placement. Note that a path which has logic in two units on both sides of a port is checked only
 against these shares, and not as a whole.
 
-For each unit the target prints the cell count, the flop count and the worst setup slack with the
-start and end of its path and its logic levels, and it marks a unit over 40,000 cells, the size
-that ``make pnr`` lays out at once. It fails when a checkpoint, a report or its slack line is
+For each unit the target prints the cell count after Yosys (before OpenROAD adds buffers), the
+flop count and the worst setup slack with the start and end of its path and its logic levels. It
+marks a unit over 40,000 cells, the size that ``make pnr`` lays out at once. It fails when a checkpoint, a report or its slack line is
 missing or cannot be parsed, when a run times out, and when a slack is negative. One unit can be
 run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkpoint exists.
 Netlists, logs and reports are written to ``build/synth``.
 
-``make synth`` runs the same flow over the whole 1/16-scale and default builds, with the unit
-hierarchy kept. The 1/16-scale run did not finish within 110 minutes on a shared 8-core machine,
+``make synth`` synthesizes the whole 1/16-scale and default builds with the unit hierarchy kept
+and times them with OpenSTA and ``syn/constraints.sdc``. The 1/16-scale run did not finish within 110 minutes on a shared 8-core machine,
 and the default run has not been tried, so no whole-chip cell count or slack is produced.
 
 Planned tests
