@@ -100,8 +100,9 @@ advances far rarer than the pipeline drain.
      - A bucket step corrects and compares in one cycle and registers only match, priority and
        rule ID per slot. make pnr runs unit by unit, the ACL unit as one group, each under about
        40,000 cells.
-     - ``unit/acl/test_acl_lookup.py`` (compare in the cycle after the read). Planned: make
-       synth cell report per unit, make pnr per unit
+     - ``unit/acl/test_acl_lookup.py`` (compare in the cycle after the read), ``make
+       synth-units`` (one group measures 155,820 cells at 1/16 scale, so the 40,000-cell target
+       is not met). Planned: make pnr per unit
    * - 9
      - Two-way cuckoo with one entry per bucket fills to about 50%, capping /128 routes near a
        quarter of the IPv6 count, so the 1/16 mix could not reach 2K IPv6 prefixes.

@@ -47,6 +47,7 @@ set_load 2.0 [all_outputs]
 
 # Buffer high-fanout nets before timing
 # Yosys leaves the nets that fan out to many macro pins unbuffered, and placement would buffer them.
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 16 [current_design]
 repair_design -pre_placement -buffer_gain 4.0
 
