@@ -25,6 +25,7 @@ set liberty_args {}
 foreach lib $cell_libs {
   lappend liberty_args -liberty $lib
 }
+
 # Give abc the port drive and load, so that it buffers high-fanout nets as placement would.
 set constraints $out/$unit.constr
 set file [open $constraints w]
