@@ -701,7 +701,7 @@ the cycle after the read without a register. That cycle holds the RAM output (ab
 SECDED correction of a 128-bit lane (a syndrome tree of about eight XOR levels, the syndrome
 decode and the correcting XOR) and the masked compare (an AND, an XOR and an OR tree over 320
 bits, about nine two-input levels), roughly 25 gate levels in all. Synthesized alone at 1/16
-scale (``make synth-units``), this path arrives about 1.33 ns after the clock at the slow corner,
+scale (``make synth-units``), this path arrives about 1.36 ns after the clock at the slow corner,
 which leaves about 1.4 ns of the 2.78 ns period. Should it grow past the period, the compare can
 move into a second cycle and one priority stage can be dropped, which keeps the latency.
 
