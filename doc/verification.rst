@@ -209,10 +209,10 @@ builds are listed in ``syn/units.txt``. Yosys elaborates each build once through
 end with one module per instance and saves the result under ``build/synth``. Every unit is then
 flattened, the fakeram macros stay black boxes from their Liberty files, and ABC maps the logic
 to the ASAP7 RVT cells of the slow corner (SS) with a 2780 ps delay target. ABC is given a
-driving cell and an output load, so it buffers the high-fanout nets inside the logic. The cells that the platform
-keeps out of use (fractional drive strengths, scan flops and clock gates) are left out. Three
-units run at once under ``nice`` (``UNIT_JOBS``), and each run is stopped after 90 minutes
-(``UNIT_TIMEOUT``). You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the
+driving cell and an output load and buffers the high-fanout nets inside the logic. The cells
+that the platform keeps out of use (fractional drive strengths, scan flops and clock gates) are
+left out. Three units run at once under ``nice`` (``UNIT_JOBS``), and each tool run is stopped
+after 90 minutes (``UNIT_TIMEOUT``). You need ``FLOW_HOME`` to point at the OpenROAD flow scripts for the
 platform files.
 
 OpenROAD then reads the netlist with the platform's LEF and Liberty files and buffers every net
