@@ -9,7 +9,7 @@ SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | s
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test test-scale16 capacity elab model mutants synth format sv-files
+.PHONY: ci lint test test-scale16 capacity elab model mutants formal synth format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Run the mutants after the tests, so that their baselines reuse the models that the tests built
@@ -94,6 +94,21 @@ endif
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
+# undecided run can never pass
+FORMAL_TASKS := epoch:prove epoch:cover
+
+formal:
+	@mkdir -p build/formal
+	@for job in $(FORMAL_TASKS); do \
+	  proof=$${job%%:*}; task=$${job##*:}; dir=build/formal/$${proof}_$$task; \
+	  echo "formal: $$proof $$task"; rm -rf $$dir; \
+	  (cd dv/formal && sby -f -d ../../$$dir apl_$$proof.sby $$task > /dev/null) || true; \
+	  status=$$(cut -d ' ' -f 1 $$dir/status 2>/dev/null); \
+	  echo "formal: $$proof $$task $${status:-NO STATUS} ($$dir/logfile.txt)"; \
+	  test "$$status" = PASS || exit 1; \
+	done
 
 format: sv-files
 	verible-verilog-format --inplace $(SV_FILES)

@@ -199,6 +199,65 @@ the unchanged design. A kill counts only where that baseline passes. Only a fail
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
 target. Two rows are waived, with their reasons in the table.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Yosys reads the RTL through its
+slang front end, and each property is an immediate assertion in a clocked block, because the proof
+flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
+missing tool, an elaboration error, a counterexample or an undecided proof fails it. It takes
+about 10 seconds. Run directories are written to ``build/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Engine
+     - Status
+   * - Reclamation safety
+     - ``apl_epoch_formal``
+     - abc pdr
+     - Proven (unbounded)
+   * - Bucket-only ECMP updates
+     - None
+     -
+     - Not done
+   * - Make-before-break visibility
+     - None
+     -
+     - Not done
+
+Reclamation safety
+~~~~~~~~~~~~~~~~~~
+
+The harness holds the epoch unit (``apl_epoch_unit`` with its 64-entry deferred-free queue, as
+built) and replaces the front end with its own count of lookups in flight per epoch, which drives
+``current`` and ``busy``. Lookup entry, retirement, epoch advance, filing and every release ready
+and busy bit are free inputs. The environment keeps these rules:
+
+* A lookup retires only from an epoch that has one in flight.
+* At most 4 lookups are in flight. The unit sees only the busy flags, and 4 lookups can hold every
+  busy pattern.
+* The epoch advances only while ``epoch_can_advance`` is asserted.
+* A free is filed under the current epoch, for any allocator id below 17.
+
+For every filing epoch f, the harness counts the lookups of each epoch that entered by the latest
+filing under f, charging each retirement to the oldest lookup of its epoch. These are the only
+lookups that can still read a block filed under f. The proven assertions are:
+
+* Whenever a block is released, every such count of the epoch carried by the queue head is zero.
+* ``release_valid`` has at most one bit set.
+* ``deferred_level`` never exceeds 64.
+* Each count stays within the lookups in flight of its epoch, and a reader of a filing epoch is
+  never nearer the current epoch than the filing epoch itself.
+
+The harness reads the head epoch through a hierarchical reference, so the proof rests on the
+queue keeping each free and its epoch in one word. A cover task reaches a release while newer
+lookups are in flight and a release after the epoch counter has wrapped. When the lag comparison
+in the unit is weakened from ``>=`` to ``>`` in a copy, abc pdr finds a counterexample in frame 4.
+The same release rule is checked as concurrent SVA in simulation by ``apl_epoch_unit_chk``.
+
 Synthesis and timing
 --------------------
 
@@ -228,4 +287,4 @@ that need more than the units built so far:
   update path is built.
 * Host-table capacity at 1/16 scale with the /128 share of the generated mix.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
-  reclamation safety, make-before-break visibility and bucket-only ECMP updates.
+  make-before-break visibility and bucket-only ECMP updates.
