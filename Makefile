@@ -97,7 +97,7 @@ mutants:
 
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass
-FORMAL_TASKS := epoch:prove epoch:cover
+FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover
 
 formal:
 	@mkdir -p build/formal

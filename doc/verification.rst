@@ -206,7 +206,7 @@ Formal proofs
 slang front end, and each property is an immediate assertion in a clocked block, because the proof
 flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
 missing tool, an elaboration error, a counterexample or an undecided proof fails it. It takes
-about 10 seconds. Run directories are written to ``build/formal``.
+about 15 seconds. Run directories are written to ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +219,11 @@ about 10 seconds. Run directories are written to ``build/formal``.
      - ``apl_epoch_formal``
      - abc pdr
      - Proven (unbounded)
-   * - Bucket-only ECMP updates
+   * - Bucket-only ECMP member remove
+     - ``apl_ecmp_formal``
+     - smtbmc yices, k-induction
+     - Proven (unbounded, induction at depth 3)
+   * - Bucket-only ECMP member add and swap
      - None
      -
      - Not done
@@ -258,6 +262,33 @@ lookups are in flight and a release after the epoch counter has wrapped. When th
 in the unit is weakened from ``>=`` to ``>`` in a copy, abc pdr finds a counterexample in frame 4.
 The same release rule is checked as concurrent SVA in simulation by ``apl_epoch_unit_chk``.
 
+Bucket-only ECMP remove
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness holds the bucket map (``apl_ecmp_map``) of the small build, a 64-bucket group, and
+follows the manager through one member remove: a clear, the count pass with the removed member
+while the 8 bucket words are loaded, and the remove pass. Every bucket word, the member, each
+pick and its key and the watched bucket are free inputs. The member table is left out, so a pick
+may hand any key at any time of the remove pass, which covers every answer the table can give.
+The environment keeps these rules:
+
+* The passes come in the manager's order, and the remove pass starts only once the count pass is
+  done and every word is loaded.
+* Each bucket word is loaded once, during the count pass.
+* The member is held from the count pass to the end of the remove.
+* The watched bucket is below 64 and never changes.
+
+The proven assertion is that, from the start of the remove pass until the next clear, the watched
+bucket holds its value from the start of the remove pass unless that value was the removed
+member. The harness reads the map's marks, load flags and mode through hierarchical references and
+asserts how they stand in each phase, which makes the property inductive at depth 3. A cover task
+reaches a marked bucket of the removed member. When the pick write in the map is moved to the
+next word in a copy, the induction no longer closes.
+
+The proof shows that a remove changes only the removed member's buckets. It does not show that
+each of them is handed on by the reassignment rule, which the ECMP tests check against the
+reference model.
+
 Synthesis and timing
 --------------------
 
@@ -287,4 +318,4 @@ that need more than the units built so far:
   update path is built.
 * Host-table capacity at 1/16 scale with the /128 share of the generated mix.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
-  make-before-break visibility and bucket-only ECMP updates.
+  make-before-break visibility and of bucket-only ECMP member add and swap.

@@ -1,0 +1,175 @@
+// Bucket-only ECMP remove harness
+
+module apl_ecmp_formal
+  import apl_pkg::*;
+  import apl_ecmp_pkg::*;
+(
+    input logic clk,
+
+    // Manager sequence
+    input logic                                clear,
+    input logic                                pass_start,
+    input apl_pass_e                           pass,
+    input logic             [NextHopWidth-1:0] member,
+    input logic             [NextHopWidth-1:0] replacement,
+    input logic                                load_valid,
+    input logic             [MapWordWidth-1:0] load_index,
+    input apl_bucket_word_t                    load_word,
+
+    // Member table answers
+    input logic                    result_hit,
+    input logic                    pick_valid,
+    input logic [NextHopWidth-1:0] pick_key,
+
+    // Bucket under watch, held for the whole run
+    input logic [BucketIndexWidth-1:0] watch_bucket
+);
+
+  typedef enum logic [2:0] {
+    PhaseIdle,
+    PhaseCleared,
+    PhaseCount,
+    PhaseRemove,
+    PhaseDone
+  } phase_e;
+
+  logic                                    rst_n = 1'b0;
+  logic                                    past_valid = 1'b0;
+  phase_e                                  phase;
+  logic             [    NextHopWidth-1:0] removed_member;
+  logic             [BucketIndexWidth-1:0] watch_held;
+  logic             [        MapWords-1:0] loaded;
+  logic             [    NextHopWidth-1:0] original;
+  logic             [    NextHopWidth-1:0] watched;
+  logic                                    all_loaded;
+  logic                                    pass_busy;
+  logic                                    duplicate;
+  logic             [MemberCountWidth-1:0] member_buckets;
+  logic                                    replacement_present;
+  logic             [   MapCountWidth-1:0] words_ready;
+  logic                                    op_valid;
+  apl_member_op_e                          op;
+  logic             [    NextHopWidth-1:0] op_key;
+  apl_bucket_word_t                        word_data;
+
+  // Hold reset for the first cycle only
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+    past_valid <= rst_n;
+  end
+
+  // Follow the manager through one remove
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase  <= PhaseIdle;
+      loaded <= '0;
+    end else begin
+      case (phase)
+        PhaseIdle, PhaseDone: begin
+          if (clear) begin
+            phase  <= PhaseCleared;
+            loaded <= '0;
+          end
+        end
+        PhaseCleared: if (pass_start) phase <= PhaseCount;
+        PhaseCount: if (pass_start) phase <= PhaseRemove;
+        default: if (!pass_busy) phase <= PhaseDone;
+      endcase
+      if (load_valid) loaded[load_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    watch_held <= watch_bucket;
+    if (phase == PhaseCleared && pass_start) removed_member <= member;
+    if (phase == PhaseCount && pass_start) original <= watched;
+  end
+
+  assign all_loaded = &loaded[NarrowWords-1:0];
+
+  // Keep the inputs to the order the manager drives them in
+  // Each bucket word is read from the pool once per command, so a second load is ruled out.
+  always_comb begin
+    if (rst_n) begin
+      assume (!past_valid || watch_bucket == watch_held);
+      assume (int'(watch_bucket) < NarrowBuckets);
+      assume (!clear || phase == PhaseIdle || phase == PhaseDone);
+      assume (!pass_start || phase == PhaseCleared || phase == PhaseCount);
+      assume (!pass_start || phase != PhaseCleared || pass == PassCount);
+      assume (!pass_start || phase != PhaseCount || pass == PassRemove && !pass_busy && all_loaded);
+      assume (!load_valid || phase == PhaseCount && int'(load_index) < NarrowWords
+              && !loaded[load_index]);
+      assume (!pick_valid || phase == PhaseRemove);
+      assume (phase != PhaseCount && phase != PhaseRemove || member == removed_member);
+    end
+  end
+
+  apl_ecmp_map u_map (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .wide               (1'b0),
+      .load_valid         (load_valid),
+      .load_index         (load_index),
+      .load_word          (load_word),
+      .pass_start         (pass_start),
+      .pass               (pass),
+      .create_count       ('0),
+      .create_members     ('0),
+      .member             (member),
+      .replacement        (replacement),
+      .pass_busy          (pass_busy),
+      .duplicate          (duplicate),
+      .member_buckets     (member_buckets),
+      .replacement_present(replacement_present),
+      .words_ready        (words_ready),
+      .op_valid           (op_valid),
+      .op                 (op),
+      .op_key             (op_key),
+      .result_hit         (result_hit),
+      .pick_valid         (pick_valid),
+      .pick_key           (pick_key),
+      .word_index         (watch_bucket[BucketIndexWidth-1:BucketLaneWidth]),
+      .word_data          (word_data)
+  );
+
+  assign watched = word_data[watch_bucket[BucketLaneWidth-1:0]];
+
+  // Check that the remove rewrites only buckets of the removed member
+  always_ff @(posedge clk) begin
+    if (past_valid && (phase == PhaseRemove || phase == PhaseDone)) begin
+      assert (watched == original || original == removed_member);
+    end
+  end
+
+  // Check the map state that makes the proof inductive
+  // A marked bucket still holds the member during the count and held it before the remove.
+  always_ff @(posedge clk) begin
+    if (past_valid) begin
+      assert (phase <= PhaseDone);
+      assert (u_map.loaded == loaded);
+      assert (phase != PhaseCount || u_map.mode == PassCount);
+      assert (phase != PhaseRemove && phase != PhaseDone || u_map.mode == PassRemove);
+      assert (phase != PhaseDone || u_map.removed == '0);
+      assert (phase == PhaseCount || !u_map.running);
+      assert (phase == PhaseCount || phase == PhaseRemove || u_map.removed == '0);
+      assert (!u_map.removed[watch_bucket] || phase != PhaseCount
+              || watched == removed_member && loaded[watch_bucket[BucketIndexWidth-1:BucketLaneWidth]]);
+      assert (!u_map.removed[watch_bucket] || phase != PhaseRemove || original == removed_member);
+    end
+  end
+
+  // Reach a marked bucket of the removed member
+  always_ff @(posedge clk) begin
+    if (past_valid) cover (phase == PhaseCount && u_map.removed[watch_bucket]);
+  end
+
+  // Reach a finished remove that rewrote the watched bucket
+  // The count pass alone takes 64 cycles, so this cover needs a depth of about 80 and runs apart.
+`ifdef APL_FORMAL_FULL_REMOVE
+  always_ff @(posedge clk) begin
+    if (past_valid) cover (phase == PhaseDone && watched != original);
+  end
+`endif
+
+endmodule
