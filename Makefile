@@ -4,7 +4,7 @@ BUILDS := default scale16 small min max
 SYNTH_BUILDS := scale16 default
 NPROC := $(shell nproc)
 PYTHON ?= python3
-SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+SV_FILES = $(shell find rtl dv/sva dv/formal -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
