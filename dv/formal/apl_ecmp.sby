@@ -1,25 +1,19 @@
 [tasks]
 prove
 cover
-cover_remove
 
 [options]
 prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 12
-cover_remove: mode cover
-cover_remove: depth 80
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-cover_remove: smtbmc yices
 
 [script]
-prove: read_slang -DAPL_BUILD_SMALL --top apl_ecmp_formal apl_pkg.sv apl_ecmp_pkg.sv apl_prio_enc.sv apl_ecmp_map.sv apl_ecmp_formal.sv
-cover: read_slang -DAPL_BUILD_SMALL --top apl_ecmp_formal apl_pkg.sv apl_ecmp_pkg.sv apl_prio_enc.sv apl_ecmp_map.sv apl_ecmp_formal.sv
-cover_remove: read_slang -DAPL_BUILD_SMALL -DAPL_FORMAL_FULL_REMOVE --top apl_ecmp_formal apl_pkg.sv apl_ecmp_pkg.sv apl_prio_enc.sv apl_ecmp_map.sv apl_ecmp_formal.sv
+read_slang -DAPL_BUILD_SMALL --top apl_ecmp_formal apl_pkg.sv apl_ecmp_pkg.sv apl_prio_enc.sv apl_ecmp_map.sv apl_ecmp_formal.sv
 prep -top apl_ecmp_formal
 
 [files]

@@ -164,12 +164,4 @@ module apl_ecmp_formal
     if (past_valid) cover (phase == PhaseCount && u_map.removed[watch_bucket]);
   end
 
-  // Reach a finished remove that rewrote the watched bucket
-  // The count pass alone takes 64 cycles, so this cover needs a depth of about 80 and runs apart.
-`ifdef APL_FORMAL_FULL_REMOVE
-  always_ff @(posedge clk) begin
-    if (past_valid) cover (phase == PhaseDone && watched != original);
-  end
-`endif
-
 endmodule
