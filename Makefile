@@ -4,13 +4,13 @@ BUILDS := default scale16 small min max
 SYNTH_BUILDS := scale16 default
 NPROC := $(shell nproc)
 PYTHON ?= python3
-SV_FILES = $(shell find rtl dv/sva -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+SV_FILES = $(shell find rtl dv/sva dv/formal -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 
 SHELL := /bin/bash
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test test-scale16 capacity elab model mutants synth synth-units format sv-files
+.PHONY: ci lint test test-scale16 capacity elab model mutants formal synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Time a phase of make ci and keep its exit status
@@ -18,7 +18,7 @@ phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time 
 
 # Run the mutants after the tests, so that their baselines reuse the models that the tests built
 ci:
-	@$(call phase,lint and elab,$(MAKE) -j $(NPROC) --output-sync=target lint elab)
+	@$(call phase,lint elab and formal,$(MAKE) -j $(NPROC) --output-sync=target lint elab formal)
 	@$(call phase,test,$(MAKE) test)
 	@$(call phase,mutants,$(MAKE) mutants)
 
@@ -148,6 +148,21 @@ endif
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
+# undecided run can never pass
+FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover
+
+formal:
+	@mkdir -p build/formal
+	@for job in $(FORMAL_TASKS); do \
+	  proof=$${job%%:*}; task=$${job##*:}; dir=build/formal/$${proof}_$$task; \
+	  echo "formal: $$proof $$task"; rm -rf $$dir; \
+	  (cd dv/formal && sby -f -d ../../$$dir apl_$$proof.sby $$task > /dev/null) || true; \
+	  status=$$(cut -d ' ' -f 1 $$dir/status 2>/dev/null); \
+	  echo "formal: $$proof $$task $${status:-NO STATUS} ($$dir/logfile.txt)"; \
+	  test "$$status" = PASS || exit 1; \
+	done
 
 format: sv-files
 	verible-verilog-format --inplace $(SV_FILES)
