@@ -40,9 +40,12 @@ through `sw/apl_regs.h`.
   of four ternary slots, compared in the cycle after the read, a flop overflow array compared in
   parallel, priority resolution over six cycles and the rule-table read for the action (permit,
   deny, redirect, trap, policer and counter indices).
-- IPv6 host table lookup: two ways of four-entry buckets indexed by CRC-32 and CRC-32C of VRF and
+- IPv6 host table: two ways of four-entry buckets indexed by CRC-32 and CRC-32C of VRF and
   address, and an 8-entry flop stash, read beside the walk. A hit overrides the walk and skips the
-  result table.
+  result table. /128 routes go in through the route command path by bounded cuckoo insertion (at
+  most 8 moves, each make-before-break, planned by reads before any write) with stash fallback,
+  and are replaced and deleted in place. An insert that fits nowhere completes with TABLE_FULL and
+  changes nothing.
 - Result stage with the result table, ECMP groups of 64 or 256 buckets selected by the flow hash,
   the next-hop table and the outcome merge with its order of precedence.
 - Every table RAM behind a SECDED table bank with a fixed-timing lookup slot, a maintenance port
@@ -50,9 +53,10 @@ through `sw/apl_regs.h`.
   scrubber and error injection. Arrays over 4,096 bits map to ASAP7 fakeram macros.
 - Route engine (insert, replace, delete, audits) that rebuilds the changed path copy-on-write into
   fresh arrays and commits with one word, and restores the allocator reserve after a delete that
-  took it. ECMP manager (next-hop write, group create and delete, member add, remove and swap by
+  took it. It hands /128 routes and host-table audits to the host update unit. ECMP manager (next-hop write, group create and delete, member add, remove and swap by
   the resilient reassignment rule, audits). ACL engine (rule insert with bounded make-before-break
-  cuckoo moves and overflow fallback, rule delete with deferred release of the rule ID, group
+  cuckoo moves and overflow fallback, where an insert stopped by an uncorrectable word after a
+  move clears the copy that the move left behind, rule delete with deferred release of the rule ID, group
   pattern, range write and swap, audits of every ACL table).
 - Buddy allocators on hierarchical free bitmaps, the epoch stamp and per-epoch counters, the
   deferred-free queue, and a commit sequencer that grants commits in command queue order and
@@ -86,24 +90,24 @@ The test command is `make ci`, which `.ci/run` calls after installing the pinned
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the five builds, and a Verible format check |
+| `make formal` | SymbiYosys proofs at small sizes: reclamation safety of the epoch unit and deferred free, and a member remove rewriting only that member's ECMP buckets |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first; tests that build the same model share it |
+| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, and a kill counts only where that passes |
 
 These run outside `make ci`:
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
-| `make test-scale16` | the top-level lookup, route and ACL placement tests on the 1/16-scale build | the Verilator model of the 1/16-scale top level spends about half an hour compiling one precompiled header on one core |
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 50 minutes of simulation on a loaded machine |
-| `make synth` | Yosys with the slang front end on the 1/16-scale and default builds, mapped to ASAP7 cells, then OpenSTA at 360 MHz at the slow corner | hours of run time; see the known issues |
+| `make synth-units` | each unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about 1.5 hours with three units at a time |
+| `make synth` | the same flow on the whole 1/16-scale and default builds | it has not finished; see the known issues |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level test on the max build | its init sweep alone is 524,288 cycles |
 
 ## Measured results
 
 Each figure is printed by the named test, which `make test` runs on the small build unless stated.
-The 1/16-scale top-level tests run under `make test-scale16`.
 Targets are the requirements' figures.
 
 | Figure | Target | Measured | Test |
@@ -111,17 +115,21 @@ Targets are the requirements' figures.
 | Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 41 cycles for IPv4 and IPv6 on every result taken with the output idle | `dv/tests/top/test_top_lookup.py` (random traffic) |
 | Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` |
 | Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 | `dv/tests/top/test_top_lookup.py` |
-| The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 17,958 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
-| The same with 1,200 ACL rule commands (1,078 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 52,459, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`) |
-| Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.8 per 1,800 cycles; one at a time, push to completion mean 75, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
+| The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 18,133 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
+| The same with 1,200 ACL rule commands (1,066 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 52,529, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`) |
+| Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.6 per 1,800 cycles; one at a time, push to completion mean 80, max 112 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
-| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 232 per 18,000 cycles (300 changes in 23,234 cycles); push to completion mean 486, max 685 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
-| ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 51, max 115 cycles | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
+| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 229 per 18,000 cycles (300 changes in 23,542 cycles); push to completion mean 492, max 681 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
+| ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 52, max 115 cycles | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
+| 400 random /128 inserts, replaces and deletes mixed with route changes, 83% offered load, output backpressure | 0 lost | 0 lost of 29,774, 0 mismatches; chains of up to 4 moves, stash peak 3 | `dv/tests/top/test_top_host.py` (`test_top_host_churn_small`) |
+| 48 /128 replaces, inserts and deletes back to back under traffic | none stated | push to completion mean 669, max 949 cycles | `dv/tests/top/test_top_host.py` (`test_top_host_small`, precedence) |
+| /128 fill of the small build's host table | a failed chain changes nothing, then the stash, then TABLE_FULL changing nothing | 129 routes in (chains of 0 to 7 moves, stash full), 4 TABLE_FULL inserts with every way and stash lane unchanged | `dv/tests/top/test_top_host.py` (`test_top_host_small`, chain) |
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
 | Mutants killed | 30 rows or more, at most two waived | 41 rows: 39 killed, 2 waived (5 minutes 41 seconds on 8 cores with a warm compiler cache) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in, no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, bank 14 at 64%, result table at 66% | `make capacity` (run before the ACL and host-table units were merged, with the same depths; about 51 minutes on a loaded machine) |
-| 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | not measured (see known issues) | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
+| 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
+| Setup slack per unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +101 ps (to an output budgeted at 30% of the period) and the allocator set +306 ps; the ACL engine is not timed | `make synth-units` |
 | `make ci` on a clean clone, empty HOME | about 10 minutes | not timed end to end after the last changes; on 8 cores, lint and elaboration about 8 minutes, and the tests other than the 1/16-scale top level about 25 minutes | `.ci/run` |
 
 ## Known issues
@@ -129,47 +137,50 @@ Targets are the requirements' figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- The host table's update path is not built. Its lookup side is connected, but its maintenance
-  ports are held idle at the top level, so the ways and the stash stay empty and every IPv6 lookup
-  is a host miss. /128 route commands and host-table audits complete with BAD_COMMAND, and
-  `dv/tests/top/test_top_host.py` is an expected failure until they are built. `dv/verilator.vlt`
-  waives the unused responses of those ports for the same reason.
-- An ACL insert whose mover reads an uncorrectable word after at least one cuckoo move has been
-  written completes with ECC_ERROR, but the moved rules keep a stale second copy, which still
-  matches after that rule is deleted. Only the case where no move has been written yet is tested.
-  This is a data-corruption case that a release must fix.
-- The 1/16-scale top-level tests left `make test` for `make test-scale16`, because their model's
-  C++ compile alone takes about half an hour on one core, which would put `make ci` on two cores
-  past its limit. The 1/16-scale figures in the table were measured before the ACL and host-table
-  units were merged. Removing `--public-flat-rw` from the cocotb build, which makes every signal
-  public and the model's root header 27 MB, would cut that compile.
-- The 512-rule ACL placement target at 1/16 scale is not measured: `test_top_acl_placement_scale16`
-  is in the suite but has not been seen to pass. The placement procedure of the reference model
-  puts 510 of the 512 rules in groups, which is a model figure and not a measurement.
+- Several units are over the 40,000-cell layout limit at 1/16 scale (`make synth-units`): the
+  ACL group (138,014 cells each, most of them the two bucket banks' full-word registers and SECDED
+  coders), the ACL engine (146,576), the ECMP manager (103,117, most of it the member table's
+  parallel compare of 256 entries), the allocator set (103,210 cells and 14,687 flops, down from
+  about 62K flops), the route engine (71,985 with the host update unit inside it), the host table
+  (52,997), the control unit (52,931) and the front end (46,842). The ACL overflow array is close
+  at 38,848. The allocator set, ACL group and route engine were measured on this tree, the others
+  before the last round of merges. Each allocator alone is under about 9,100 cells, and the host
+  update unit can be split out of the route engine, so those two can be laid out in parts.
+  Shrinking the ECMP member table needs its member list in RAM, which the unit test's cycle
+  bounds for member commands (one step per bucket) rule out today, so that design change is not
+  built. `make pnr` does not exist yet.
+- `make synth` on the whole chip has not finished: the 1/16-scale run did not end in 110 minutes
+  and the default build has not been tried, so there is no whole-chip cell count or slack. Unit
+  timing checks a path that has logic on both sides of a unit port only against the port budget
+  of the test plan. The ACL engine's unit timing was stopped unfinished after about 70 minutes,
+  so it has no slack figure.
+- The 1/16-scale capacity figure was measured before the ACL and host-table units were merged and
+  before the data-center mix had its /128 share (612 of the 2,048 IPv6 prefixes, placed through the
+  host table). The model alone places every /128 of the mix (`test_dc_prefix_mix_hosts`), but the
+  capacity run with that share has not finished.
 - The ACL lookup unit test runs on the small build (2 groups) only. The 8-group builds are linted
-  and elaborated, and the 1/16-scale top-level lookup and route tests run with 8 empty groups.
-- `make synth` has not finished on either build, so no cell count, slack or failing path exists.
-  On a heavily loaded 8-core machine the 1/16-scale run did not finish in 110 minutes, and the
-  360 MHz figure still rests on per-unit logic estimates (the ACL correct-and-compare cycle is
-  about 25 gate levels by estimate).
-- At 1/16 scale the allocator set (about 69K flops by the interrupted synthesis run's mapping log)
-  and the ECMP member table (about 55K cells synthesized alone) are each over the 40,000-cell
-  layout limit per unit. The member table compares all 256 entries in parallel, and shrinking it
-  needs a design change that the architecture review should see first.
-- Each ACL bucket bank keeps one 2,680-bit read register for maintenance and scrub reads, so the
-  flop cost of review finding 8 is only partly removed.
+  and elaborated, and the 1/16-scale top-level tests run with 8 groups, but no top-level test
+  places rules in more than two groups and checks the priority order across them.
+- After an ACL insert that stops on an uncorrectable word, the reference model keeps the
+  placement from before the insert, while the design keeps the moves that were already written.
+  Lookups cannot tell the two apart, but a later placement or bucket audit near those buckets
+  would differ from the model, and the top-level test avoids depending on it.
+- Each ACL bucket bank still holds full-word staged and injection registers (2,869 bits each), so
+  the flop cost of review finding 8 is only partly removed. An early-slot bank's scrubber now
+  writes back from the shared read register, and a maintenance read that reaches the bank first
+  drops that write-back until the next sweep.
 - The max build's top-level test (`-m long`) has not passed: its first run stopped at the
   testbench's watchdog inside the 524,288-cycle init. The max build has lint and elaboration only.
   The build overrides other than VRF count, node depth, ACL groups and ECMP buckets are built only
   at their preset values.
-- The ECMP member remove's reserve restore frees its new block straight to the allocator after a
-  short settle, where the Reserve section of the architecture sends those blocks through deferred
-  free. In the allocator set, an allocator is told that frees are pending only while they sit in
-  the deferred queue, not while one is being released; whether a grant in that window can answer
-  Full has not been checked.
-- `make ci` is far past its ten-minute aim and has not been timed end to end on two cores. Most
-  of it is Verilator's C++ compile of the top-level models and the long top-level ACL tests.
-- Coverage and formal proofs (SymbiYosys) are not written, and `make pnr` does not exist yet.
+- `make ci` is far from its ten-minute aim. From the CPU time of each phase it is estimated at
+  about 72 minutes on two cores (lint and elaboration 10, tests 39, mutants at most 23), inside the
+  120-minute limit, and it has not been run on two cores. The largest parts are the top-level ACL
+  tests, the elaboration of five builds and the mutants.
+- Coverage is not measured, so the 90% line and branch target is unmet. Make-before-break
+  visibility has no formal proof (a harness for the ACL mover did not get past depth 3), the ECMP
+  proof covers member remove only (not add or swap) and has no concurrent SVA twin in simulation,
+  and no ECMP cover reaches a finished remove.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP, route and allocator
   unit tests, lint and elaboration.
