@@ -395,8 +395,5 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* The 1/16-scale capacity run with the mix's /128 share placed through the host table. The
-  capacity test places that share and the model alone places all of it, but the run itself has not
-  been made since the host table's update path was built.
 * Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
   make-before-break visibility and of bucket-only ECMP member add and swap.

@@ -120,6 +120,6 @@ def test_top_build_range(build):
         "test_top_builds",
         build=build,
         seed=SEED,
-        name=f"verif2/top_build_{build}",
+        name=f"top_builds/top_build_{build}",
         testcase=["BuildRangeTest"],
     )

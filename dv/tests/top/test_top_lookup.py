@@ -478,7 +478,7 @@ def run(build, testcase=None):
         "test_top_lookup",
         build=build,
         seed=SEED,
-        name=f"verif/top_lookup_{build}",
+        name=f"top_lookup/top_lookup_{build}",
         testcase=testcase,
     )
 

@@ -711,7 +711,7 @@ def run(build, testcase, name):
         "test_top_routes",
         build=build,
         seed=SEED,
-        name=f"verif2/{name}",
+        name=f"top_routes/{name}",
         testcase=testcase,
     )
 

@@ -99,7 +99,7 @@ These run outside `make ci`:
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
-| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 50 minutes of simulation on a loaded machine |
+| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about 1.5 hours with three units at a time |
 | `make synth` | the same flow on the whole 1/16-scale and default builds | it has not finished; see the known issues |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
@@ -127,7 +127,7 @@ Targets are the requirements' figures.
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
 | Mutants killed | 30 rows or more, at most two waived | 41 rows: 39 killed, 2 waived (5 minutes 41 seconds on 8 cores with a warm compiler cache) | `make mutants` |
-| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in, no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, bank 14 at 64%, result table at 66% | `make capacity` (run before the ACL and host-table units were merged, with the same depths; about 51 minutes on a loaded machine) |
+| Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Setup slack per unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +101 ps (to an output budgeted at 30% of the period) and the allocator set +306 ps; the ACL engine is not timed | `make synth-units` |
 | `make ci` on a clean clone, empty HOME | about 10 minutes | not timed end to end after the last changes; on 8 cores, lint and elaboration about 8 minutes, and the tests other than the 1/16-scale top level about 25 minutes | `.ci/run` |
@@ -154,10 +154,6 @@ a review, with its reason.
   timing checks a path that has logic on both sides of a unit port only against the port budget
   of the test plan. The ACL engine's unit timing was stopped unfinished after about 70 minutes,
   so it has no slack figure.
-- The 1/16-scale capacity figure was measured before the ACL and host-table units were merged and
-  before the data-center mix had its /128 share (612 of the 2,048 IPv6 prefixes, placed through the
-  host table). The model alone places every /128 of the mix (`test_dc_prefix_mix_hosts`), but the
-  capacity run with that share has not finished.
 - The ACL lookup unit test runs on the small build (2 groups) only. The 8-group builds are linted
   and elaborated, and the 1/16-scale top-level tests run with 8 groups, but no top-level test
   places rules in more than two groups and checks the priority order across them.
