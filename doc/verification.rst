@@ -14,7 +14,7 @@ prints the wall and CPU time of each phase. Tests that build the same toplevel w
 sources and parameters share one Verilator model under ``build/sim/models``, built once under a
 lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
-end. The capacity run is left out of ``make test`` because it takes close to an hour, and you run
+end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
 compile and the three tests about 5 minutes to run.
