@@ -126,11 +126,11 @@ Targets are the requirements' figures.
 | /128 fill of the small build's host table | a failed chain changes nothing, then the stash, then TABLE_FULL changing nothing | 129 routes in (chains of 0 to 7 moves, stash full), 4 TABLE_FULL inserts with every way and stash lane unchanged | `dv/tests/top/test_top_host.py` (`test_top_host_small`, chain) |
 | ECMP member add, 256 buckets, 17% free cycles, 1/16 scale | none stated | mean 291, max 857 cycles | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
-| Mutants killed | 30 rows or more, at most two waived | 41 rows: 39 killed, 2 waived (5 minutes 41 seconds on 8 cores with a warm compiler cache) | `make mutants` |
+| Mutants killed | 30 rows or more, at most two waived | 49 rows: 47 killed, 2 waived (205 seconds on 8 cores) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Setup slack per unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +101 ps (to an output budgeted at 30% of the period) and the allocator set +306 ps; the ACL engine is not timed | `make synth-units` |
-| `make ci` on a clean clone, empty HOME | about 10 minutes | not timed end to end after the last changes; on 8 cores, lint and elaboration about 8 minutes, and the tests other than the 1/16-scale top level about 25 minutes | `.ci/run` |
+| `make ci` on a clean clone, empty HOME | about 10 minutes | 18 minutes 16 seconds on 8 cores (lint, elaboration and formal 219 s, tests 665 s, mutants 205 s), 114 CPU-minutes in all | `.ci/run`, which prints the time of each phase |
 
 ## Known issues
 
@@ -169,10 +169,10 @@ a review, with its reason.
   testbench's watchdog inside the 524,288-cycle init. The max build has lint and elaboration only.
   The build overrides other than VRF count, node depth, ACL groups and ECMP buckets are built only
   at their preset values.
-- `make ci` is far from its ten-minute aim. From the CPU time of each phase it is estimated at
-  about 72 minutes on two cores (lint and elaboration 10, tests 39, mutants at most 23), inside the
-  120-minute limit, and it has not been run on two cores. The largest parts are the top-level ACL
-  tests, the elaboration of five builds and the mutants.
+- `make ci` misses its ten-minute aim: 18 minutes on 8 cores. Its 114 CPU-minutes put it at about
+  an hour on two cores by estimate, inside the 120-minute limit, and it has not been run on two
+  cores. The largest parts are the top-level tests (the ACL churn, ACL and repair tests and the
+  1/16-scale model compile), the elaboration of five builds and the mutants.
 - Coverage is not measured, so the 90% line and branch target is unmet. Make-before-break
   visibility has no formal proof (a harness for the ACL mover did not get past depth 3), the ECMP
   proof covers member remove only (not add or swap) and has no concurrent SVA twin in simulation,
