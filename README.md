@@ -177,6 +177,9 @@ a review, with its reason.
   visibility has no formal proof (a harness for the ACL mover did not get past depth 3), the ECMP
   proof covers member remove only (not add or swap) and has no concurrent SVA twin in simulation,
   and no ECMP cover reaches a finished remove.
+- The host mover and the ACL mover repeat one state machine over different word types (about 65
+  lines), where one mover with type parameters could serve both, including the clear of a stale
+  copy after an uncorrectable read.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP, route and allocator
   unit tests, lint and elaboration.
