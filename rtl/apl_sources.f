@@ -44,6 +44,7 @@ update/apl_route_alloc.sv
 update/apl_route_control.sv
 update/apl_route_engine.sv
 host/apl_host_stash.sv
+host/apl_host_hash.sv
 host/apl_host_table.sv
 host/apl_host_mover.sv
 host/apl_host_update.sv

@@ -34,10 +34,6 @@ module apl_host_table
   localparam int unsigned KeyCycle = 2;
   localparam int unsigned WayReadCycle = 26;
   localparam int unsigned StashCompareCycle = WayReadCycle + BankReadLatency;
-  localparam int unsigned HashBytes = 18;
-  localparam int unsigned HashWidth = 8 * HashBytes;
-  localparam logic [31:0] Crc32 = 32'h04C11DB7;
-  localparam logic [31:0] Crc32c = 32'h1EDC6F41;
 
   // Lookup state carried from the key to the ways
   typedef struct packed {
@@ -80,7 +76,6 @@ module apl_host_table
 
   apl_inject_if way_inject[Ways] ();
 
-  logic                  [       HashWidth-1:0]                 hash_input;
   logic                  [            Ways-1:0][IndexWidth-1:0] hash_index;
   probe_t                                                       probe_in;
   probe_t                                                       probe;
@@ -99,24 +94,11 @@ module apl_host_table
   apl_host_result_t                                             host_q;
 
   // Hash {vrf, address} for both ways
-  assign hash_input = {6'b0, key.vrf, key.dst_addr};
-
-  apl_crc #(
-      .DATA_W(HashWidth),
-      .POLY  (Crc32),
-      .OUT_W (IndexWidth)
-  ) u_hash_way0 (
-      .data(hash_input),
-      .crc (hash_index[0])
-  );
-
-  apl_crc #(
-      .DATA_W(HashWidth),
-      .POLY  (Crc32c),
-      .OUT_W (IndexWidth)
-  ) u_hash_way1 (
-      .data(hash_input),
-      .crc (hash_index[1])
+  apl_host_hash u_hash (
+      .vrf  (key.vrf),
+      .addr (key.dst_addr),
+      .home0(hash_index[0]),
+      .home1(hash_index[1])
   );
 
   // Read the ways only for IPv6 lookups with a good VRF

@@ -33,9 +33,6 @@ module apl_host_update
     apl_maint_if.engine stash_maint
 );
 
-  localparam int unsigned HashWidth = 144;
-  localparam logic [31:0] Crc32 = 32'h04C11DB7;
-  localparam logic [31:0] Crc32c = 32'h1EDC6F41;
   localparam int unsigned StashCountWidth = StashIndexWidth + 1;
   localparam int unsigned StashLaneWidth = (EntryWidth + 1) / 2;
 
@@ -189,22 +186,11 @@ module apl_host_update
   end
 
   // Hash the new route into both ways
-  apl_crc #(
-      .DATA_W(HashWidth),
-      .POLY  (Crc32),
-      .OUT_W (IndexWidth)
-  ) u_item_home0 (
-      .data({6'b0, VrfFieldWidth'(command.vrf), command.addr}),
-      .crc (item_home[0])
-  );
-
-  apl_crc #(
-      .DATA_W(HashWidth),
-      .POLY  (Crc32c),
-      .OUT_W (IndexWidth)
-  ) u_item_home1 (
-      .data({6'b0, VrfFieldWidth'(command.vrf), command.addr}),
-      .crc (item_home[1])
+  apl_host_hash u_item_home (
+      .vrf  (VrfFieldWidth'(command.vrf)),
+      .addr (command.addr),
+      .home0(item_home[0]),
+      .home1(item_home[1])
   );
 
   // Flatten the way ports
@@ -447,22 +433,11 @@ module apl_host_update
   end
 
   for (genvar slot = 0; slot < HostSlots; slot++) begin : gen_probe
-    apl_crc #(
-        .DATA_W(HashWidth),
-        .POLY  (Crc32),
-        .OUT_W (IndexWidth)
-    ) u_home0 (
-        .data({6'b0, probe_word[slot].vrf, probe_word[slot].addr}),
-        .crc (slot_home0[slot])
-    );
-
-    apl_crc #(
-        .DATA_W(HashWidth),
-        .POLY  (Crc32c),
-        .OUT_W (IndexWidth)
-    ) u_home1 (
-        .data({6'b0, probe_word[slot].vrf, probe_word[slot].addr}),
-        .crc (slot_home1[slot])
+    apl_host_hash u_home (
+        .vrf  (probe_word[slot].vrf),
+        .addr (probe_word[slot].addr),
+        .home0(slot_home0[slot]),
+        .home1(slot_home1[slot])
     );
 
     assign probe_used[slot] = probe_word[slot].valid;
