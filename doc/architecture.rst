@@ -908,7 +908,9 @@ route result, skips the result table and beats any walk match.
 
 The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
 ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and
-carries them, the key and the token to cycle 26, where it drives the two way banks. A token for
+carries them, the key and the token to cycle 26, where it drives the two way banks. The hashes and
+the key wait in a 32-word register file (written in cycle 2, read in cycle 25), and only the read
+flag and the token are kept in flops. A token for
 table 18 or 19 commits that way in cycle 26, and a token for table 43 commits the stash in cycle
 28. In cycle 28 the unit compares the eight corrected way entries and the eight stash entries with
 the key and registers one match bit and the route of each. In cycle 29 it takes the lowest match

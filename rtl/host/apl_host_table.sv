@@ -34,15 +34,21 @@ module apl_host_table
   localparam int unsigned KeyCycle = 2;
   localparam int unsigned WayReadCycle = 26;
   localparam int unsigned StashCompareCycle = WayReadCycle + BankReadLatency;
+  localparam int unsigned ProbeCycles = WayReadCycle - KeyCycle;
+  localparam int unsigned DelayDepth = 32;
+  localparam int unsigned DelayPointerWidth = $clog2(DelayDepth);
 
   // Lookup state carried from the key to the ways
   typedef struct packed {
-    logic                            read;
-    apl_token_t                      token;
+    logic       read;
+    apl_token_t token;
+  } probe_t;
+
+  typedef struct packed {
     logic [VrfFieldWidth-1:0]        vrf;
     logic [AddrWidth-1:0]            addr;
     logic [Ways-1:0][IndexWidth-1:0] index;
-  } probe_t;
+  } probe_data_t;
 
   // Lookup state carried through the way read
   typedef struct packed {
@@ -76,22 +82,25 @@ module apl_host_table
 
   apl_inject_if way_inject[Ways] ();
 
-  logic                  [            Ways-1:0][IndexWidth-1:0] hash_index;
-  probe_t                                                       probe_in;
-  probe_t                                                       probe;
-  compare_t                                                     compare_in;
-  compare_t                                                     compare;
-  apl_host_entry_t       [HostStashEntries-1:0]                 stash_entries;
-  logic                  [            Ways-1:0]                 way_init_done;
-  logic                                                         stash_commit;
+  logic                  [             Ways-1:0][IndexWidth-1:0] hash_index;
+  probe_t                                                        probe_in;
+  probe_t                                                        probe;
+  probe_data_t                                                   probe_data_in;
+  probe_data_t                                                   probe_data;
+  logic                  [DelayPointerWidth-1:0]                 delay_pointer;
+  compare_t                                                      compare_in;
+  compare_t                                                      compare;
+  apl_host_entry_t       [ HostStashEntries-1:0]                 stash_entries;
+  logic                  [             Ways-1:0]                 way_init_done;
+  logic                                                          stash_commit;
 
-  apl_host_bucket_word_t [            Ways-1:0]                 way_word;
-  apl_host_entry_t       [      Candidates-1:0]                 candidate;
-  logic                  [      Candidates-1:0]                 match;
-  logic                  [      Candidates-1:0]                 match_q;
-  apl_route_word_t       [      Candidates-1:0]                 route_q;
-  logic                                                         ecc_error_q;
-  apl_host_result_t                                             host_q;
+  apl_host_bucket_word_t [             Ways-1:0]                 way_word;
+  apl_host_entry_t       [       Candidates-1:0]                 candidate;
+  logic                  [       Candidates-1:0]                 match;
+  logic                  [       Candidates-1:0]                 match_q;
+  apl_route_word_t       [       Candidates-1:0]                 route_q;
+  logic                                                          ecc_error_q;
+  apl_host_result_t                                              host_q;
 
   // Hash {vrf, address} for both ways
   apl_host_hash u_hash (
@@ -106,14 +115,11 @@ module apl_host_table
     probe_in       = '0;
     probe_in.read  = key_valid && key.family == FamilyIpv6 && 32'(key.vrf) < VrfCount;
     probe_in.token = token;
-    probe_in.vrf   = key.vrf;
-    probe_in.addr  = key.dst_addr;
-    probe_in.index = hash_index;
   end
 
   apl_step_delay #(
       .state_t(probe_t),
-      .CYCLES (WayReadCycle - KeyCycle),
+      .CYCLES (ProbeCycles),
       .CONTROL(ProbeControl)
   ) u_probe_delay (
       .clk      (clk),
@@ -122,20 +128,46 @@ module apl_host_table
       .out_state(probe)
   );
 
+  // Delay the key and its homes in a register file
+  // Every cycle writes one word and reads the word written ProbeCycles - 1 cycles earlier, so
+  // the registered read data lines up with the control bits. The data is used only under read.
+  assign probe_data_in = '{vrf: key.vrf, addr: key.dst_addr, index: hash_index};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_pointer <= '0;
+    end else begin
+      delay_pointer <= delay_pointer + DelayPointerWidth'(1);
+    end
+  end
+
+  apl_ram_1r1w #(
+      .DEPTH(DelayDepth),
+      .WIDTH($bits(probe_data_t))
+  ) u_probe_ram (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(delay_pointer),
+      .wdata(probe_data_in),
+      .re   (1'b1),
+      .raddr(delay_pointer - DelayPointerWidth'(ProbeCycles - 1)),
+      .rdata(probe_data)
+  );
+
   // Drive the way slots in cycle 26
   assign way_slot[0].read   = probe.read;
   assign way_slot[0].commit = probe.token.valid && probe.token.table_id == TableHostWay0;
-  assign way_slot[0].addr   = probe.index[0];
+  assign way_slot[0].addr   = probe_data.index[0];
   assign way_slot[1].read   = probe.read;
   assign way_slot[1].commit = probe.token.valid && probe.token.table_id == TableHostWay1;
-  assign way_slot[1].addr   = probe.index[1];
+  assign way_slot[1].addr   = probe_data.index[1];
 
   always_comb begin
     compare_in       = '0;
     compare_in.read  = probe.read;
     compare_in.token = probe.token;
-    compare_in.vrf   = probe.vrf;
-    compare_in.addr  = probe.addr;
+    compare_in.vrf   = probe_data.vrf;
+    compare_in.addr  = probe_data.addr;
   end
 
   apl_step_delay #(
