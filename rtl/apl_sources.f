@@ -84,6 +84,7 @@ acl/apl_acl_engine_probe.sv
 acl/apl_acl_engine_rules.sv
 acl/apl_acl_engine_sequencer.sv
 acl/apl_acl_engine.sv
+ctrl/apl_ram_queue.sv
 ctrl/apl_command_queue.sv
 ctrl/apl_completion_queue.sv
 ctrl/apl_axi_command.sv

@@ -25,19 +25,11 @@ module apl_command_queue
 );
 
   localparam int unsigned SeqLsb = 16;
-  localparam int unsigned PointerWidth = $clog2(CommandQueueDepth);
 
   logic push;
-  logic pop;
-  logic load;
   logic [DescriptorWidth-1:0] stamped;
-  logic [PointerWidth-1:0] write_pointer;
-  logic [PointerWidth-1:0] read_pointer;
-  logic [CountWidth-1:0] unread;
-  logic [CountWidth-1:0] count_next;
 
   assign push = push_valid && push_ready;
-  assign pop  = head_valid && head_ready;
 
   // Stamp the sequence number over the software value
   always_comb begin
@@ -53,50 +45,20 @@ module apl_command_queue
     end
   end
 
-  // Load the next descriptor into the RAM output once the head is free
-  // The RAM output register is the head, so it must hold between reads. A push into an empty
-  // queue reaches the head one cycle after its write.
-  assign load = unread != '0 && (!head_valid || pop);
-
-  apl_ram_1r1w #(
-      .DEPTH(CommandQueueDepth),
-      .WIDTH(DescriptorWidth)
-  ) u_ram (
-      .clk  (clk),
-      .we   (push),
-      .waddr(write_pointer),
-      .wdata(stamped),
-      .re   (load),
-      .raddr(read_pointer),
-      .rdata(head_descriptor)
+  apl_ram_queue #(
+      .WIDTH(DescriptorWidth),
+      .DEPTH(CommandQueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid),
+      .in_ready (push_ready),
+      .in_data  (stamped),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head_descriptor),
+      .count    (count)
   );
-
-  // Track occupancy, head included
-  always_comb begin
-    count_next = count;
-    if (push && !pop) count_next = count + CountWidth'(1);
-    if (!push && pop) count_next = count - CountWidth'(1);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_pointer <= '0;
-      read_pointer  <= '0;
-      unread        <= '0;
-      count         <= '0;
-      head_valid    <= 1'b0;
-      push_ready    <= 1'b0;
-    end else begin
-      if (push) write_pointer <= write_pointer + PointerWidth'(1);
-      if (load) read_pointer <= read_pointer + PointerWidth'(1);
-      if (push && !load) unread <= unread + CountWidth'(1);
-      if (!push && load) unread <= unread - CountWidth'(1);
-      if (load) head_valid <= 1'b1;
-      else if (pop) head_valid <= 1'b0;
-      count      <= count_next;
-      push_ready <= count_next != CountWidth'(CommandQueueDepth);
-    end
-  end
 
   assign space = CountWidth'(CommandQueueDepth) - count;
 

@@ -35,7 +35,7 @@ module apl_completion_queue
     end
   end
 
-  apl_fifo #(
+  apl_ram_queue #(
       .WIDTH(CompletionWidth),
       .DEPTH(CompletionQueueDepth)
   ) u_queue (

@@ -5,6 +5,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[4]
 
 CONTROL_FILES = [
+    "rtl/ctrl/apl_ram_queue.sv",
     "rtl/ctrl/apl_command_queue.sv",
     "rtl/ctrl/apl_completion_queue.sv",
     "rtl/ctrl/apl_axi_command.sv",

@@ -1,0 +1,82 @@
+// Queue with its head in the RAM output
+
+module apl_ram_queue #(
+    parameter int WIDTH = 256,
+    parameter int DEPTH = 32,
+    localparam int CountWidth = $clog2(DEPTH + 1)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    output logic                  in_ready,
+    input  logic [     WIDTH-1:0] in_data,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output logic [     WIDTH-1:0] out_data,
+    output logic [CountWidth-1:0] count
+);
+
+  localparam int PointerWidth = $clog2(DEPTH);
+
+  logic push;
+  logic pop;
+  logic load;
+  logic [PointerWidth-1:0] write_pointer;
+  logic [PointerWidth-1:0] read_pointer;
+  logic [CountWidth-1:0] unread;
+  logic [CountWidth-1:0] count_next;
+
+  // Check parameters
+  if (DEPTH < 2 || DEPTH != 2 ** PointerWidth) begin : gen_depth_check
+    $error("apl_ram_queue needs a power-of-two DEPTH of at least 2, got %0d", DEPTH);
+  end
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Load the next entry into the RAM output once the head is free
+  // The RAM output register is the head, so it must hold between reads. An entry pushed into an
+  // empty queue reaches the head one cycle after its write.
+  assign load = unread != '0 && (!out_valid || pop);
+
+  apl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk  (clk),
+      .we   (push),
+      .waddr(write_pointer),
+      .wdata(in_data),
+      .re   (load),
+      .raddr(read_pointer),
+      .rdata(out_data)
+  );
+
+  // Track occupancy, head included
+  always_comb begin
+    count_next = count;
+    if (push && !pop) count_next = count + CountWidth'(1);
+    if (!push && pop) count_next = count - CountWidth'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      unread        <= '0;
+      count         <= '0;
+      out_valid     <= 1'b0;
+      in_ready      <= 1'b0;
+    end else begin
+      if (push) write_pointer <= write_pointer + PointerWidth'(1);
+      if (load) read_pointer <= read_pointer + PointerWidth'(1);
+      if (push && !load) unread <= unread + CountWidth'(1);
+      if (!push && load) unread <= unread - CountWidth'(1);
+      if (load) out_valid <= 1'b1;
+      else if (pop) out_valid <= 1'b0;
+      count    <= count_next;
+      in_ready <= count_next != CountWidth'(DEPTH);
+    end
+  end
+
+endmodule
