@@ -989,6 +989,63 @@ index. A group's buckets are one block of 8 pool words (64 buckets) or 32 pool w
 buckets). A member change writes a whole new bucket array and commits it with one descriptor
 write, and the old array goes to deferred free. The reassignment rule is in :doc:`interface`.
 
+Member list
+~~~~~~~~~~~
+
+A member command works on a copy of the group's bucket map in flops (``apl_ecmp_map``) and on a
+member list that ``apl_ecmp_members`` builds from it in two register files. Both register files sit
+behind ``apl_ram_1r1w``, and no step searches them. Every address comes from a counter, an offset
+register or a field read earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Array
+     - Depth
+     - Word
+   * - Element RAM
+     - 2 x largest group
+     - next-hop index and bucket index, in two halves that the sort passes alternate between
+   * - Member RAM
+     - largest group
+     - next-hop index, current bucket count (9 bits) and the position of the member's first
+       element in the sorted halves
+
+The command runs these steps, one RAM access per cycle each:
+
+1. The count pass reads the group's pool words and steps through the buckets in ascending order.
+   Every bucket not held by the command's member is written to the element RAM. A create loads its
+   members instead, with their positions.
+2. An LSD radix sort on 4-bit digits of the 16-bit index makes four passes. Each pass turns the 16
+   digit counts into offsets in 16 cycles, then moves every element to the other half at the
+   offset of its digit while counting the next digit. The sort is stable, so the elements of one
+   member stay in ascending bucket order.
+3. The run walk reads the sorted elements and writes one member RAM entry per run. It also keeps
+   the member count m, the longest and the shortest run, and whether any run is longer than one
+   (a repeated create member).
+4. An add walks the list from the longest count downwards. Each entry at the current level gives
+   one bucket, the highest-numbered one it still holds, which the element at its first position
+   plus its current count minus one names. The level drops after each walk until the add's share
+   is handed out. A remove walks from the shortest count upwards, and each entry at the level takes
+   the lowest bucket of the removed member that is still unassigned.
+
+Statuses that depend on the array, such as EXISTS, NOT_FOUND, TABLE_FULL for a group with as many
+members as buckets, and BAD_COMMAND for the last member, are decided after the run walk from the
+array as read, never from the descriptor's member count. A swap waits for the run walk too,
+because the new descriptor's member count is m + 1.
+
+A pick rewrites its entry two cycles after reading it, so a walk over one or two entries waits
+for the write before it reads the entry again. An add hands its buckets out in donor order, so no
+bucket word of an add is written to the pool until its walk has ended. A remove finishes its
+words in ascending order and writes each one as soon as it is complete.
+
+Both register files are scratch space for the command in flight and carry no SECDED. Every entry
+that a command reads was written earlier by the same command, so nothing from an earlier command
+or from before a reset is used. Reset and the start of every create or member command clear the
+walk state and the digit counts, and the RAM contents are never cleared. The time each member
+command may take is given in :doc:`interface`.
+
 A member remove that took the pool reserve restores it as described under Reserve. Its first
 commit files nothing and does not advance the epoch. The manager then waits ``BucketReadCycle -
 GroupReadCycle`` (2) cycles after the commit is written, because a lookup reads the pool exactly

@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it (operations tha
 same state, full queues, errors and resets in mid-operation), recomputed its budgets, and reported
 only faults they could show with a failing case. Findings 1 to 9 come from that review and
 findings 10 to 13 from a second reading of the fixed plan. Finding 14 was found in the built ACL
-engine, and its fix changed the plan. Every fix is part of
+engine, and its fix changed the plan. Findings 15 and 16 come from the review of the ECMP member
+list in RAM, which replaced the member CAM. Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
 finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
@@ -172,3 +173,22 @@ advances far rarer than the pipeline drain.
        checker ``apl_acl_move_chk`` (no slot a move left still holds its rule once the engine is
        idle), ``top/test_top_acl.py`` (the source bucket of the second move broken in the cycle
        the first move lands, then every rule deleted under lookups aimed at the moved rules)
+   * - 15
+     - A member add hands out its buckets in donor order, not bucket order. In a 64-bucket group
+       with member 10 in buckets 0 to 31 and member 20 in 32 to 63, an add of member 30 gives
+       bucket 23 before buckets 22 and 21. With the word count of the old in-order add pass, word 2
+       went to the pool after bucket 23 and before buckets 22 and 21, so lookups of those buckets
+       reached member 10.
+     - medium
+     - An add writes no bucket word until the pick walk is over and its last bucket has landed in
+       the map. Then every word is ready at once.
+     - ``unit/ecmp/test_ecmp_groups.py`` (the two-member case with the bucket bank always free,
+       and random adds to groups of 2 to 8 members, each map checked against the model)
+   * - 16
+     - The proposed cycle bounds of the member commands did not follow from the bounds of their
+       steps, so a walk that lost a cycle per level would still have met them.
+     - low
+     - The bound of each member command is the sum of its steps, stated in :doc:`interface`, and
+       the unit test checks the measured cycles against it.
+     - ``unit/ecmp/test_ecmp_groups.py`` (``test_group_cycles`` with adds at one and two members
+       and a remove of 255 buckets in a 256-bucket group)

@@ -743,6 +743,36 @@ model reproduces the map exactly.
 
 A lookup takes bucket flow_hash[7:0] of a 256-bucket group and flow_hash[5:0] of a 64-bucket group.
 
+Member command time
+~~~~~~~~~~~~~~~~~~~
+
+The ECMP manager takes one command at a time, and a member command holds the commit order of the
+queue while it runs. The table gives the most cycles from the cycle a command is accepted to the
+cycle it requests its commit, for a command that returns OK while every bank and allocator cycle
+is free. N is the group's bucket count and c the create count. For the other commands t is the
+number of buckets of the command's member (the old member of a swap), n = N - t, m is the number
+of other members, and s = floor(N / (m + 1)).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Command
+     - Cycles to the commit request
+   * - ``OpGroupCreate``
+     - 6c + N + 120
+   * - ``OpGroupDelete``
+     - 40
+   * - ``OpMemberSwap``
+     - 2N + 5n + 120
+   * - ``OpMemberAdd``
+     - 6N + N/8 + s × max(m, 3) + 120
+   * - ``OpMemberRemove``
+     - N + 5n + N/8 + 120, plus N + m when m is at least 3, or 3t when m is 1 or 2
+
+A member command on a 256-bucket group takes at most about 2,200 cycles, so route and ACL commands
+queued behind it commit that much later.
+
 ACL commands
 ~~~~~~~~~~~~
 

@@ -133,7 +133,11 @@ Unit tests
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve (the reserve block filed with the second commit and back before the next command),
-       audits, reset
+       audits, reset, member lists at their limits (a different member in every bucket, one member
+       in every bucket, one or two other members taking a level per pick, the last member), adds
+       whose donors give buckets out of bucket order, an uncorrectable bucket word in the middle of
+       the count, reset during the sort and the pick walk, and every command's cycles against the
+       bounds of the interface specification
    * - ``unit/cuckoo/test_cuckoo_plan.py``
      - the shared cuckoo planner against a Python model of the placement procedure with random
        read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim
@@ -315,8 +319,8 @@ Bucket-only ECMP remove
 The harness holds the bucket map (``apl_ecmp_map``) of the small build, a 64-bucket group, and
 follows the manager through one member remove: a clear, the count pass with the removed member
 while the 8 bucket words are loaded, and the remove pass. Every bucket word, the member, each
-pick and its key and the watched bucket are free inputs. The member table is left out, so a pick
-may hand any key at any time of the remove pass, which covers every answer the table can give.
+pick and its key and the watched bucket are free inputs. The member list is left out, so a pick
+may hand any key at any time of the remove pass, which covers every answer the list can give.
 The environment keeps these rules:
 
 * The passes come in the manager's order, and the remove pass starts only once the count pass is
@@ -324,6 +328,7 @@ The environment keeps these rules:
 * Each bucket word is loaded once, during the count pass.
 * The member is held from the count pass to the end of the remove.
 * The watched bucket is below 64 and never changes.
+* No give of an add arrives, because gives belong to adds only.
 
 The proven assertion is that, from the start of the remove pass until the next clear, the watched
 bucket holds its value from the start of the remove pass unless that value was the removed

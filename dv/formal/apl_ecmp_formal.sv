@@ -16,10 +16,11 @@ module apl_ecmp_formal
     input logic             [MapWordWidth-1:0] load_index,
     input apl_bucket_word_t                    load_word,
 
-    // Member table answers
-    input logic                    result_hit,
-    input logic                    pick_valid,
-    input logic [NextHopWidth-1:0] pick_key,
+    // Member list answers
+    input logic                        pick_valid,
+    input logic [    NextHopWidth-1:0] pick_key,
+    input logic                        give_valid,
+    input logic [BucketIndexWidth-1:0] give_bucket,
 
     // Bucket under watch, held for the whole run
     input logic [BucketIndexWidth-1:0] watch_bucket
@@ -43,13 +44,13 @@ module apl_ecmp_formal
   logic             [    NextHopWidth-1:0] watched;
   logic                                    all_loaded;
   logic                                    pass_busy;
-  logic                                    duplicate;
   logic             [MemberCountWidth-1:0] member_buckets;
   logic                                    replacement_present;
   logic             [   MapCountWidth-1:0] words_ready;
-  logic                                    op_valid;
-  apl_member_op_e                          op;
-  logic             [    NextHopWidth-1:0] op_key;
+  logic                                    element_valid;
+  logic             [    NextHopWidth-1:0] element_key;
+  logic             [BucketIndexWidth-1:0] element_bucket;
+  logic                                    element_last;
   apl_bucket_word_t                        word_data;
 
   // Hold reset for the first cycle only
@@ -89,6 +90,7 @@ module apl_ecmp_formal
 
   // Keep the inputs to the order the manager drives them in
   // Each bucket word is read from the pool once per command, so a second load is ruled out.
+  // Gives belong to an add, so none comes while the harness follows a remove.
   always_comb begin
     if (rst_n) begin
       assume (!past_valid || watch_bucket == watch_held);
@@ -100,6 +102,7 @@ module apl_ecmp_formal
       assume (!load_valid || phase == PhaseCount && int'(load_index) < NarrowWords
               && !loaded[load_index]);
       assume (!pick_valid || phase == PhaseRemove);
+      assume (!give_valid);
       assume (phase != PhaseCount && phase != PhaseRemove || member == removed_member);
     end
   end
@@ -119,16 +122,17 @@ module apl_ecmp_formal
       .member             (member),
       .replacement        (replacement),
       .pass_busy          (pass_busy),
-      .duplicate          (duplicate),
       .member_buckets     (member_buckets),
       .replacement_present(replacement_present),
       .words_ready        (words_ready),
-      .op_valid           (op_valid),
-      .op                 (op),
-      .op_key             (op_key),
-      .result_hit         (result_hit),
+      .element_valid      (element_valid),
+      .element_key        (element_key),
+      .element_bucket     (element_bucket),
+      .element_last       (element_last),
       .pick_valid         (pick_valid),
       .pick_key           (pick_key),
+      .give_valid         (give_valid),
+      .give_bucket        (give_bucket),
       .word_index         (watch_bucket[BucketIndexWidth-1:BucketLaneWidth]),
       .word_data          (word_data)
   );

@@ -53,15 +53,25 @@ bind apl_ecmp_manager apl_ecmp_chk u_ecmp_chk (
 );
 
 bind apl_ecmp_members apl_ecmp_members_chk u_members_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .valid     (valid),
-    .keys      (keys),
-    .counts    (counts),
-    .key_valid (key_valid),
-    .append    (append),
-    .pick_busy (pick_busy),
-    .pick_fire (pick_fire),
-    .raise     (raise),
-    .pick_index(pick_index)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .clear             (clear),
+    .loading           (state == ListLoad),
+    .element_valid     (element_valid),
+    .loaded            (loaded),
+    .element_write     (element_write),
+    .element_write_addr(element_write_addr),
+    .element_read      (element_read),
+    .element_read_addr (element_read_addr),
+    .entry_write       (entry_write),
+    .entry_write_addr  (entry_write_addr),
+    .entry_read        (entry_read),
+    .entry_read_addr   (entry_read_addr),
+    .distinct          (distinct),
+    .pick_start        (pick_start),
+    .list_busy         (list_busy),
+    .pick_busy         (pick_busy),
+    .pick_fire         (pick_fire),
+    .raise             (raise),
+    .picked_count      (entry_held.count)
 );

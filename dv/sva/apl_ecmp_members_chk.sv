@@ -1,53 +1,61 @@
-// ECMP member table checker
+// ECMP member list checker
 
 module apl_ecmp_members_chk
   import apl_pkg::*;
   import apl_ecmp_pkg::*;
 #(
-    localparam int unsigned Entries = EcmpMaxBuckets,
-    localparam int unsigned EntryWidth = $clog2(Entries)
+    localparam int unsigned EntryWidth = BucketIndexWidth
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [   Entries-1:0]                       valid,
-    input logic [   Entries-1:0][    NextHopWidth-1:0] keys,
-    input logic [   Entries-1:0][MemberCountWidth-1:0] counts,
-    input logic                                        key_valid,
-    input logic                                        append,
-    input logic                                        pick_busy,
-    input logic                                        pick_fire,
-    input logic                                        raise,
-    input logic [EntryWidth-1:0]                       pick_index
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        clear,
+    input logic                        loading,
+    input logic                        element_valid,
+    input logic [MemberCountWidth-1:0] loaded,
+    input logic                        element_write,
+    input logic [        EntryWidth:0] element_write_addr,
+    input logic                        element_read,
+    input logic [        EntryWidth:0] element_read_addr,
+    input logic                        entry_write,
+    input logic [      EntryWidth-1:0] entry_write_addr,
+    input logic                        entry_read,
+    input logic [      EntryWidth-1:0] entry_read_addr,
+    input logic [MemberCountWidth-1:0] distinct,
+    input logic                        pick_start,
+    input logic                        list_busy,
+    input logic                        pick_busy,
+    input logic                        pick_fire,
+    input logic                        raise,
+    input logic [MemberCountWidth-1:0] picked_count
 );
 
-  logic [Entries-1:0] ordered;
+  // Keep the load within the list
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      loading && element_valid |-> loaded < MemberCountWidth'(EcmpMaxBuckets))
+  else $error("member list loaded past its depth");
 
-  // Keep valid entries at the bottom, in ascending key order
-  assign ordered[0] = 1'b1;
-  for (genvar entry = 1; entry < Entries; entry++) begin : gen_ordered
-    assign ordered[entry] = !valid[entry] || (valid[entry-1] && keys[entry-1] < keys[entry]);
-  end
+  // Never read and write one RAM word in one cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      element_read && element_write |-> element_read_addr != element_write_addr)
+  else $error("element RAM read and written at one address");
 
-  assert property (@(posedge clk) disable iff (!rst_n) &ordered)
-  else $error("member table out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_read && entry_write |-> entry_read_addr != entry_write_addr)
+  else $error("member RAM read and written at one address");
 
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> !valid[Entries-1])
-  else $error("member inserted into a full table");
+  // Walk only the entries the run walk wrote
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_read |-> MemberCountWidth'(entry_read_addr) < distinct)
+  else $error("member list read past its last entry");
 
-  // Keep key operations and picks apart
-  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> !pick_busy)
-  else $error("key operation while picking");
-
-  // Change counts only by a key operation or a pick
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      !key_valid && !pick_fire |=> $stable(
-      counts
-  ))
-  else $error("member counts changed with no operation");
+  // Start picks only on a finished, non-empty list
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pick_start |-> !list_busy && !pick_busy && distinct != '0)
+  else $error("picks started on a list that is not ready");
 
   // Never take an add's donor down to no bucket
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_fire |-> valid[pick_index] && (raise || counts[pick_index] > MemberCountWidth'(1)))
-  else $error("pick of an empty or single-bucket entry");
+      pick_fire && !raise |-> picked_count > MemberCountWidth'(1))
+  else $error("add took the last bucket of a member");
 
 endmodule

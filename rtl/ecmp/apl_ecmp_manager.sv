@@ -151,16 +151,19 @@ module apl_ecmp_manager
   logic                                                        replacement_present;
   logic               [   MapCountWidth-1:0]                   words_ready;
   apl_bucket_word_t                                            word_data;
-  logic                                                        op_valid;
-  apl_member_op_e                                              op;
-  logic               [    NextHopWidth-1:0]                   op_key;
-  logic                                                        result_hit;
+  logic                                                        element_valid;
+  logic               [    NextHopWidth-1:0]                   element_key;
+  logic               [BucketIndexWidth-1:0]                   element_bucket;
+  logic                                                        element_last;
+  logic                                                        list_busy;
   logic               [MemberCountWidth-1:0]                   distinct;
   logic                                                        pick_start;
   logic                                                        pick_raise;
   logic               [MemberCountWidth-1:0]                   pick_total;
   logic                                                        pick_valid;
   logic               [    NextHopWidth-1:0]                   pick_key;
+  logic                                                        give_valid;
+  logic               [BucketIndexWidth-1:0]                   give_bucket;
   logic                                                        pick_busy;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -279,7 +282,7 @@ module apl_ecmp_manager
       end
 
       StateDuplicates: begin
-        if (!pass_busy) begin
+        if (!pass_busy && !list_busy) begin
           next.state = StateDescriptorRead;
           if (duplicate) begin
             next.status = StatusBadCommand;
@@ -336,7 +339,7 @@ module apl_ecmp_manager
         end
 
         // Decide once every word is in and counted
-        if (now.answered == map_words && !pass_busy) begin
+        if (now.answered == map_words && !pass_busy && !list_busy) begin
           next.state = StateAllocate;
           if (now.bucket_error) begin
             next.status = StatusEccError;
@@ -595,35 +598,40 @@ module apl_ecmp_manager
       .member             (member),
       .replacement        (replacement),
       .pass_busy          (pass_busy),
-      .duplicate          (duplicate),
       .member_buckets     (member_buckets),
       .replacement_present(replacement_present),
       .words_ready        (words_ready),
-      .op_valid           (op_valid),
-      .op                 (op),
-      .op_key             (op_key),
-      .result_hit         (result_hit),
+      .element_valid      (element_valid),
+      .element_key        (element_key),
+      .element_bucket     (element_bucket),
+      .element_last       (element_last),
       .pick_valid         (pick_valid),
       .pick_key           (pick_key),
+      .give_valid         (give_valid),
+      .give_bucket        (give_bucket),
       .word_index         (MapWordWidth'(now.issued)),
       .word_data          (word_data)
   );
 
   apl_ecmp_members u_members (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (map_clear),
-      .op_valid  (op_valid),
-      .op        (op),
-      .op_key    (op_key),
-      .result_hit(result_hit),
-      .distinct  (distinct),
-      .pick_start(pick_start),
-      .pick_raise(pick_raise),
-      .pick_total(pick_total),
-      .pick_valid(pick_valid),
-      .pick_key  (pick_key),
-      .pick_busy (pick_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (map_clear),
+      .element_valid (element_valid),
+      .element_key   (element_key),
+      .element_bucket(element_bucket),
+      .element_last  (element_last),
+      .list_busy     (list_busy),
+      .distinct      (distinct),
+      .duplicate     (duplicate),
+      .pick_start    (pick_start),
+      .pick_raise    (pick_raise),
+      .pick_total    (pick_total),
+      .pick_valid    (pick_valid),
+      .pick_key      (pick_key),
+      .give_valid    (give_valid),
+      .give_bucket   (give_bucket),
+      .pick_busy     (pick_busy)
   );
 
   // File the unlinked bucket array with the commit

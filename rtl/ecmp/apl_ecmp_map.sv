@@ -22,29 +22,24 @@ module apl_ecmp_map
     input  logic      [    NextHopWidth-1:0]                   member,
     input  logic      [    NextHopWidth-1:0]                   replacement,
     output logic                                               pass_busy,
-    output logic                                               duplicate,
     output logic      [MemberCountWidth-1:0]                   member_buckets,
     output logic                                               replacement_present,
     output logic      [   MapCountWidth-1:0]                   words_ready,
 
-    // Member table
-    output logic                              op_valid,
-    output apl_member_op_e                    op,
-    output logic           [NextHopWidth-1:0] op_key,
-    input  logic                              result_hit,
-    input  logic                              pick_valid,
-    input  logic           [NextHopWidth-1:0] pick_key,
+    // Member list
+    output logic                        element_valid,
+    output logic [    NextHopWidth-1:0] element_key,
+    output logic [BucketIndexWidth-1:0] element_bucket,
+    output logic                        element_last,
+    input  logic                        pick_valid,
+    input  logic [    NextHopWidth-1:0] pick_key,
+    input  logic                        give_valid,
+    input  logic [BucketIndexWidth-1:0] give_bucket,
 
     // Words for the pool writes
     input  logic             [MapWordWidth-1:0] word_index,
     output apl_bucket_word_t                    word_data
 );
-
-  typedef struct packed {
-    logic                        valid;
-    logic [BucketIndexWidth-1:0] bucket;
-    logic [NextHopWidth-1:0]     value;
-  } step_t;
 
   apl_bucket_word_t                                          words          [MapWords];
   logic             [        MapWords-1:0]                   loaded;
@@ -65,11 +60,6 @@ module apl_ecmp_map
   logic             [     CreateSlots-1:0][NextHopWidth-1:0] member_list;
   logic                                                      advance;
   logic                                                      matches_member;
-  step_t                                                     step_a;
-  step_t                                                     step_b;
-  step_t                                                     step_c;
-  logic             [    MapWordWidth-1:0]                   step_word;
-  logic             [ BucketLaneWidth-1:0]                   step_lane;
   logic                                                      write_back;
   logic             [    NextHopWidth-1:0]                   write_value;
 
@@ -104,23 +94,12 @@ module apl_ecmp_map
     end
   end
 
-  // Feed the member table
-  // The member itself never enters the table, so its buckets are counted apart.
-  assign op_valid = advance && (mode == PassMembers || mode == PassAdd ||
-      (mode == PassCount && !matches_member));
-  assign op = mode == PassAdd ? MemberTake : MemberInsert;
-  assign op_key = stored;
-
-  // Find the new bucket, which an add completes from the member table
-  always_comb begin
-    step_a.valid  = advance;
-    step_a.bucket = bucket;
-    case (mode)
-      PassCreate: step_a.value = created;
-      PassSwap: step_a.value = matches_member ? replacement : stored;
-      default: step_a.value = stored;
-    endcase
-  end
+  // Feed the member list
+  // The member itself never enters the list, so its buckets are counted apart.
+  assign element_valid = advance && (mode == PassMembers || mode == PassCount && !matches_member);
+  assign element_key = stored;
+  assign element_bucket = bucket;
+  assign element_last = advance && at_last && (mode == PassMembers || mode == PassCount);
 
   // Step through the buckets
   // A pass may start in the cycle that clears the map
@@ -131,7 +110,7 @@ module apl_ecmp_map
       bucket   <= '0;
       position <= '0;
     end else if (pass_start) begin
-      running  <= pass != PassRemove;
+      running  <= pass != PassRemove && pass != PassAdd;
       mode     <= pass;
       bucket   <= '0;
       position <= '0;
@@ -148,36 +127,16 @@ module apl_ecmp_map
     end
   end
 
-  // Hold each bucket for the two cycles the member table takes
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      step_b.valid <= 1'b0;
-      step_c.valid <= 1'b0;
-    end else begin
-      step_b.valid <= step_a.valid;
-      step_c.valid <= step_b.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    step_b.bucket <= step_a.bucket;
-    step_b.value  <= step_a.value;
-    step_c.bucket <= step_b.bucket;
-    step_c.value  <= step_b.value;
-  end
-
   // Gather what the count and the member check find
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       member_buckets      <= '0;
       replacement_present <= 1'b0;
-      duplicate           <= 1'b0;
     end else begin
       if (advance && mode == PassCount && matches_member) begin
         member_buckets <= member_buckets + MemberCountWidth'(1);
       end
       if (advance && mode == PassCount && stored == replacement) replacement_present <= 1'b1;
-      if (step_c.valid && mode == PassMembers && result_hit) duplicate <= 1'b1;
     end
   end
 
@@ -201,19 +160,20 @@ module apl_ecmp_map
   end
 
   // Write the new bucket
-  assign step_word   = step_c.bucket[BucketIndexWidth-1:BucketLaneWidth];
-  assign step_lane   = step_c.bucket[BucketLaneWidth-1:0];
-  assign write_back  = step_c.valid && (mode == PassCreate || mode == PassSwap || mode == PassAdd);
-  assign write_value = mode == PassAdd && !result_hit ? member : step_c.value;
+  assign write_back  = advance && (mode == PassCreate || mode == PassSwap);
+  assign write_value = mode == PassCreate ? created : replacement;
 
   always_ff @(posedge clk) begin
     if (load_valid) begin
       words[load_index] <= load_word;
     end else if (write_back) begin
-      words[step_word][step_lane] <= write_value;
+      if (mode == PassCreate || matches_member) words[bucket_word][bucket_lane] <= write_value;
     end else if (pick_valid && removed_found) begin
       words[removed_index[BucketIndexWidth-1:BucketLaneWidth]]
           [removed_index[BucketLaneWidth-1:0]] <= pick_key;
+    end else if (give_valid) begin
+      words[give_bucket[BucketIndexWidth-1:BucketLaneWidth]]
+          [give_bucket[BucketLaneWidth-1:0]] <= member;
     end
   end
 
@@ -229,7 +189,7 @@ module apl_ecmp_map
   always_ff @(posedge clk) begin
     if (!rst_n || clear || pass_start) begin
       words_written <= '0;
-    end else if (write_back && step_lane == BucketLaneWidth'(BucketsPerWord - 1)) begin
+    end else if (write_back && bucket_lane == BucketLaneWidth'(BucketsPerWord - 1)) begin
       words_written <= words_written + MapCountWidth'(1);
     end
   end
@@ -248,7 +208,9 @@ module apl_ecmp_map
   );
 
   always_comb begin
-    if (mode != PassRemove) begin
+    if (mode == PassAdd) begin
+      words_ready = MapCountWidth'(MapWords);
+    end else if (mode != PassRemove) begin
       words_ready = words_written;
     end else if (word_found) begin
       words_ready = MapCountWidth'(word_first);
@@ -257,7 +219,7 @@ module apl_ecmp_map
     end
   end
 
-  assign pass_busy = running || step_b.valid || step_c.valid || (mode == PassRemove && |removed);
+  assign pass_busy = running || (mode == PassRemove && |removed);
   assign word_data = words[word_index];
 
 endmodule

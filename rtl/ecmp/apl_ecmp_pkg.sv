@@ -48,12 +48,6 @@ package apl_ecmp_pkg;
     PortNextHop
   } apl_ecmp_port_e;
 
-  // Member table operations
-  typedef enum logic {
-    MemberInsert = 1'b0,
-    MemberTake   = 1'b1
-  } apl_member_op_e;
-
   // Passes over the bucket map
   typedef enum logic [2:0] {
     PassMembers = 3'd0,

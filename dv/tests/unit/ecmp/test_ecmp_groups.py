@@ -19,6 +19,7 @@ from ecmp_bench import (  # noqa: E402
     TABLE_BUCKET,
     TABLE_GROUP,
     EcmpBench,
+    name_of,
 )
 from ecmp_sources import SOURCES  # noqa: E402
 
@@ -314,6 +315,53 @@ async def test_group_pool_full(dut):
     bench.report()
 
 
+# Cycles that the specification allows a command beyond its steps: the descriptor read, the
+# allocation, the last bucket writes, the stage and the commit request
+FIXED_CYCLES = 40
+
+# Cycles of the sort and the run walk beyond one cycle per element and pass
+SORT_CYCLES = 80
+
+
+def cycle_bound(bench, command):
+    """Cycles from acceptance to the commit request that the specification allows a command that
+    succeeds, with every bank and allocator cycle free"""
+    fields = command.fields
+    op = command.opcode
+    if op == model.OP_GROUP_CREATE:
+        buckets = 256 if fields["wide"] else 64
+        return 6 * len(fields["members"]) + SORT_CYCLES + buckets + FIXED_CYCLES
+    if op == model.OP_GROUP_DELETE:
+        return FIXED_CYCLES
+    group = bench.model.tables().groups[fields["group"]]
+    buckets = len(group.buckets)
+    counts = group.counts()
+    old = fields.get("member", fields.get("old_member"))
+    own = counts.get(old, 0)
+    others = len(counts) - (1 if own else 0)
+    steps = buckets + 5 * (buckets - own) + SORT_CYCLES
+    if op == model.OP_MEMBER_SWAP:
+        steps += buckets
+    elif op == model.OP_MEMBER_ADD:
+        steps += (buckets // (others + 1)) * max(others, 3) + buckets // 8
+    else:
+        steps += (buckets + others if others >= 3 else 3 * own) + buckets // 8
+    return steps + FIXED_CYCLES
+
+
+async def run_timed(bench, command):
+    """Run a command and check its cycles to the commit request against the stated bound"""
+    bound = cycle_bound(bench, command)
+    pending = await run_checked(bench, command)
+    taken = pending.requested - pending.accepted
+    if pending.completion.status == model.STATUS_OK:
+        bench.log.info(
+            f"{name_of(command.opcode)}: {taken} cycles to the commit request, bound {bound}"
+        )
+        assert taken <= bound, f"{command.fields}: {taken} cycles, bound {bound}"
+    return pending
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_group_cycles(dut):
     """Cycles per command when every bank cycle is free, against the stated bounds"""
@@ -326,33 +374,28 @@ async def test_group_cycles(dut):
         buckets = 256 if wide else 64
         bench.log.info(f"{buckets}-bucket groups with every bank cycle free")
         for members in (1, 2, 8, 48):
-            await run_checked(bench, create(0, rng.sample(range(depth), members), wide))
+            await run_timed(bench, create(0, rng.sample(range(depth), members), wide))
             for _ in range(3):
                 group = bench.model.tables().groups[0]
                 old = rng.choice(group.members())
-                await run_checked(bench, swap(0, old, absent_member(bench, rng, 0)))
-                await run_checked(bench, add(0, absent_member(bench, rng, 0)))
+                await run_timed(bench, swap(0, old, absent_member(bench, rng, 0)))
+                await run_timed(bench, add(0, absent_member(bench, rng, 0)))
                 group = bench.model.tables().groups[0]
-                await run_checked(bench, remove(0, rng.choice(group.members())))
-            await run_checked(bench, delete(0))
+                await run_timed(bench, remove(0, rng.choice(group.members())))
+            await run_timed(bench, delete(0))
 
-        # Check the engine's own cycles against the bounds: one count step per bucket, at most
-        # one pick or level step per bucket, one write step per bucket, and a fixed part for the
-        # descriptor read, the allocation, the last writes and the stage
-        fixed = 40
-        bounds = {
-            "create": 48 + buckets + fixed,
-            "delete": fixed,
-            "member swap": 2 * buckets + fixed,
-            "member add": 3 * buckets + fixed,
-            "member remove": 3 * buckets + fixed,
-        }
-        for (name, status), samples in bench.cycles.items():
-            if status == model.STATUS_OK and name in bounds:
-                worst = max(sample[0] for sample in samples)
-                bound = bounds[name]
-                bench.log.info(f"{name}: {worst} cycles to the commit request, bound {bound}")
-                assert worst <= bound, f"{name} took {worst} cycles"
+        # Walk the most levels: one member in every bucket, two members, and removes of all but
+        # one or two buckets
+        for layout, command in (
+            ([3] * buckets, add(1, 4)),
+            ([3] * (buckets // 2) + [5] * (buckets // 2), add(1, 4)),
+            ([3] * (buckets - 1) + [5], remove(1, 3)),
+            ([3] * (buckets - 2) + [5, 6], remove(1, 3)),
+            (list(range(buckets)), remove(1, 0)),
+        ):
+            await preload_fresh(bench, 1, layout)
+            await run_timed(bench, command)
+        await run_timed(bench, delete(1))
         bench.report()
         bench.cycles = {}
     await delete_all(bench)
@@ -387,6 +430,140 @@ async def test_group_ecc(dut):
     await run_checked(bench, delete(2))
     for address in list(bench.banks[TABLE_BUCKET].broken):
         bench.banks[TABLE_BUCKET].broken.pop(address)
+    await delete_all(bench)
+    bench.report()
+
+
+async def preload_fresh(bench, index, buckets):
+    """Preload a group, deleting the one in its place first"""
+    if index in bench.model.tables().groups:
+        await run_checked(bench, delete(index))
+        await bench.drain()
+    bench.preload_group(index, buckets)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_group_walks(dut):
+    """Member lists at their limits: every bucket a different member, one member in every
+    bucket, one or two other members taking many levels, and an uncorrectable word in the middle
+    of the count"""
+    bench = await EcmpBench.start(dut, seed=207, cycle_limit=2_000_000)
+    rng = bench.rng
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+    buckets = geo.max_buckets
+
+    bench.log.info(f"{buckets} different members in {buckets} buckets")
+    members = rng.sample(range(depth), buckets)
+    await preload_fresh(bench, 0, members)
+    pending = await run_checked(bench, add(0, absent_member(bench, rng, 0)))
+    assert pending.completion.status == model.STATUS_TABLE_FULL
+    await run_checked(bench, remove(0, max(members)))
+    await run_checked(bench, remove(0, min(members)))
+    await run_checked(bench, add(0, max(members)))
+    await run_checked(bench, swap(0, members[1], min(members)))
+
+    bench.log.info("one member in every bucket")
+    await preload_fresh(bench, 1, [7] * buckets)
+    await run_checked(bench, add(1, 3))
+    await run_checked(bench, add(1, depth - 1))
+    await run_checked(bench, remove(1, 7))
+    await preload_fresh(bench, 1, [depth - 1] * buckets)
+    await run_checked(bench, add(1, 0))
+
+    bench.log.info("one and two other members climbing many levels")
+    for others in ([5], [5, 9], [9, 5, 2]):
+        layout = [300 % depth] * (buckets - len(others)) + others
+        rng.shuffle(layout)
+        await preload_fresh(bench, 2, layout)
+        await run_checked(bench, remove(2, 300 % depth))
+        await preload_fresh(bench, 2, layout)
+        await run_checked(bench, add(2, 11))
+        await run_checked(bench, add(2, 12))
+
+    bench.log.info("uncorrectable bucket word in the middle of the count")
+    layout = [rng.randrange(depth) for _ in range(buckets)]
+    await preload_fresh(bench, 3, layout)
+    base = bench.group_word(3)["base"]
+    middle = base + buckets // 16
+    bench.corrupt(TABLE_BUCKET, middle, ECC_UNCORRECTABLE)
+    for command in (add(3, absent_member(bench, rng, 3)), remove(3, layout[0])):
+        pending = await run_checked(bench, command)
+        assert pending.completion.status == model.STATUS_ECC_ERROR
+    bench.banks[TABLE_BUCKET].broken.pop(middle)
+    await run_checked(bench, remove(3, layout[0]))
+    await run_checked(bench, add(3, absent_member(bench, rng, 3)))
+    await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_group_give_order(dut):
+    """Adds whose donors give their buckets out of bucket order, and removes of a last member"""
+    bench = await EcmpBench.start(dut, seed=209, cycle_limit=1_000_000)
+    bench.free_rate = 1.0
+    rng = bench.rng
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+
+    bench.log.info("member 10 in buckets 0 to 31 and member 20 in 32 to 63, then add member 30")
+    await preload_fresh(bench, 0, [10] * 32 + [20] * 32)
+    before = bench.group_buckets(0)
+    await run_checked(bench, add(0, 30))
+    after = bench.group_buckets(0)
+    assert moved_buckets(before, after) == list(range(21, 32)) + list(range(54, 64)), (
+        f"moved {moved_buckets(before, after)}"
+    )
+
+    bench.log.info("adds to groups of 2 to 8 members with the bucket bank always free")
+    sizes = [64, 256] if geo.max_buckets == 256 else [64]
+    for members in range(2, 9):
+        size = rng.choice(sizes)
+        pool = rng.sample(range(depth), members)
+        layout = [rng.choice(pool) for _ in range(size)]
+        layout[: len(pool)] = pool
+        rng.shuffle(layout)
+        await preload_fresh(bench, 1, layout)
+        for _ in range(3):
+            await run_checked(bench, add(1, absent_member(bench, rng, 1)))
+
+    bench.log.info("remove of the last member")
+    for size in sizes:
+        await preload_fresh(bench, 2, [depth - 2] * size)
+        pending = await run_checked(bench, remove(2, depth - 2))
+        assert pending.completion.status == model.STATUS_BAD_COMMAND
+        pending = await run_checked(bench, remove(2, depth - 3))
+        assert pending.completion.status == model.STATUS_NOT_FOUND
+    await delete_all(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_group_reset(dut):
+    """Reset in the middle of member commands, then a create in the first cycle after reset"""
+    bench = await EcmpBench.start(dut, seed=208, cycle_limit=1_000_000)
+    rng = bench.rng
+    geo = bench.geometry
+    depth = geo.next_hop_depth
+    buckets = geo.max_buckets
+    wide = int(buckets == 256)
+    for delay in (30, 120, 400, 900, 1500):
+        layout = [rng.randrange(depth) for _ in range(buckets)]
+        await preload_fresh(bench, 4, layout)
+        bench.log.info(f"reset {delay} cycles into a member add")
+        bench.submit(add(4, absent_member(bench, rng, 4)))
+        await bench.settle(delay)
+        first = create(4, [8, 9, 8] if delay % 2 else [8, 9, 10], wide)
+        await bench.reset(cycles=rng.randint(1, 4), command=first)
+        pending = bench.driving or bench.current
+        while pending.done is None:
+            await bench.settle(1)
+        assert pending.accepted - bench.reset_release - 2 == 0, "first command taken late"
+        bench.check(pending, bench.expected_group_status(pending))
+        bench.check_tables(indices=[])
+        await run_checked(bench, create(4, [8, 9, 10], wide))
+        await run_checked(bench, add(4, 11))
+        await run_checked(bench, remove(4, 8))
     await delete_all(bench)
     bench.report()
 
