@@ -1038,7 +1038,9 @@ because the new descriptor's member count is m + 1.
 A pick rewrites its entry two cycles after reading it, so a walk over one or two entries waits
 for the write before it reads the entry again. An add hands its buckets out in donor order, so no
 bucket word of an add is written to the pool until its walk has ended. A remove finishes its
-words in ascending order and writes each one as soon as it is complete.
+words in ascending order and writes each one as soon as it is complete. A create or a swap writes
+its words after its pass over the buckets, because the pass and the pool writes share the map's
+one word read port.
 
 Both register files are scratch space for the command in flight and carry no SECDED. Every entry
 that a command reads was written earlier by the same command, so nothing from an earlier command

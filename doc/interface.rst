@@ -760,11 +760,11 @@ of other members, and s = floor(N / (m + 1)).
    * - Command
      - Cycles to the commit request
    * - ``OpGroupCreate``
-     - 6c + N + 120
+     - 6c + N + N/8 + 120
    * - ``OpGroupDelete``
      - 40
    * - ``OpMemberSwap``
-     - 2N + 5n + 120
+     - 2N + 5n + N/8 + 120
    * - ``OpMemberAdd``
      - 6N + N/8 + s × max(m, 3) + 120
    * - ``OpMemberRemove``

@@ -332,8 +332,9 @@ The environment keeps these rules:
 
 The proven assertion is that, from the start of the remove pass until the next clear, the watched
 bucket holds its value from the start of the remove pass unless that value was the removed
-member. The harness reads the map's marks, load flags and mode through hierarchical references and
-asserts how they stand in each phase, which makes the property inductive at depth 3. A cover task
+member. The harness reads the watched bucket and the map's marks, load flags and mode through
+hierarchical references and asserts how they stand in each phase, which makes the property
+inductive at depth 3. A cover task
 reaches a marked bucket of the removed member. No cover reaches a finished remove, because the
 64-cycle count pass makes that trace about 75 cycles long, and a cover run at depth 80 had not
 decided step 74 after ten minutes. When the pick write in the map is moved to the next word in a

@@ -137,7 +137,10 @@ module apl_ecmp_formal
       .word_data          (word_data)
   );
 
-  assign watched = word_data[watch_bucket[BucketLaneWidth-1:0]];
+  // Read the watched bucket from the map itself, because the map's word port follows the pass
+  // while one runs
+  assign watched = u_map.words[watch_bucket[BucketIndexWidth-1:BucketLaneWidth]]
+      [watch_bucket[BucketLaneWidth-1:0]];
 
   // Check that the remove rewrites only buckets of the removed member
   always_ff @(posedge clk) begin

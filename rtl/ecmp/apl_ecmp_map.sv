@@ -55,13 +55,18 @@ module apl_ecmp_map
 
   logic             [    MapWordWidth-1:0]                   bucket_word;
   logic             [ BucketLaneWidth-1:0]                   bucket_lane;
+  logic             [    MapWordWidth-1:0]                   read_word;
+  apl_bucket_word_t                                          shared_word;
+  logic             [CreateIndexWidth-1:0]                   create_index;
   logic             [    NextHopWidth-1:0]                   stored;
   logic             [    NextHopWidth-1:0]                   created;
   logic             [     CreateSlots-1:0][NextHopWidth-1:0] member_list;
   logic                                                      advance;
   logic                                                      matches_member;
   logic                                                      write_back;
-  logic             [    NextHopWidth-1:0]                   write_value;
+  logic                                                      lane_write;
+  logic             [BucketIndexWidth-1:0]                   lane_bucket;
+  logic             [    NextHopWidth-1:0]                   lane_value;
 
   logic                                                      removed_found;
   logic             [BucketIndexWidth-1:0]                   removed_index;
@@ -76,9 +81,13 @@ module apl_ecmp_map
     member_list[CreateMembers-1:0] = create_members;
   end
 
-  assign stored = mode == PassMembers ? member_list[bucket[CreateIndexWidth-1:0]] :
-      words[bucket_word][bucket_lane];
-  assign created = member_list[position];
+  // Share one word read between a pass and the pool writes
+  // A pass that reads the map ends before the first of its words goes to the pool.
+  assign read_word = running ? bucket_word : word_index;
+  assign shared_word = words[read_word];
+  assign create_index = mode == PassMembers ? bucket[CreateIndexWidth-1:0] : position;
+  assign created = member_list[create_index];
+  assign stored = mode == PassMembers ? created : shared_word[bucket_lane];
   assign matches_member = stored == member;
 
   // A count waits for the word to arrive from the pool
@@ -159,21 +168,32 @@ module apl_ecmp_map
     end
   end
 
-  // Write the new bucket
-  assign write_back  = advance && (mode == PassCreate || mode == PassSwap);
-  assign write_value = mode == PassCreate ? created : replacement;
+  // Choose the one bucket written this cycle
+  // Passes, picks and gives never meet, so one lane write port serves them all.
+  assign write_back = advance && (mode == PassCreate || mode == PassSwap);
 
+  always_comb begin
+    lane_write  = write_back && (mode == PassCreate || matches_member);
+    lane_bucket = bucket;
+    lane_value  = mode == PassCreate ? created : replacement;
+    if (pick_valid && removed_found) begin
+      lane_write  = 1'b1;
+      lane_bucket = removed_index;
+      lane_value  = pick_key;
+    end else if (give_valid) begin
+      lane_write  = 1'b1;
+      lane_bucket = give_bucket;
+      lane_value  = member;
+    end
+  end
+
+  // Write a loaded word or one bucket
   always_ff @(posedge clk) begin
     if (load_valid) begin
       words[load_index] <= load_word;
-    end else if (write_back) begin
-      if (mode == PassCreate || matches_member) words[bucket_word][bucket_lane] <= write_value;
-    end else if (pick_valid && removed_found) begin
-      words[removed_index[BucketIndexWidth-1:BucketLaneWidth]]
-          [removed_index[BucketLaneWidth-1:0]] <= pick_key;
-    end else if (give_valid) begin
-      words[give_bucket[BucketIndexWidth-1:BucketLaneWidth]]
-          [give_bucket[BucketLaneWidth-1:0]] <= member;
+    end else if (lane_write) begin
+      words[lane_bucket[BucketIndexWidth-1:BucketLaneWidth]]
+          [lane_bucket[BucketLaneWidth-1:0]] <= lane_value;
     end
   end
 
@@ -208,7 +228,9 @@ module apl_ecmp_map
   );
 
   always_comb begin
-    if (mode == PassAdd) begin
+    if (running) begin
+      words_ready = '0;
+    end else if (mode == PassAdd) begin
       words_ready = MapCountWidth'(MapWords);
     end else if (mode != PassRemove) begin
       words_ready = words_written;
@@ -220,6 +242,6 @@ module apl_ecmp_map
   end
 
   assign pass_busy = running || (mode == PassRemove && |removed);
-  assign word_data = words[word_index];
+  assign word_data = shared_word;
 
 endmodule

@@ -330,7 +330,7 @@ def cycle_bound(bench, command):
     op = command.opcode
     if op == model.OP_GROUP_CREATE:
         buckets = 256 if fields["wide"] else 64
-        return 6 * len(fields["members"]) + SORT_CYCLES + buckets + FIXED_CYCLES
+        return 6 * len(fields["members"]) + SORT_CYCLES + buckets + buckets // 8 + FIXED_CYCLES
     if op == model.OP_GROUP_DELETE:
         return FIXED_CYCLES
     group = bench.model.tables().groups[fields["group"]]
@@ -341,7 +341,7 @@ def cycle_bound(bench, command):
     others = len(counts) - (1 if own else 0)
     steps = buckets + 5 * (buckets - own) + SORT_CYCLES
     if op == model.OP_MEMBER_SWAP:
-        steps += buckets
+        steps += buckets + buckets // 8
     elif op == model.OP_MEMBER_ADD:
         steps += (buckets // (others + 1)) * max(others, 3) + buckets // 8
     else:
