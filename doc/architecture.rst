@@ -839,7 +839,8 @@ reads for the planner and hashes the bucket's rules into the other table.
 An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
 free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
-from the free end. It reads the bucket of the free slot and the bucket of the last victim, writes
+(``apl_mover``, shared with the host table update) from the free end. It reads the bucket of the
+free slot and the bucket of the last victim, writes
 the victim into the free slot, and waits for the acknowledgement before it reads the next source
 bucket and overwrites the old copy. Each read is issued only after the previous write has been
 acknowledged, so a bucket that appears twice in a chain is always read with its latest contents.
@@ -941,9 +942,10 @@ zero. An insert of an absent route runs the shared planner in chain mode from it
 the outcome is one of the following:
 
 * A free slot in h0 or h1. The home bucket read by the lookup is staged with the new entry.
-* A chain of 1 to 8 moves. ``apl_host_mover`` executes it from the free end as the ACL mover does
-  (each read issued after the previous write is acknowledged, the old copy overwritten only after
-  the new copy is acknowledged) and stages the home bucket with the item over the first victim.
+* A chain of 1 to 8 moves. ``apl_mover``, the module that also executes ACL chains, runs it from
+  the free end (each read issued after the previous write is acknowledged, the old copy
+  overwritten only after the new copy is acknowledged) and stages the home bucket with the item
+  over the first victim.
 * No chain. The new entry is staged at the lowest free stash entry. With the stash full the insert
   completes with TABLE_FULL and nothing has been written.
 

@@ -26,6 +26,7 @@ common/apl_fifo.sv
 common/apl_skid.sv
 common/apl_crc.sv
 common/apl_cuckoo_plan.sv
+common/apl_mover.sv
 common/apl_popcount.sv
 common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
@@ -46,7 +47,6 @@ update/apl_route_engine.sv
 host/apl_host_stash.sv
 host/apl_host_hash.sv
 host/apl_host_table.sv
-host/apl_host_mover.sv
 host/apl_host_update.sv
 front/apl_intake.sv
 front/apl_epoch_counter.sv
@@ -79,7 +79,6 @@ acl/apl_acl_engine_decode.sv
 acl/apl_acl_engine_lane.sv
 acl/apl_acl_engine_directory.sv
 acl/apl_acl_engine_ports.sv
-acl/apl_acl_engine_mover.sv
 acl/apl_acl_engine_probe.sv
 acl/apl_acl_engine_rules.sv
 acl/apl_acl_engine_sequencer.sv

@@ -65,16 +65,3 @@ bind apl_host_update apl_handshake_chk #(
     .ready(finish_ready),
     .data ({finish_table, finish_status})
 );
-
-bind apl_host_mover apl_host_mover_chk u_host_mover_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start      (start && state == StateIdle),
-    .req_valid  (req_valid),
-    .req_ready  (req_ready),
-    .req_op     (req_op),
-    .rsp_valid  (rsp_valid),
-    .write_slot (HostSlots'(1) << (state == StateStage ? plan_slot[0] : current_slot)),
-    .target_word(target_word),
-    .write_word (write_word)
-);

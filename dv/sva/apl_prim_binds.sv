@@ -65,3 +65,19 @@ bind apl_skid apl_fifo_chk #(
     .out_ready(out_ready),
     .count    (2'(out_valid) + 2'(skid_valid))
 );
+
+bind apl_mover apl_mover_chk #(
+    .ENTRY_T(ENTRY_T),
+    .SLOTS  (SLOTS)
+) u_mover_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start && !busy),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_op     (req_op),
+    .rsp_valid  (rsp_valid),
+    .write_slot (SLOTS'(1) << write_slot),
+    .target_word(target_word),
+    .write_word (write_word)
+);

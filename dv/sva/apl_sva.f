@@ -24,7 +24,7 @@ apl_acl_move_chk.sv
 apl_host_table_chk.sv
 apl_host_stash_chk.sv
 apl_host_update_chk.sv
-apl_host_mover_chk.sv
+apl_mover_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv

@@ -157,6 +157,10 @@ module apl_acl_engine
   logic                    [       BucketWidth-1:0]                  mover_req_bucket;
   apl_acl_bucket_word_t                                              mover_req_data;
   logic                                                              moved_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the rule ID of a moved slot goes to the rule table.
+  apl_acl_slot_t                                                     moved_entry;
+  // verilator lint_on UNUSEDSIGNAL
   logic                    [       RuleIdWidth-1:0]                  moved_rule_id;
   logic                                                              moved_table;
   logic                    [       BucketWidth-1:0]                  moved_bucket;
@@ -456,8 +460,12 @@ module apl_acl_engine
   // Move the victims and stage the new rule
   assign move_start = now.state == StatePlanWait && plan_done && plan_found && !plan_error;
 
-  apl_acl_engine_mover #(
-      .MAX_MOVES(MaxMoves)
+  apl_mover #(
+      .ENTRY_T  (apl_acl_slot_t),
+      .SLOTS    (AclSlots),
+      .BUCKET_W (BucketWidth),
+      .MAX_MOVES(MaxMoves),
+      .RELOCATE (1'b1)
   ) u_mover (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -476,16 +484,22 @@ module apl_acl_engine
       .req_table       (mover_req_table),
       .req_op          (mover_req_op),
       .req_bucket      (mover_req_bucket),
+      // verilator lint_off PINCONNECTEMPTY
+      // Bucket words are written whole.
+      .req_slot        (),
+      // verilator lint_on PINCONNECTEMPTY
       .req_data        (mover_req_data),
       .rsp_valid       (slot_rsp_valid && now.state == StateMove),
       .rsp_data        (slot_rsp_data),
       .rsp_ecc         (slot_rsp_ecc),
       .moved_valid     (moved_valid),
-      .moved_rule_id   (moved_rule_id),
+      .moved_entry     (moved_entry),
       .moved_table     (moved_table),
       .moved_bucket    (moved_bucket),
       .moved_slot      (moved_slot)
   );
+
+  assign moved_rule_id = moved_entry.rule_id;
 
   // Rule table writes run alongside the bucket moves
   apl_acl_engine_rules #(

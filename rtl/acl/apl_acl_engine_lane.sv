@@ -28,31 +28,45 @@ module apl_acl_engine_lane #(
     return base;
   endfunction
 
-  logic [Lanes-1:0][LaneBits-1:0] slices;
-  logic [Lanes-1:0][WIDTH-1:0] replaced;
-
-  for (genvar index = 0; index < Lanes; index++) begin : gen_lane
-    localparam int unsigned Width = lane_width(index);
-    localparam int unsigned Base = lane_base(index);
-
-    // Take the lane's bits, zero-extended
-    assign slices[index] = LaneBits'(word[Base+:Width]);
-
-    // Put new bits in the lane and keep or clear the others
-    always_comb begin
-      replaced[index] = zero_others ? '0 : word;
-      replaced[index][Base+:Width] = new_data[Width-1:0];
+  function automatic int unsigned lane_of(input int unsigned position);
+    int unsigned found = 0;
+    for (int unsigned index = 1; index < Lanes; index++) begin
+      if (position >= lane_base(index)) found = index;
     end
+    return found;
+  endfunction
+
+  logic [Lanes-1:0]               selected;
+  logic                           clear_others;
+  logic [Lanes-1:0][LaneBits-1:0] slices;
+
+  // Decode the lane once for every bit
+  always_comb begin
+    selected = '0;
+    for (int index = 0; index < Lanes; index++) begin
+      selected[index] = 32'(lane) == index;
+    end
+  end
+
+  assign clear_others = zero_others && selected != '0;
+
+  // Merge bit by bit, since every bit of the word belongs to one lane
+  for (genvar position = 0; position < WIDTH; position++) begin : gen_bit
+    localparam int unsigned Lane = lane_of(position);
+    localparam int unsigned Offset = position - lane_base(Lane);
+
+    assign merged[position] = selected[Lane] ? new_data[Offset] : word[position] && !clear_others;
+  end
+
+  // Gather the lane's bits, zero-extended
+  for (genvar index = 0; index < Lanes; index++) begin : gen_lane
+    assign slices[index] = LaneBits'(word[lane_base(index)+:lane_width(index)]);
   end
 
   always_comb begin
     lane_data = '0;
-    merged = word;
     for (int index = 0; index < Lanes; index++) begin
-      if (32'(lane) == index) begin
-        lane_data = slices[index];
-        merged = replaced[index];
-      end
+      if (selected[index]) lane_data = lane_data | slices[index];
     end
   end
 

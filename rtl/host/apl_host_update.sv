@@ -448,28 +448,45 @@ module apl_host_update
   assign mover_start = state == StatePlan && plan_done && plan_found && !plan_error &&
       plan_moves != '0;
 
-  apl_host_mover #(
+  apl_mover #(
+      .ENTRY_T  (apl_host_entry_t),
+      .SLOTS    (HostSlots),
+      .BUCKET_W (IndexWidth),
       .MAX_MOVES(MaxMoves)
   ) u_mover (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (mover_start),
-      .moves      (plan_moves),
-      .plan_table (plan_table),
-      .plan_bucket(plan_bucket),
-      .plan_slot  (plan_slot),
-      .item       (item),
-      .busy       (mover_busy),
-      .error      (mover_error),
-      .req_valid  (mover_valid),
-      .req_ready  (way_ready[mover_way]),
-      .req_way    (mover_way),
-      .req_op     (mover_op),
-      .req_bucket (mover_bucket),
-      .req_data   (mover_data),
-      .rsp_valid  (any_rsp_valid && any_rsp_tag == MaintTagWidth'(KindMove)),
-      .rsp_data   (any_rsp_data),
-      .rsp_ecc    (any_rsp_ecc)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (mover_start),
+      .moves           (plan_moves),
+      .plan_table      (plan_table),
+      .plan_bucket     (plan_bucket),
+      .plan_slot       (plan_slot),
+      .item            (item),
+      .busy            (mover_busy),
+      .error           (mover_error),
+      .relocations_done(1'b1),
+      .relocation_error(1'b0),
+      .req_valid       (mover_valid),
+      .req_ready       (way_ready[mover_way]),
+      .req_table       (mover_way),
+      .req_op          (mover_op),
+      .req_bucket      (mover_bucket),
+      // verilator lint_off PINCONNECTEMPTY
+      // The host ways are written a whole bucket at a time.
+      .req_slot        (),
+      // verilator lint_on PINCONNECTEMPTY
+      .req_data        (mover_data),
+      .rsp_valid       (any_rsp_valid && any_rsp_tag == MaintTagWidth'(KindMove)),
+      .rsp_data        (any_rsp_data),
+      .rsp_ecc         (any_rsp_ecc),
+      // verilator lint_off PINCONNECTEMPTY
+      // The host table keeps no location per entry, so moved entries need no second update.
+      .moved_valid     (),
+      .moved_entry     (),
+      .moved_table     (),
+      .moved_bucket    (),
+      .moved_slot      ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Pick the lane of an audit

@@ -1,27 +1,30 @@
-// Host mover checker
+// Cuckoo mover checker
 
-module apl_host_mover_chk
+module apl_mover_chk
   import apl_pkg::*;
-(
+#(
+    parameter type         ENTRY_T = logic [7:0],
+    parameter int unsigned SLOTS   = 4
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                  start,
-    input logic                                  req_valid,
-    input logic                                  req_ready,
-    input apl_maint_op_e                         req_op,
-    input logic                                  rsp_valid,
-    input logic                  [HostSlots-1:0] write_slot,
-    input apl_host_bucket_word_t                 target_word,
-    input apl_host_bucket_word_t                 write_word
+    input logic                      start,
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input apl_maint_op_e             req_op,
+    input logic                      rsp_valid,
+    input logic          [SLOTS-1:0] write_slot,
+    input ENTRY_T        [SLOTS-1:0] target_word,
+    input ENTRY_T        [SLOTS-1:0] write_word
 );
 
-  logic            write_fire;
-  logic            write_open;
-  logic            copy_valid;
-  apl_host_entry_t copy;
-  apl_host_entry_t old_entry;
-  apl_host_entry_t new_entry;
+  logic   write_fire;
+  logic   write_open;
+  logic   copy_valid;
+  ENTRY_T copy;
+  ENTRY_T old_entry;
+  ENTRY_T new_entry;
 
   default clocking @(posedge clk);
   endclocking
@@ -33,7 +36,7 @@ module apl_host_mover_chk
   always_comb begin
     old_entry = '0;
     new_entry = '0;
-    for (int slot = 0; slot < HostSlots; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (write_slot[slot]) begin
         old_entry = target_word[slot];
         new_entry = write_word[slot];
@@ -57,23 +60,23 @@ module apl_host_mover_chk
 
   // Touch one slot per write
   assert property (write_fire |-> $onehot(write_slot))
-  else $error("host mover: write names no single slot");
+  else $error("mover: write names no single slot");
 
   // Issue nothing while a write waits for its acknowledgement
   assert property (req_valid |-> !write_open)
-  else $error("host mover: request issued before the last write was acknowledged");
+  else $error("mover: request issued before the last write was acknowledged");
 
   // Fill a free slot first, then overwrite only the old copy of the entry just moved
   assert property (write_fire && !copy_valid |-> !old_entry.valid)
-  else $error("host mover: first write overwrites a valid entry");
+  else $error("mover: first write overwrites a valid entry");
 
   assert property (write_fire && copy_valid |-> old_entry == copy)
-  else $error("host mover: write overwrites an entry with no second copy");
+  else $error("mover: write overwrites an entry with no second copy");
 
   // Leave every other slot of the word as it was read
-  for (genvar slot = 0; slot < HostSlots; slot++) begin : gen_slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     assert property (write_fire && !write_slot[slot] |-> write_word[slot] == target_word[slot])
-    else $error("host mover: write changes slot %0d, which it does not move", slot);
+    else $error("mover: write changes slot %0d, which it does not move", slot);
   end
 
 endmodule

@@ -1,47 +1,53 @@
-// ACL cuckoo move execution
+// Cuckoo move execution
 
-module apl_acl_engine_mover
+module apl_mover
   import apl_pkg::*;
 #(
-    parameter  int unsigned MAX_MOVES   = 8,
-    localparam int unsigned BucketWidth = width_of(AclBuckets),
-    localparam int unsigned SlotWidth   = $clog2(AclSlots),
-    localparam int unsigned MoveWidth   = $clog2(MAX_MOVES + 1)
+    parameter  type         ENTRY_T   = logic                 [7:0],
+    parameter  int unsigned SLOTS     = 4,
+    parameter  int unsigned BUCKET_W  = 9,
+    parameter  int unsigned MAX_MOVES = 8,
+    parameter  bit          RELOCATE  = 1'b0,
+    parameter  bit          SLICED    = 1'b0,
+    localparam int unsigned SlotWidth = $clog2(SLOTS),
+    localparam int unsigned MoveWidth = $clog2(MAX_MOVES + 1),
+    localparam int unsigned UnitSlots = SLICED ? 1 : SLOTS
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Plan to execute
-    input  logic                                           start,
-    input  logic          [MoveWidth-1:0]                  moves,
-    input  logic          [  MAX_MOVES:0]                  plan_table,
-    input  logic          [  MAX_MOVES:0][BucketWidth-1:0] plan_bucket,
-    input  logic          [  MAX_MOVES:0][  SlotWidth-1:0] plan_slot,
-    input  apl_acl_slot_t                                  item,
-    output logic                                           busy,
-    output logic                                           error,
+    // Plan to execute, position 0 taking the item
+    input  logic                                  start,
+    input  logic   [MoveWidth-1:0]                moves,
+    input  logic   [  MAX_MOVES:0]                plan_table,
+    input  logic   [  MAX_MOVES:0][ BUCKET_W-1:0] plan_bucket,
+    input  logic   [  MAX_MOVES:0][SlotWidth-1:0] plan_slot,
+    input  ENTRY_T                                item,
+    output logic                                  busy,
+    output logic                                  error,
 
-    // Rule table relocations of the moved rules
+    // Table updates of the moved entries, waited for before the stage when RELOCATE is set
     input logic relocations_done,
     input logic relocation_error,
 
-    // Bucket table of the group
-    output logic                                   req_valid,
-    input  logic                                   req_ready,
-    output logic                                   req_table,
-    output apl_maint_op_e                          req_op,
-    output logic                 [BucketWidth-1:0] req_bucket,
-    output apl_acl_bucket_word_t                   req_data,
-    input  logic                                   rsp_valid,
-    input  apl_acl_bucket_word_t                   rsp_data,
-    input  apl_ecc_e                               rsp_ecc,
+    // One request at a time on either table
+    output logic                          req_valid,
+    input  logic                          req_ready,
+    output logic                          req_table,
+    output apl_maint_op_e                 req_op,
+    output logic          [ BUCKET_W-1:0] req_bucket,
+    output logic          [SlotWidth-1:0] req_slot,
+    output ENTRY_T        [UnitSlots-1:0] req_data,
+    input  logic                          rsp_valid,
+    input  ENTRY_T        [UnitSlots-1:0] rsp_data,
+    input  apl_ecc_e                      rsp_ecc,
 
-    // Moved rules and their new slots
+    // Moved entries and their new slots
     output logic                   moved_valid,
-    output logic [RuleIdWidth-1:0] moved_rule_id,
+    output ENTRY_T                 moved_entry,
     output logic                   moved_table,
-    output logic [BucketWidth-1:0] moved_bucket,
-    output logic [  SlotWidth-1:0] moved_slot
+    output logic   [ BUCKET_W-1:0] moved_bucket,
+    output logic   [SlotWidth-1:0] moved_slot
 );
 
   typedef enum logic [3:0] {
@@ -58,27 +64,39 @@ module apl_acl_engine_mover
     StateClearWait
   } state_e;
 
-  state_e state;
-  logic [MoveWidth-1:0] step;
-  logic [1:0] reads_open;
-  logic target_loaded;
-  logic fault;
-  apl_acl_bucket_word_t target_word;
-  apl_acl_bucket_word_t source_word;
-  apl_acl_bucket_word_t write_word;
-  apl_acl_slot_t moved_item;
-  logic current_table;
-  logic [BucketWidth-1:0] current_bucket;
-  logic [SlotWidth-1:0] current_slot;
-  logic moved_any;
-  logic previous_table;
-  logic [BucketWidth-1:0] previous_bucket;
-  logic [SlotWidth-1:0] previous_slot;
-  logic req_fire;
+  state_e                 state;
+  logic   [MoveWidth-1:0] step;
+  logic   [          1:0] reads_open;
+  logic                   target_loaded;
+  logic                   fault;
+  ENTRY_T [UnitSlots-1:0] target_word;
+  ENTRY_T [UnitSlots-1:0] source_word;
+  ENTRY_T [UnitSlots-1:0] write_word;
+  logic   [SlotWidth-1:0] write_slot;
+  logic                   write_lost;
+  logic                   current_table;
+  logic   [ BUCKET_W-1:0] current_bucket;
+  logic   [SlotWidth-1:0] current_slot;
+  logic                   moved_any;
+  logic                   previous_table;
+  logic   [ BUCKET_W-1:0] previous_bucket;
+  logic   [SlotWidth-1:0] previous_slot;
+  logic                   req_fire;
+  state_e                 last_move_next;
 
   assign req_fire = req_valid && req_ready;
   assign busy = state != StateIdle;
   assign moved_any = step != moves;
+  assign last_move_next = RELOCATE ? StateDrain : StateStage;
+
+  // Check the answer of a slot write, which keeps the other slots' lanes as they were and can
+  // find a double error there. A whole-word write replaces every lane.
+  assign write_lost = SLICED && rsp_ecc == EccUncorrectable;
+
+  // Pick an entry of the word that travels on the port
+  function automatic int unsigned unit_of(input logic [SlotWidth-1:0] slot);
+    return SLICED ? 0 : int'(slot);
+  endfunction
 
   // Select the positions at and before the step without indexing past the chain
   always_comb begin
@@ -103,21 +121,23 @@ module apl_acl_engine_mover
   end
 
   // Copy the victim at position step - 1 into position step, or the item into position 0
-  assign moved_item = source_word[previous_slot];
+  assign moved_entry = source_word[unit_of(previous_slot)];
+  assign write_slot  = state == StateStage ? plan_slot[0] : current_slot;
 
   always_comb begin
     write_word = target_word;
-    if (state == StateStage) write_word[plan_slot[0]] = item;
-    else if (state == StateClear) write_word[current_slot] = '0;
-    else write_word[current_slot] = moved_item;
+    if (state == StateStage) write_word[unit_of(write_slot)] = item;
+    else if (state == StateClear) write_word[unit_of(write_slot)] = '0;
+    else write_word[unit_of(write_slot)] = moved_entry;
   end
 
-  // Drive the bucket port
+  // Drive the table port
   always_comb begin
     req_valid = 1'b0;
     req_op = MaintRead;
     req_table = current_table;
     req_bucket = current_bucket;
+    req_slot = write_slot;
     req_data = write_word;
     case (state)
       StateReadTarget: req_valid = 1'b1;
@@ -125,6 +145,7 @@ module apl_acl_engine_mover
         req_valid  = 1'b1;
         req_table  = previous_table;
         req_bucket = previous_bucket;
+        req_slot   = previous_slot;
       end
       StateWrite, StateClear: begin
         req_valid = 1'b1;
@@ -140,12 +161,11 @@ module apl_acl_engine_mover
     endcase
   end
 
-  // Report each move as its new copy is written
-  assign moved_valid = state == StateWrite && req_fire;
-  assign moved_rule_id = moved_item.rule_id;
-  assign moved_table = current_table;
+  // Report each move once its new copy is acknowledged
+  assign moved_valid  = state == StateWriteWait && rsp_valid && !write_lost;
+  assign moved_table  = current_table;
   assign moved_bucket = current_bucket;
-  assign moved_slot = current_slot;
+  assign moved_slot   = current_slot;
 
   // Step from the free end towards the item's slot
   always_ff @(posedge clk) begin
@@ -193,7 +213,7 @@ module apl_acl_engine_mover
                 error <= 1'b1;
                 state <= moved_any ? StateClear : StateIdle;
               end else if (step == '0) begin
-                state <= StateDrain;
+                state <= last_move_next;
               end else begin
                 state <= StateWrite;
               end
@@ -205,16 +225,20 @@ module apl_acl_engine_mover
           if (req_fire) state <= StateWriteWait;
         end
 
-        // Let the old copy go only once the new one is acknowledged
+        // Let the old copy go only once the new one is acknowledged. A new copy that landed in a
+        // word with a double error is cleared again, and its entry stays at its old slot.
         StateWriteWait: begin
-          if (rsp_valid) begin
+          if (rsp_valid && write_lost) begin
+            error <= 1'b1;
+            state <= StateClear;
+          end else if (rsp_valid) begin
             step  <= step - 1'b1;
-            state <= step == MoveWidth'(1) ? StateDrain : StateReadSource;
+            state <= step == MoveWidth'(1) ? last_move_next : StateReadSource;
           end
         end
 
-        // Stage the item only once every moved rule's entry has been read back without error,
-        // because a staged word cannot be withdrawn before the commit.
+        // Stage the item only once every moved entry's table update has been read back without
+        // error, because a staged word cannot be withdrawn before the commit.
         StateDrain: begin
           if (relocations_done) begin
             error <= relocation_error;
@@ -230,6 +254,8 @@ module apl_acl_engine_mover
           if (rsp_valid) state <= StateIdle;
         end
 
+        // Clear the older copy of the entry moved last, which is visible in its new slot, so that
+        // an abandoned chain leaves every entry in one slot.
         StateClear: begin
           if (req_fire) state <= StateClearWait;
         end
@@ -249,7 +275,7 @@ module apl_acl_engine_mover
     end
   end
 
-  // Load read data, the free end first, and make the source the next target after each move
+  // Load the free end first, and make each source the next target after its move
   always_ff @(posedge clk) begin
     if (rsp_valid && (state == StateReadSource || state == StateWait)) begin
       if (!target_loaded) target_word <= rsp_data;
