@@ -65,7 +65,6 @@ module apl_error_log
   entry_t [Depth-1:0] found_entries_q;
 
   entry_t [Depth-1:0] log_entries;
-  entry_t [Depth-1:0] arriving;
   logic [LogCountWidth-1:0] log_count;
   entry_t newest;
   logic popping;
@@ -133,16 +132,17 @@ module apl_error_log
 
   // Pack the events to the front, low shift bit first
   // Taking the shift bits from the lowest up keeps the lanes in order and never lets two
-  // events meet in one position. An empty lane keeps whatever data it holds, because only its
-  // valid flag is read, and this leaves one multiplexer per bit and level.
+  // events meet in one position.
   always_comb begin
     lane_t [EVENTS-1:0] stage;
     lane_t [EVENTS-1:0] next;
     stage = lanes_q;
     for (int level = 0; level < Levels; level++) begin
       for (int position = 0; position < EVENTS; position++) begin
-        next[position] = stage[position];
-        next[position].valid = stage[position].valid && !stage[position].shift[level];
+        next[position] = '0;
+        if (stage[position].valid && !stage[position].shift[level]) begin
+          next[position] = stage[position];
+        end
         if (position + (1 << level) < EVENTS) begin
           if (stage[position+(1<<level)].valid && stage[position+(1<<level)].shift[level]) begin
             next[position] = stage[position+(1<<level)];
@@ -189,20 +189,10 @@ module apl_error_log
     end
   end
 
-  // Move the new entries behind the kept ones with a log shifter
-  always_comb begin
-    logic [LogCountWidth-1:0] distance;
-    distance = kept - LogCountWidth'(skip);
-    arriving = found_entries_q;
-    for (int level = 0; level < LogCountWidth; level++) begin
-      if (distance[level]) arriving = arriving << ($bits(entry_t) << level);
-    end
-  end
-
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Depth; slot++) begin
       if (slot >= int'(kept) && slot < int'(kept) + int'(taken)) begin
-        log_entries[slot] <= arriving[slot];
+        log_entries[slot] <= found_entries_q[slot-int'(kept)+int'(skip)];
       end else if (popping && slot < Depth - 1) begin
         log_entries[slot] <= log_entries[slot+1];
       end
