@@ -23,6 +23,8 @@ module apl_ram_queue #(
   logic load;
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
+  logic refresh;
+  logic [PointerWidth-1:0] read_address;
   logic [CountWidth-1:0] unread;
   logic [CountWidth-1:0] count_next;
 
@@ -32,12 +34,15 @@ module apl_ram_queue #(
   end
 
   assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
+  assign pop = out_valid && out_ready;
 
   // Load the next entry into the RAM output once the head is free
-  // The RAM output register is the head, so it must hold between reads. An entry pushed into an
-  // empty queue reaches the head one cycle after its write.
+  // The RAM output register is the head. A waiting head is read again in every cycle, because a
+  // macro's read data is not defined while it is not enabled. An entry pushed into an empty queue
+  // reaches the head one cycle after its write.
   assign load = unread != '0 && (!out_valid || pop);
+  assign refresh = out_valid && !pop;
+  assign read_address = load ? read_pointer : read_pointer - PointerWidth'(1);
 
   apl_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -47,8 +52,8 @@ module apl_ram_queue #(
       .we   (push),
       .waddr(write_pointer),
       .wdata(in_data),
-      .re   (load),
-      .raddr(read_pointer),
+      .re   (load || refresh),
+      .raddr(read_address),
       .rdata(out_data)
   );
 
