@@ -11,7 +11,7 @@ export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
 .PHONY: ci lint test test-scale16 capacity elab model mutants formal synth synth-units format sv-files
-.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
+.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
 
 # Time a phase of make ci and keep its exit status
 phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time $(2)
@@ -69,31 +69,50 @@ export APL_SYNTH_DIR = build/synth
 
 synth: $(SYNTH_BUILDS:%=synth-%)
 
-# Fail on a missing library, a missing slack line or a negative slack
-$(SYNTH_BUILDS:%=synth-%): synth-%:
+SYNTH_JOBS ?= 4
+SYNTH_TIMEOUT ?= 60m
+
+# Synthesize each kept module once, four at a time, then link, buffer and time the chip
+# Fail on a failed or timed-out run, a missing netlist, an unparsed report line and a negative slack
+$(SYNTH_BUILDS:%=synth-%): synth-%: $(APL_SYNTH_DIR)/%.il
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@for lib in $(APL_CELL_LIBS) $(APL_MACRO_LIBS); do \
 	  test -f $$lib || { echo "synth: $$lib is missing" >&2; exit 1; }; done
-	@mkdir -p $(APL_SYNTH_DIR)
-	@echo "synth: yosys $* build"
-	APL_BUILD=$* yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/synth.tcl
-	@awk '/=== design hierarchy ===/ { tree = 1; next } tree && /Count including/ && ++headers > 1 { exit } \
-	  tree && /^ *[0-9]+ +[0-9-]+ +[^ ]/ { name = $$0; sub(/^ *[0-9]+ +[0-9-]+ /, "", name); \
-	  if (match(name, /[^ ]/) <= 3) print }' $(APL_SYNTH_DIR)/$*.stat
-	@echo "synth: opensta $* build"
-	APL_BUILD=$* sta -no_splash -exit syn/sta.tcl > $(APL_SYNTH_DIR)/$*.sta 2>&1 || \
-	  { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
-	@cat $(APL_SYNTH_DIR)/$*.sta
-	@grep -q '=== design hierarchy ===' $(APL_SYNTH_DIR)/$*.stat || \
-	  { echo "synth: $* cell report is missing" >&2; exit 1; }
-	@awk '/^worst setup slack/ { found = 1; if ($$(NF - 1) + 0 < 0) bad = 1 } \
-	  END { if (!found) { print "synth: $* slack report is missing"; exit 1 } \
-	  if (bad) { print "synth: $* build misses 360 MHz"; exit 1 } }' $(APL_SYNTH_DIR)/$*.sta
-	@echo "synth: $* build meets 360 MHz"
+	@rm -rf $(APL_SYNTH_DIR)/$* && mkdir -p $(APL_SYNTH_DIR)/$*
+	@echo "synth: yosys $* build, $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) modules, $(SYNTH_JOBS) at a time"
+	@xargs -a $(APL_SYNTH_DIR)/$*.modules -d '\n' -P $(SYNTH_JOBS) -I '{}' env APL_BUILD=$* \
+	  APL_ENTRY='{}' timeout $(SYNTH_TIMEOUT) nice yosys -q -c syn/synth.tcl || \
+	  { echo "synth: a module run of the $* build failed or timed out" >&2; exit 1; }
+	@test $$(ls $(APL_SYNTH_DIR)/$*/*.v | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
+	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
+	@$(MAKE) synth-sta-$*
+
+# Link, buffer and time one build from its module netlists
+$(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
+	@echo "synth: openroad $* build"
+	@APL_BUILD=$* timeout $(SYNTH_TIMEOUT) nice openroad -no_splash -exit syn/sta.tcl \
+	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { tail -40 $(APL_SYNTH_DIR)/$*.sta; \
+	  echo "synth: openroad failed or timed out on the $* build" >&2; exit 1; }
+	@awk -v build=$* \
+	  'table == 1 && /^chip / { table = 0; rows++; print; next } \
+	  table == 1 { if (!/^[^ ]+ +[^ ]+ +[0-9]+ +[0-9]+$$/) bad = bad "\n" $$0; rows++; print; next } \
+	  /^unit +instance +cells +flops$$/ { table = 1; print; next } \
+	  table == 2 && /^unit +worst slack$$/ { table = 3; print; next } \
+	  table == 2 { if (!/^ +-?[0-9.]+ +[0-9]+ +(crosses|inside) |^ +(from|to) /) bad = bad "\n" $$0; \
+	    paths++; print; next } \
+	  /^ +slack +levels +ports/ { table = 2; print; next } \
+	  table == 3 && /^failing endpoints/ { table = 0; failing = $$NF; print; next } \
+	  table == 3 { if (!/^[^ ]+ +(-?[0-9.]+|INF)$$/) bad = bad "\n" $$0; slacks++; print; next } \
+	  /^worst setup slack/ { slack = $$(NF - 1); print } \
+	  END { if (bad != "") { print "synth: unparsed report lines" bad; exit 1 } \
+	    if (rows < 2 || paths < 30 || slacks < 1 || failing == "" || slack == "") { \
+	      print "synth: the " build " report is missing a section"; exit 1 } \
+	    if (slack + 0 < 0) { print "synth: the " build " build misses 360 MHz"; exit 1 } \
+	    print "synth: the " build " build meets 360 MHz" }' $(APL_SYNTH_DIR)/$*.sta
 
 # Units synthesized alone, three at a time
-UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
-UNIT_BUILDS := $(sort $(shell awk '!/^\#/ && NF { print $$2 }' syn/units.txt))
+UNITS := $(shell tclsh syn/units.tcl 2>/dev/null)
+UNIT_BUILDS = $(sort $(foreach unit,$(UNITS),$(shell tclsh syn/units.tcl $(unit) build)))
 UNIT_JOBS ?= 3
 UNIT_TIMEOUT ?= 90m
 RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.f')
@@ -102,6 +121,7 @@ RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.f')
 
 synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@tclsh syn/units.tcl > /dev/null
 	$(MAKE) -j 2 $(UNIT_BUILDS:%=$(APL_SYNTH_DIR)/%.il)
 	$(MAKE) -j $(UNIT_JOBS) --output-sync=target -k $(UNITS:%=synth-unit-%); status=$$?; \
 	  echo "synth: unit summary"; \
@@ -117,22 +137,22 @@ $(APL_SYNTH_DIR)/%.il: $(RTL_FILES)
 # Fail on a missing checkpoint, report or slack line, and on a negative slack
 $(UNITS:%=synth-unit-%): synth-unit-%:
 	@rm -f $(APL_SYNTH_DIR)/$*.summary
-	@set -- $$(awk -v unit=$* '$$1 == unit { print $$2, $$3 "$$apl_top." $$4 }' syn/units.txt); \
-	  test -f $(APL_SYNTH_DIR)/$$1.il || { echo "synth: $(APL_SYNTH_DIR)/$$1.il is missing" >&2; exit 1; }; \
-	  echo "synth: yosys unit $* ($$1 build)"; \
-	  APL_BUILD=$$1 APL_UNIT=$* APL_MODULE="$$2" timeout $(UNIT_TIMEOUT) \
-	    nice yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/unit.tcl > /dev/null
+	@build=$$(tclsh syn/units.tcl $* build) && test -f $(APL_SYNTH_DIR)/$$build.il || \
+	  { echo "synth: the checkpoint of unit $* is missing" >&2; exit 1; }; \
+	  echo "synth: yosys unit $* ($$build build)"
+	@APL_UNIT=$* timeout $(UNIT_TIMEOUT) nice yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/unit.tcl > /dev/null
 	@echo "synth: openroad unit $*"
-	@APL_UNIT=$* APL_REGISTERED_INPUTS=$$(awk -v unit=$* '$$1 == unit { print $$5 ",-" }' syn/units.txt) \
-	  timeout $(UNIT_TIMEOUT) nice openroad -no_splash -exit syn/unit_sta.tcl \
+	@APL_UNIT=$* timeout $(UNIT_TIMEOUT) nice openroad -no_splash -exit syn/unit_sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
 	@awk -v unit=$* 'FILENAME ~ /stat$$/ && $$NF == "cells" { cells = $$1 } \
 	  FILENAME ~ /stat$$/ && $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } \
+	  FILENAME ~ /sta$$/ && /^black-box parts/ { parts = $$0 } \
 	  FILENAME ~ /sta$$/ && /^worst setup slack/ { slack = $$0; sub(/^[^:]*: /, "", slack); \
 	    value = $$5 + 0 } \
 	  END { if (cells == "" || slack == "") { print "synth: " unit " report is missing or unparsed"; \
 	    exit 1 } \
 	    printf "%s: %d cells, %d flops, worst setup slack %s\n", unit, cells, flops, slack; \
+	    if (parts != "") print parts; \
 	    if (cells > 40000) print unit ": over 40,000 cells"; if (value < 0) exit 1 }' \
 	  $(APL_SYNTH_DIR)/$*.stat $(APL_SYNTH_DIR)/$*.sta > $(APL_SYNTH_DIR)/$*.summary || \
 	  { cat $(APL_SYNTH_DIR)/$*.summary; tail -40 $(APL_SYNTH_DIR)/$*.sta; exit 1; }

@@ -385,9 +385,42 @@ missing or cannot be parsed, when a run times out, and when a slack is negative.
 run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkpoint exists.
 Netlists, logs and reports are written to ``build/synth``.
 
-``make synth`` synthesizes the whole 1/16-scale and default builds with the unit hierarchy kept
-and times them with OpenSTA and ``syn/constraints.sdc``. The 1/16-scale run did not finish within 110 minutes on a shared 8-core machine,
-and the default run has not been tried, so no whole-chip cell count or slack is produced.
+A row of ``syn/units.txt`` gives the unit name, its build, its module and its instance path below
+``apl_top``, followed by optional ``key=value`` fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ``registered=<prefix>,...``
+     - Inputs, by name prefix, that the neighbouring unit drives straight from a flop
+   * - ``parts=<instance>,...``
+     - Sub-instances that are laid out as units of their own. They are left as black boxes in
+       this unit's run, paths through them are not timed, and the summary names them.
+
+Any other key, or a field that is given twice, stops the run.
+
+``make synth`` synthesizes and times the whole 1/16-scale build and then the default build. Every
+instance has a module of its own in the checkpoint, so each module is synthesized once. The
+modules down to the second level below ``apl_top`` (``u_walk``, ``u_walk.gen_stage[3].u_stage``)
+keep their boundaries, with the modules below them flattened into them. Yosys runs once per kept
+module, with the kept modules below it as black boxes, four runs at a time under ``nice``
+(``SYNTH_JOBS``), each stopped after 60 minutes (``SYNTH_TIMEOUT``). ABC maps with its plain
+delay-driven mapper and no buffering.
+
+OpenROAD links the module netlists into the whole chip with the ASAP7 slow-corner and fakeram
+Liberty files, buffers nets with a fanout over 16 (``repair_design -pre_placement``) and times it
+at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps (20%) outside the chip on every top
+port. Paths from ``rst_n`` are not timed, as in the unit runs. The target prints the cells and
+flops of every unit of ``syn/units.txt`` and of the chip before buffering, the number of failing
+endpoints, and the worst paths, one per endpoint (at least 10, up to 200 while paths fail). Each
+path is listed with its slack, its logic levels, and whether it stays inside one unit or crosses
+unit ports, with the units it passes through. Such crossing paths are the ones that the unit runs
+check only against the port shares. The target fails when a module run fails or times out, a
+netlist or report section is missing, a report line cannot be parsed, or the worst slack is
+negative.
 
 Planned tests
 -------------

@@ -1,40 +1,49 @@
-# ASAP7 synthesis
+# ASAP7 synthesis of one module
 set build $::env(APL_BUILD)
 set out $::env(APL_SYNTH_DIR)
 set cell_libs $::env(APL_CELL_LIBS)
-set macro_libs $::env(APL_MACRO_LIBS)
 set seq_lib $::env(APL_SEQ_LIB)
 set period_ps $::env(APL_PERIOD_PS)
+lassign $::env(APL_ENTRY) depth module
+set name [regsub -all {[^A-Za-z0-9_]+} [regsub {\$apl_top\.} $module _] _]
+set log $out/$build/$name.log
+set start [clock seconds]
 
-# Load cells and fakeram macros as black boxes
-foreach lib [concat $cell_libs $macro_libs] {
-  yosys read_liberty -lib $lib
+# Log every step to the module's own file
+proc step {args} {
+  global log
+  yosys tee -q -a $log {*}$args
 }
 
-# Read the design
-yosys read_slang -F rtl/apl_$build.f --top apl_top --keep-hierarchy
-yosys hierarchy -check -top apl_top
+# Keep one module of the elaborated design
+step read_rtlil $out/$build.il
+step hierarchy -top $module
 
-# Synthesize generic logic, keeping the unit hierarchy
-yosys synth -top apl_top -noabc
-yosys opt_clean -purge
+# Leave the modules laid out on their own as black boxes and flatten the rest
+# Modules down to the second level below apl_top keep their boundaries, so that the chip netlist
+# holds every unit of the layout as its own module.
+if {$depth < 2} {
+  step blackbox * A:top %d
+  step synth -top $module -noabc
+} else {
+  step synth -top $module -flatten -noabc
+}
+step opt_clean -purge
 
 # Map flops and logic to the slow-corner cells
+# abc runs its plain delay-driven mapper without buffering, because its default script takes
+# many minutes on each ACL group and OpenROAD buffers the linked chip.
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
-yosys dfflibmap -liberty $seq_lib {*}$dont_use
+step dfflibmap -liberty $seq_lib {*}$dont_use
 set liberty_args {}
 foreach lib $cell_libs {
   lappend liberty_args -liberty $lib
 }
-yosys abc -D $period_ps {*}$liberty_args {*}$dont_use
-yosys setundef -zero
-yosys opt_clean -purge
+step abc -script "+strash;dretime;map,-D,$period_ps" {*}$liberty_args {*}$dont_use
+step setundef -zero
+step opt_clean -purge
 
-# Report cells per unit
-set stat_args {}
-foreach lib [concat $cell_libs $macro_libs] {
-  lappend stat_args -liberty $lib
-}
-yosys tee -o $out/$build.stat stat -top apl_top -hierarchy {*}$stat_args
-
-yosys write_verilog -noattr -noexpr $out/$build.v
+# Write the netlist and cell counts
+yosys tee -q -o $out/$build/$name.stat stat -top $module
+step write_verilog -noattr -noexpr $out/$build/$name.v
+puts "synth: $module done in [expr {[clock seconds] - $start}] s"

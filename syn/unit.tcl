@@ -1,7 +1,10 @@
 # ASAP7 synthesis of one unit
-set build $::env(APL_BUILD)
+source syn/units.tcl
 set unit $::env(APL_UNIT)
-set module $::env(APL_MODULE)
+set fields [dict get [read_units syn/units.txt] $unit]
+set build [dict get $fields build]
+set instance [dict get $fields instance]
+set module "[dict get $fields module]\$apl_top.$instance"
 set out $::env(APL_SYNTH_DIR)
 set cell_libs $::env(APL_CELL_LIBS)
 set macro_libs $::env(APL_MACRO_LIBS)
@@ -13,6 +16,16 @@ set top apl_unit_$unit
 yosys read_rtlil $out/$build.il
 yosys hierarchy -top $module
 yosys rename $module $top
+
+# Leave the parts laid out on their own as black boxes
+# Brackets of generate blocks are escaped, because the selection treats them as a pattern.
+set parts {}
+foreach part [dict get $fields parts] {
+  set pattern "*\$apl_top.[string map {[ \\[ ] \\]} $instance.$part]"
+  yosys select -assert-mod-count 1 $pattern
+  yosys blackbox $pattern
+  lappend parts $pattern
+}
 
 # Synthesize generic logic with the macros left as black boxes
 yosys synth -top $top -flatten -noabc
@@ -41,4 +54,9 @@ foreach lib [concat $cell_libs $macro_libs] {
   lappend stat_args -liberty $lib
 }
 yosys tee -o $out/$unit.stat stat -top $top {*}$stat_args
+
+# Write the parts as empty modules, so that OpenROAD can link them
+foreach pattern $parts {
+  yosys setattr -mod -unset blackbox =$pattern
+}
 yosys write_verilog -noattr -noexpr $out/$unit.v

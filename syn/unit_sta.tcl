@@ -1,5 +1,7 @@
 # Slow-corner timing of one unit
+source syn/units.tcl
 set unit $::env(APL_UNIT)
+set fields [dict get [read_units syn/units.txt] $unit]
 set out $::env(APL_SYNTH_DIR)
 set period_ps $::env(APL_PERIOD_PS)
 
@@ -23,8 +25,8 @@ set registered_inputs {}
 foreach port $data_inputs {
   set name [get_full_name $port]
   set registered 0
-  foreach prefix [split $::env(APL_REGISTERED_INPUTS) ,] {
-    if {$prefix ni {"" -} && [string first $prefix $name] == 0} {
+  foreach prefix [dict get $fields registered] {
+    if {[string first $prefix $name] == 0} {
       set registered 1
     }
   }
@@ -66,5 +68,8 @@ puts $worst
 regexp {Startpoint: (\S+)} $worst -> startpoint
 regexp {Endpoint: (\S+)} $worst -> endpoint
 set levels [expr {[regexp -all -line {^\s+\d+(\s+-?[\d.]+){4} [v^] } $worst] - 1}]
+if {[llength [dict get $fields parts]]} {
+  puts "black-box parts ($unit): [join [dict get $fields parts] {, }], paths through them not timed"
+}
 puts [format "worst setup slack (%s): %.1f ps, %s to %s, %d logic levels" $unit \
   [worst_slack -max] $startpoint $endpoint $levels]

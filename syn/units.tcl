@@ -1,0 +1,56 @@
+# Unit list reader
+proc read_units {path} {
+  set units {}
+  set file [open $path]
+  set lines [split [read $file] \n]
+  close $file
+  set number 0
+  foreach line $lines {
+    incr number
+    if {[regexp {^\s*(#|$)} $line]} {
+      continue
+    }
+
+    # Take the four fixed columns
+    set fields [regexp -all -inline {\S+} $line]
+    if {[llength $fields] < 4} {
+      error "$path:$number: a row needs a name, build, module and instance path"
+    }
+    lassign $fields name build module instance
+    if {[dict exists $units $name]} {
+      error "$path:$number: unit $name is listed twice"
+    }
+    set unit [dict create build $build module $module instance $instance registered {} parts {}]
+
+    # Take the optional key=value fields
+    foreach field [lrange $fields 4 end] {
+      if {![regexp {^(registered|parts)=([^,=]+(,[^,=]+)*)$} $field -> key value]} {
+        error "$path:$number: unknown or malformed field $field"
+      }
+      if {[llength [dict get $unit $key]]} {
+        error "$path:$number: $key is given twice"
+      }
+      dict set unit $key [split $value ,]
+    }
+    dict set units $name $unit
+  }
+  return $units
+}
+
+# Print unit names, or one field of one unit, for make
+if {[info exists argv0] && [file tail $argv0] eq "units.tcl"} {
+  if {[catch {read_units [file join [file dirname $argv0] units.txt]} units]} {
+    puts stderr "units: $units"
+    exit 1
+  }
+  if {[llength $argv] == 0} {
+    puts [dict keys $units]
+  } else {
+    lassign $argv name key
+    if {![dict exists $units $name]} {
+      puts stderr "units: no unit $name"
+      exit 1
+    }
+    puts [join [dict get $units $name $key] ,]
+  }
+}
