@@ -72,7 +72,7 @@ synth: $(SYNTH_BUILDS:%=synth-%)
 SYNTH_JOBS ?= 4
 SYNTH_TIMEOUT ?= 60m
 
-# Synthesize each kept module once, four at a time, then link, buffer and time the chip
+# Synthesize each kept module once, four at a time, then link and time the chip
 # Fail on a failed or timed-out run, a missing netlist, an unparsed report line and a negative slack
 $(SYNTH_BUILDS:%=synth-%): synth-%: $(APL_SYNTH_DIR)/%.il
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
@@ -87,12 +87,12 @@ $(SYNTH_BUILDS:%=synth-%): synth-%: $(APL_SYNTH_DIR)/%.il
 	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
 	@$(MAKE) synth-sta-$*
 
-# Link, buffer and time one build from its module netlists
+# Link and time one build from its module netlists
 $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
-	@echo "synth: openroad $* build"
-	@APL_BUILD=$* timeout $(SYNTH_TIMEOUT) nice openroad -no_splash -exit syn/sta.tcl \
+	@echo "synth: opensta $* build"
+	@APL_BUILD=$* timeout $(SYNTH_TIMEOUT) nice sta -no_splash -exit syn/sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { tail -40 $(APL_SYNTH_DIR)/$*.sta; \
-	  echo "synth: openroad failed or timed out on the $* build" >&2; exit 1; }
+	  echo "synth: opensta failed or timed out on the $* build" >&2; exit 1; }
 	@awk -v build=$* \
 	  'table == 1 && /^chip / { table = 0; rows++; print; next } \
 	  table == 1 { if (!/^[^ ]+ +[^ ]+ +[0-9]+ +[0-9]+$$/) bad = bad "\n" $$0; rows++; print; next } \

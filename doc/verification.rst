@@ -405,22 +405,25 @@ Any other key, or a field that is given twice, stops the run.
 ``make synth`` synthesizes and times the whole 1/16-scale build and then the default build. Every
 instance has a module of its own in the checkpoint, so each module is synthesized once. The
 modules down to the second level below ``apl_top`` (``u_walk``, ``u_walk.gen_stage[3].u_stage``)
-keep their boundaries, with the modules below them flattened into them. Yosys runs once per kept
-module, with the kept modules below it as black boxes, four runs at a time under ``nice``
-(``SYNTH_JOBS``), each stopped after 60 minutes (``SYNTH_TIMEOUT``). ABC maps with its plain
-delay-driven mapper and no buffering.
+and the module of every unit in ``syn/units.txt`` keep their boundaries, and the modules below
+them are flattened into them. Yosys runs once per kept module, with the other kept modules as
+black boxes, four runs at a time under ``nice`` (``SYNTH_JOBS``), each stopped after 60 minutes
+(``SYNTH_TIMEOUT``). ABC maps with its plain delay-driven mapper and no buffering.
 
-OpenROAD links the module netlists into the whole chip with the ASAP7 slow-corner and fakeram
-Liberty files, buffers nets with a fanout over 16 (``repair_design -pre_placement``) and times it
-at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps (20%) outside the chip on every top
-port. Paths from ``rst_n`` are not timed, as in the unit runs. The target prints the cells and
-flops of every unit of ``syn/units.txt`` and of the chip before buffering, the number of failing
-endpoints, and the worst paths, one per endpoint (at least 10, up to 200 while paths fail). Each
-path is listed with its slack, its logic levels, and whether it stays inside one unit or crosses
-unit ports, with the units it passes through. Such crossing paths are the ones that the unit runs
-check only against the port shares. The target fails when a module run fails or times out, a
-netlist or report section is missing, a report line cannot be parsed, or the worst slack is
-negative.
+OpenSTA links the module netlists into the whole chip with the ASAP7 slow-corner and fakeram
+Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps (20%)
+outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
+High-fanout nets are not buffered, because OpenROAD's ``repair_design`` ran out of memory on the
+flattened 1/16-scale chip, so paths through wide fanouts such as macro address nets are
+pessimistic here. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
+
+The target prints the cells and flops of every unit and of the chip, the number of failing
+endpoints, the worst paths, one per endpoint (at least 10, up to 200 while paths fail), and the
+worst endpoint slack of every unit. Each path is listed with its slack, its logic levels, and
+whether it stays inside one unit or crosses unit ports, with the units it passes through. The
+crossing paths are the ones that the unit runs check only against the port shares. The target
+fails when a module run fails or times out, a netlist or report section is missing, a report
+line cannot be parsed, or the worst slack is negative.
 
 Planned tests
 -------------

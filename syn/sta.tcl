@@ -5,9 +5,6 @@ set out $::env(APL_SYNTH_DIR)
 set units [read_units syn/units.txt]
 
 # Link the module netlists
-foreach lef $::env(APL_LEFS) {
-  read_lef $lef
-}
 foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
   read_liberty $lib
 }
@@ -20,6 +17,12 @@ read_sdc syn/constraints.sdc
 # Time data pins only
 # The reset net has no buffer tree before placement, so its fanout delay means nothing yet.
 set_false_path -from [get_ports rst_n]
+
+# Leave high-fanout nets unbuffered
+# OpenROAD flattens the chip into its database, and its repair_design on the 1/16-scale chip ran
+# out of the memory a shared machine allows. OpenSTA times the hierarchical netlist instead, so
+# paths through wide fanouts (macro address and enable nets) are pessimistic here. The unit runs
+# buffer those nets.
 
 # Name the unit that holds an instance
 # Flat names use / between kept modules and . inside flattened ones, and units.txt uses . only.
@@ -95,13 +98,6 @@ foreach {unit instance} $unit_paths {
   puts [format "%-18s %-36s %9d %8d" $unit $instance $unit_cells($unit) $unit_flops($unit)]
 }
 puts [format "%-18s %-36s %9d %8d" chip apl_top $total_cells $total_flops]
-
-# Buffer high-fanout nets before timing
-# Yosys leaves wide fanouts unbuffered, and placement would buffer them.
-puts "synth: buffering the $build build"
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_max_fanout 16 [current_design]
-repair_design -pre_placement
 
 # List the worst paths, one per endpoint
 # A path crosses unit ports when its cells belong to more than one unit or to the glue between them.

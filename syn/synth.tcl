@@ -4,7 +4,7 @@ set out $::env(APL_SYNTH_DIR)
 set cell_libs $::env(APL_CELL_LIBS)
 set seq_lib $::env(APL_SEQ_LIB)
 set period_ps $::env(APL_PERIOD_PS)
-lassign $::env(APL_ENTRY) depth module
+set module [lindex $::env(APL_ENTRY) 0]
 set name [regsub -all {[^A-Za-z0-9_]+} [regsub {\$apl_top\.} $module _] _]
 set log $out/$build/$name.log
 set start [clock seconds]
@@ -19,15 +19,21 @@ proc step {args} {
 step read_rtlil $out/$build.il
 step hierarchy -top $module
 
-# Leave the modules laid out on their own as black boxes and flatten the rest
-# Modules down to the second level below apl_top keep their boundaries, so that the chip netlist
-# holds every unit of the layout as its own module.
-if {$depth < 2} {
-  step blackbox * A:top %d
-  step synth -top $module -noabc
-} else {
-  step synth -top $module -flatten -noabc
+# Leave the other kept modules as black boxes and flatten the rest
+yosys tee -q -o $out/$build/$name.present select -list-mod *
+set file [open $out/$build/$name.present]
+set present [split [string trim [read $file]] \n]
+close $file
+file delete $out/$build/$name.present
+set file [open $out/$build.modules]
+foreach entry [split [string trim [read $file]] \n] {
+  set other [lindex $entry 0]
+  if {$other ne $module && $other in $present} {
+    step blackbox [string map {[ \\[ ] \\]} $other]
+  }
 }
+close $file
+step synth -top $module -flatten -noabc
 step opt_clean -purge
 
 # Map flops and logic to the slow-corner cells
