@@ -98,7 +98,7 @@ $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
 	  table == 1 { if (!/^[^ ]+ +[^ ]+ +[0-9]+ +[0-9]+$$/) bad = bad "\n" $$0; rows++; print; next } \
 	  /^unit +instance +cells +flops$$/ { table = 1; print; next } \
 	  table == 2 && /^unit +worst slack$$/ { table = 3; print; next } \
-	  table == 2 { if (!/^ +-?[0-9.]+ +[0-9]+ +(crosses|inside) |^ +(from|to) /) bad = bad "\n" $$0; \
+	  table == 2 { if (!/^ *-?[0-9.]+ +[0-9]+ +(crosses|inside) |^ +(from|to) /) bad = bad "\n" $$0; \
 	    paths++; print; next } \
 	  /^ +slack +levels +ports/ { table = 2; print; next } \
 	  table == 3 && /^failing endpoints/ { table = 0; failing = $$NF; print; next } \
