@@ -391,9 +391,45 @@ missing or cannot be parsed, when a run times out, and when a slack is negative.
 run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkpoint exists.
 Netlists, logs and reports are written to ``build/synth``.
 
-``make synth`` synthesizes the whole 1/16-scale and default builds with the unit hierarchy kept
-and times them with OpenSTA and ``syn/constraints.sdc``. The 1/16-scale run did not finish within 110 minutes on a shared 8-core machine,
-and the default run has not been tried, so no whole-chip cell count or slack is produced.
+A row of ``syn/units.txt`` gives the unit name, its build, its module and its instance path below
+``apl_top``, followed by optional ``key=value`` fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ``registered=<prefix>,...``
+     - Inputs, by name prefix, that the neighbouring unit drives straight from a flop
+   * - ``parts=<instance>,...``
+     - Sub-instances that are laid out as units of their own. They are left as black boxes in
+       this unit's run, paths through them are not timed, and the summary names them.
+
+Any other key, or a field that is given twice, stops the run.
+
+``make synth`` synthesizes and times the whole 1/16-scale build and then the default build. Every
+instance has a module of its own in the checkpoint, so each module is synthesized once. The
+modules down to the second level below ``apl_top`` (``u_walk``, ``u_walk.gen_stage[3].u_stage``)
+and the module of every unit in ``syn/units.txt`` keep their boundaries, and the modules below
+them are flattened into them. Yosys runs once per kept module, with the other kept modules as
+black boxes, four runs at a time under ``nice`` (``SYNTH_JOBS``), each stopped after 60 minutes
+(``SYNTH_TIMEOUT``). ABC maps with its plain delay-driven mapper and no buffering.
+
+OpenSTA links the module netlists into the whole chip with the ASAP7 slow-corner and fakeram
+Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps (20%)
+outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
+High-fanout nets are not buffered, because OpenROAD's ``repair_design`` ran out of memory on the
+flattened 1/16-scale chip, so paths through wide fanouts such as macro address nets are
+pessimistic here. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
+
+The target prints the cells and flops of every unit and of the chip, the number of failing
+endpoints, the worst paths, one per endpoint (at least 10, up to 200 while paths fail), and the
+worst endpoint slack of every unit. Each path is listed with its slack, its logic levels, and
+whether it stays inside one unit or crosses unit ports, with the units it passes through. The
+crossing paths are the ones that the unit runs check only against the port shares. The target
+fails when a module run fails or times out, a netlist or report section is missing, a report
+line cannot be parsed, or the worst slack is negative.
 
 Planned tests
 -------------
