@@ -7,6 +7,7 @@ bind apl_table_bank apl_table_bank_chk #(
     .rst_n            (rst_n),
     .slot_read        (slot.read),
     .slot_commit      (slot.commit),
+    .slot_double_error(slot.double_error),
     .req_valid        (maint.req_valid),
     .req_ready        (maint.req_ready),
     .req_op           (maint.req_op),

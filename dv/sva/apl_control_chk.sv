@@ -72,4 +72,16 @@ module apl_control_chk
   assert property (token_taken |-> token_request)
   else $error("token taken while none was requested");
 
+  // Cover commits of two engines meeting at the sequencer
+  cover_commits_meet :
+  cover property ($countones(req_valid) > 1);
+
+  // Cover a reset with a command at the head
+  logic head_q;
+
+  always_ff @(posedge clk) head_q <= rst_n && order_valid;
+
+  cover_reset_with_command :
+  cover property (@(posedge clk) disable iff ($time == 0) head_q && !rst_n);
+
 endmodule

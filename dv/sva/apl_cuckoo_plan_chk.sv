@@ -81,6 +81,16 @@ module apl_cuckoo_plan_chk #(
     end
   end
 
+  // Cover chains at their bound
+  cover_chain_at_bound :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      done && plan_found && plan_moves == ($bits(
+      plan_moves
+  ))'(MAX_MOVES));
+
+  cover_chain_failed :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) done && !plan_found && !plan_error);
+
   logic unused_inputs;
   assign unused_inputs = ^{start_valid, read_table};
 

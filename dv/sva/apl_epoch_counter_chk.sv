@@ -45,4 +45,8 @@ module apl_epoch_counter_chk
     else $error("epoch %0d counter overflows", epoch);
   end
 
+  // Cover the epoch wrap
+  cover_epoch_wrap :
+  cover property (advance && current == '1);
+
 endmodule

@@ -117,4 +117,11 @@ module apl_epoch_unit_chk
   assert property (frees_pending == (deferred_level != '0 || release_busy != '0))
   else $error("frees_pending does not follow the queue and the allocators");
 
+  // Cover deferred-free back-pressure
+  cover_deferred_full :
+  cover property (deferred_level == DEFERRED_COUNT_W'(DeferredFreeDepth));
+
+  cover_free_stalled :
+  cover property (free_valid && !free_ready);
+
 endmodule

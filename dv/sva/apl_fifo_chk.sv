@@ -39,4 +39,8 @@ module apl_fifo_chk #(
   ))
   else $error("count %0d does not follow pushes and pops", count);
 
+  // Cover a full queue
+  cover_full :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) count == COUNT_WIDTH'(DEPTH) && in_valid);
+
 endmodule

@@ -56,4 +56,14 @@ module apl_host_stash_chk
     else $error("host stash: entry %0d changed with no write or commit", index);
   end
 
+  // Cover a full stash
+  logic [HostStashEntries-1:0] stash_valid;
+
+  for (genvar index = 0; index < HostStashEntries; index++) begin : gen_valid
+    assign stash_valid[index] = entries[index][DATA_W-1];
+  end
+
+  cover_stash_full :
+  cover property (stash_valid == '1);
+
 endmodule

@@ -59,4 +59,12 @@ module apl_intake_chk
   assert property (token_taken |=> entry_token_valid)
   else $error("taken token missing from the intake register");
 
+  // Cover a reset with lookups in flight
+  logic traffic_q;
+
+  always_ff @(posedge clk) traffic_q <= rst_n && init_seen && credits != CREDIT_W'(OutputFifoDepth);
+
+  cover_reset_in_traffic :
+  cover property (@(posedge clk) disable iff ($time == 0) traffic_q && !rst_n);
+
 endmodule

@@ -9,6 +9,7 @@ module apl_table_bank_chk
     input logic                               rst_n,
     input logic                               slot_read,
     input logic                               slot_commit,
+    input logic                               slot_double_error,
     input logic                               req_valid,
     input logic                               req_ready,
     input apl_maint_op_e                      req_op,
@@ -172,5 +173,52 @@ module apl_table_bank_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wrote_q == (inject_done && !inject_skipped))
   else $error("bank %0d: injection done does not follow its write-back", TABLE_ID);
+
+  // Cover a maintenance access meeting a lookup or a commit on the bank port
+  cover_maint_meets_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && slot_read);
+
+  cover_maint_meets_commit :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && slot_commit);
+
+  // Cover an uncorrectable lookup read in each table family
+  logic [BankReadLatency-1:0] read_delay;
+  logic                       lookup_double_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_delay <= '0;
+    else read_delay <= {read_delay[BankReadLatency-2:0], slot_read};
+  end
+
+  assign lookup_double_error = read_delay[BankReadLatency-1] && slot_double_error;
+
+  if (TABLE_ID <= TableShortB) begin : gen_root_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID <= TableNode14) begin : gen_node_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID == TableResult) begin : gen_result_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID <= TableHostWay1) begin : gen_host_way_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID == TableGroup) begin : gen_group_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID == TableBucket) begin : gen_bucket_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID == TableNextHop) begin : gen_next_hop_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID == TableRule) begin : gen_rule_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end else if (TABLE_ID <= TableAclBucket15) begin : gen_acl_bucket_family
+    cover_double_error :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_double_error);
+  end
 
 endmodule
