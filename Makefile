@@ -10,7 +10,11 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 MAKEFLAGS += --no-print-directory
 
-.PHONY: ci lint test test-scale16 capacity elab model mutants formal synth synth-units format sv-files
+# Build the simulation models with line and cover statement coverage, so that make coverage
+# reports on the runs of make test. Set APL_COVERAGE to nothing to build without it.
+export APL_COVERAGE ?= 1
+
+.PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%)
 
 # Time a phase of make ci and keep its exit status
@@ -20,6 +24,7 @@ phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time 
 ci:
 	@$(call phase,lint elab and formal,$(MAKE) -j $(NPROC) --output-sync=target lint elab formal)
 	@$(call phase,test,$(MAKE) test)
+	@$(call phase,coverage,$(MAKE) coverage)
 	@$(call phase,mutants,$(MAKE) mutants)
 
 lint: $(BUILDS:%=lint-%) lint-format
@@ -37,10 +42,19 @@ lint-format: sv-files
 	printf '%s\n' $(SV_FILES) | xargs -n 1 verible-verilog-format --verify
 
 test:
+	rm -rf build/coverage
 	$(PYTHON) -m pytest -n $(NPROC) --dist load --maxschedchunk 1 --durations=30 dv/tests
 
 test-scale16:
 	$(PYTHON) -m pytest -n $(NPROC) -m scale16 dv/tests/top
+
+# Merge the coverage of the last make test and report it against doc/coverage_waivers.txt
+coverage:
+	$(PYTHON) dv/coverage_report.py
+
+# Fail when lines or branches are below the target
+coverage-check:
+	$(PYTHON) dv/coverage_report.py --check
 
 capacity:
 	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py

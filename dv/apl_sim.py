@@ -11,6 +11,7 @@ from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 MODELS = ROOT / "build" / "sim" / "models"
+COVERAGE = ROOT / "build" / "coverage"
 
 # Drop inherited compiler flags because -march=native miscompiles on some hosts
 for flag in ("CFLAGS", "CXXFLAGS"):
@@ -58,6 +59,15 @@ def model_dir(toplevel, build, sources, parameters, defines, build_args):
     )
     digest = hashlib.sha1(key.encode()).hexdigest()[:10]
     return MODELS / f"{toplevel}_{build}_{digest}"
+
+
+def coverage_path(name, testcase):
+    """Coverage file of one run, named after the pytest node and the cocotb tests it selects"""
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+    digest = hashlib.sha1(json.dumps([node, testcase]).encode()).hexdigest()[:8]
+    folder = COVERAGE / "runs"
+    folder.mkdir(parents=True, exist_ok=True)
+    return folder / f"{name.replace('/', '.')}.{digest}.dat"
 
 
 def build_model(runner, build_dir, **options):
@@ -111,7 +121,8 @@ def run(
         "-Wno-lint",
         "-Wno-style",
     ]
-    if os.environ.get("APL_COVERAGE"):
+    coverage = bool(os.environ.get("APL_COVERAGE"))
+    if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
 
     # Build the model, or reuse the one another test built
@@ -132,6 +143,13 @@ def run(
     if os.environ.get("APL_SIM_BUILD_ONLY"):
         return
 
+    # List the run before it starts, so that a run that leaves no coverage file is noticed
+    if coverage:
+        coverage_file = coverage_path(name, testcase)
+        (test_dir / "coverage.dat").unlink(missing_ok=True)
+        with open(COVERAGE / "runs.txt", "a") as runs:
+            runs.write(f"{coverage_file.name}\n")
+
     # Run from random initial state
     print(f"apl_sim: running {test_module} with seed {seed} in {test_dir}", flush=True)
     results = runner.test(
@@ -146,6 +164,14 @@ def run(
         results_xml=str(test_dir / "results.xml"),
         waves=False,
     )
+
+    # Keep the coverage of this run under its own name, because some runs share a folder
+    if coverage:
+        written = test_dir / "coverage.dat"
+        if not written.exists():
+            raise AssertionError(f"{name}: the run wrote no coverage file")
+        shutil.move(written, coverage_file)
+        print(f"apl_sim: coverage of {name} in {coverage_file}", flush=True)
 
     # Check the results file
     total, failed = get_results(results)
