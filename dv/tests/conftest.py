@@ -2,6 +2,9 @@
 
 LARGE_BUILDS = ("default", "scale16")
 
+# The 1,024-VRF build sweeps 524,288 root words after reset, which makes it the longest single run
+LONGEST = ("small_vrf1024",)
+
 
 def build_of(item):
     return next((build for build in LARGE_BUILDS if build in item.name), "small")
@@ -16,7 +19,9 @@ def pytest_collection_modifyitems(items):
     ranks = {}
     for item in items:
         build = build_of(item)
-        if "/top/test_top_" in item.path.as_posix():
+        if any(name in item.name for name in LONGEST):
+            ranks[item.nodeid] = (-1, False)
+        elif "/top/test_top_" in item.path.as_posix():
             seen[build] = seen.get(build, 0) + 1
             ranks[item.nodeid] = (0, build == "small") if seen[build] <= 2 else (2, False)
         else:

@@ -12,6 +12,7 @@ import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 
 import apl_sim  # noqa: E402
+import build_variants  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP, KIND_NEXT_HOP  # noqa: E402
@@ -19,6 +20,9 @@ from route_commands import delete, insert, replace  # noqa: E402
 from test_top_routes import RouteTest  # noqa: E402
 
 SEED = 2207
+
+if os.environ.get("APL_BUILD") in build_variants.VARIANTS:
+    build_variants.register(os.environ["APL_BUILD"])
 GROUP = 3
 GROUP_MEMBERS = (1, 2, 3, 4, 5)
 
@@ -95,30 +99,25 @@ class BuildRangeTest(RouteTest):
 
 
 # Run the max build only when selected, because the testbench samples every cycle of its init
-# sweep over the 524,288-word root block.
+# sweep over the 524,288-word root block. The 1,024-VRF variant has the same sweep and runs in make
+# test, so that the top of the VRF range is covered on every run.
 @pytest.mark.parametrize(
     "build",
     [
         "min",
-        pytest.param(
-            "max",
-            marks=[
-                pytest.mark.long,
-                pytest.mark.xfail(
-                    reason="first run stopped at the 400,000-cycle watchdog inside the init sweep, "
-                    "not yet run with the watchdog at 800,000 cycles",
-                    strict=False,
-                ),
-            ],
-        ),
+        "small_vrf1024",
+        "small_groups8",
+        pytest.param("max", marks=pytest.mark.long),
     ],
 )
 def test_top_build_range(build):
+    defines = build_variants.register(build) if build in build_variants.VARIANTS else {}
     os.environ["APL_BUILD"] = build
     apl_sim.run(
         "apl_top",
         "test_top_builds",
-        build=build,
+        build="small" if defines else build,
+        defines=defines,
         seed=SEED,
         name=f"top_builds/top_build_{build}",
         testcase=["BuildRangeTest"],
