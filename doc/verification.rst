@@ -202,11 +202,20 @@ Top-level tests
        and a replay of the mix in the capacity test's order through the buddy allocator and host
        table models, which must place every prefix at the 1/16-scale depths
    * - ``top/test_top_builds.py``
-     - the ``min`` and ``max`` builds at the ends of the parameter ranges: the ``BUILD_``
+     - the builds at the ends of the parameter ranges (see the table below): the ``BUILD_``
        registers, routes of both families in the first and last VRF down to node bank 14, a group
        of the largest ECMP size (and a refused wide group where the largest is 64 buckets), a
        command for the VRF past the last, replaces and deletes under traffic, and free counts back
-       at their reset values (the max build is selected with ``-m long``)
+       at their reset values
+   * - ``top/test_top_groups.py``
+     - eight ACL groups, each with its own pattern, and the overflow array. Six flows each get one
+       rule in every group and one in the overflow array, with priorities that often tie, so a
+       lookup aimed at a flow is matched by nine rules and decided by the model's linear priority
+       scan. Every rule table entry is audit-read against the placement, the placement must reach
+       all eight groups and six overflow entries, and the use counts are read back. The rules of
+       groups 0, 2, 4 and 6 and of the overflow array are then deleted under aimed traffic, the
+       rest follow, and every rule is added again with new priorities and actions and checked the
+       same way
    * - ``top/test_top_host.py``
      - /128 routes over covering /64 and /0 routes under traffic, deletes that re-expose the
        covering route, host routes to every next-hop and group outcome, the statuses of /128
@@ -233,6 +242,103 @@ Top-level tests
        six deletes in a row at a full small build that each need the allocator reserve, and resets
        with commands and lookups in flight followed by a descriptor push and a register read
        accepted in cycle 0
+
+Build ranges
+~~~~~~~~~~~~
+
+The ends of every tested parameter range run at the top level. The variants are the small preset
+with override defines, passed by ``dv/tests/top/build_variants.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Parameter
+     - Low end
+     - High end
+   * - VRF count
+     - 1 (``min``)
+     - 1,024 (``small_vrf1024``, ``max``)
+   * - Node bank depth
+     - 32 (``min``)
+     - 131,072 for node bank 14 (``small_vrf1024``, ``max``)
+   * - ACL groups
+     - 2 (``min``, ``small``)
+     - 8 (``small_groups8``, ``max``, ``scale16``)
+   * - ECMP buckets per group
+     - 64 (``min``, ``small``)
+     - 256 (``small_groups8``, ``max``, ``scale16``)
+
+``small_vrf1024`` sets ``APL_VRF_COUNT=1024`` and ``APL_NODE_DEPTH_14=131072``, and
+``small_groups8`` sets ``APL_ACL_GROUPS=8`` and ``APL_ECMP_MAX_BUCKETS=256``. A 1,024-VRF build
+sweeps 524,288 root words after reset, which takes the testbench about 8 minutes, so
+``make test`` starts that run first. The ``max`` build combines both variants and runs only with
+``pytest -m long dv/tests/top/test_top_builds.py``.
+
+Coverage
+--------
+
+``make test`` builds every model with ``--coverage-line --coverage-user`` (set ``APL_COVERAGE``
+to an empty value to build without), so the coverage comes from the same runs and the suite runs
+once. Each run is listed in ``build/coverage/runs.txt`` before it starts and leaves its own
+coverage file in ``build/coverage/runs``. ``make coverage`` merges these files with
+``verilator_coverage``, writes an lcov file, and reports line and branch coverage of ``rtl/``
+alone, because the bound checkers are not shipped. A line counts when a line point on it was hit.
+A branch is an arm of an ``if``, ``case`` or ``?:`` that ``verilator_coverage`` writes as a branch
+record. The report fails when a listed run left no coverage file, when a line of the merged or
+lcov file cannot be parsed, or when a cover statement of the table below is absent from the
+merged file.
+
+Exclusions are listed in ``doc/coverage_waivers.txt``, one a line with the file, an optional line
+range and the reason, and the report drops their points and names any waiver that matches none.
+``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
+that lose the most points. ``make ci`` runs ``make coverage`` after the tests and before the
+mutants, because the baseline runs of the mutants add coverage files of their own.
+
+The primitive tests under ``dv/tests/unit/common`` use the stock runner and add no coverage.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point of the test plan is a ``cover property`` in a bound checker, counted over every
+instance and build, and ``make coverage`` prints each one as hit or missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Checker
+     - Statement
+   * - A maintenance access meets a lookup read or a commit on one bank port
+     - ``apl_table_bank_chk``
+     - ``cover_maint_meets_lookup``, ``cover_maint_meets_commit``
+   * - Commits of two engines meet at the commit sequencer
+     - ``apl_control_chk``
+     - ``cover_commits_meet``
+   * - A FIFO or queue is full with input waiting
+     - ``apl_fifo_chk``
+     - ``cover_full``
+   * - A cuckoo chain is found at its bound, or fails
+     - ``apl_cuckoo_plan_chk``
+     - ``cover_chain_at_bound``, ``cover_chain_failed``
+   * - The host stash is full
+     - ``apl_host_stash_chk``
+     - ``cover_stash_full``
+   * - The epoch counter wraps
+     - ``apl_epoch_counter_chk``
+     - ``cover_epoch_wrap``
+   * - The deferred-free queue is full, and a free is held back
+     - ``apl_epoch_unit_chk``
+     - ``cover_deferred_full``, ``cover_free_stalled``
+   * - An uncorrectable lookup read in each table family (root and short blocks, node banks,
+       result table, host ways, ECMP group, bucket and next-hop tables, ACL rule and bucket
+       tables)
+     - ``apl_table_bank_chk``
+     - ``cover_double_error`` in the family's generate block
+   * - Reset with lookups in flight, and with a command at the head of the queue
+     - ``apl_intake_chk``, ``apl_control_chk``
+     - ``cover_reset_in_traffic``, ``cover_reset_with_command``
 
 Mutants
 -------
@@ -395,5 +501,4 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
-  make-before-break visibility and of bucket-only ECMP member add and swap.
+* The formal proofs of make-before-break visibility and of bucket-only ECMP member add and swap.
