@@ -271,8 +271,9 @@ with override defines, passed by ``dv/tests/top/build_variants.py``.
 
 ``small_vrf1024`` sets ``APL_VRF_COUNT=1024`` and ``APL_NODE_DEPTH_14=131072``, and
 ``small_groups8`` sets ``APL_ACL_GROUPS=8`` and ``APL_ECMP_MAX_BUCKETS=256``. A 1,024-VRF build
-sweeps 524,288 root words after reset, which takes the testbench about 8 minutes, so
-``make test`` starts that run first. The ``max`` build combines both variants and runs only with
+sweeps 524,288 root words after reset, and the testbench samples every cycle of it (521 seconds
+of simulation for the whole ``max`` run on a lightly loaded machine), so ``make test`` starts that
+run first. The ``max`` build combines both variants and runs only with
 ``pytest -m long dv/tests/top/test_top_builds.py``.
 
 Coverage
@@ -316,7 +317,7 @@ instance and build, and ``make coverage`` prints each one as hit or missed.
    * - Commits of two engines meet at the commit sequencer
      - ``apl_control_chk``
      - ``cover_commits_meet``
-   * - A FIFO or queue is full with input waiting
+   * - A FIFO or queue is full with input waiting (reported for each instance)
      - ``apl_fifo_chk``
      - ``cover_full``
    * - A cuckoo chain is found at its bound, or fails

@@ -19,7 +19,6 @@ COVER_POINTS = [
     ("Maintenance access meets a lookup on a bank port", [("apl_table_bank_chk", "cover_maint_meets_lookup", None)]),
     ("Maintenance access meets a commit on a bank port", [("apl_table_bank_chk", "cover_maint_meets_commit", None)]),
     ("Commits of two engines meet at the sequencer", [("apl_control_chk", "cover_commits_meet", None)]),
-    ("A FIFO or queue full with input waiting", [("apl_fifo_chk", "cover_full", None)]),
     ("Cuckoo chain found at its bound of moves", [("apl_cuckoo_plan_chk", "cover_chain_at_bound", None)]),
     ("Cuckoo chain failed", [("apl_cuckoo_plan_chk", "cover_chain_failed", None)]),
     ("Host stash full", [("apl_host_stash_chk", "cover_stash_full", None)]),
@@ -42,6 +41,9 @@ COVER_POINTS = [
         ("acl_bucket", "ACL bucket tables"),
     )
 ]
+
+# Cover statements reported for each instance, with the instance path after the name
+PER_INSTANCE = [("A FIFO or queue full with input waiting", "apl_fifo_chk", "cover_full")]
 
 INFO_LINE = re.compile(r"^(TN:.*|SF:.+|DA:\d+,\d+|BRDA:\d+,\d+,[^,]+,(\d+|-)|BRF:\d+|BRH:\d+|LF:\d+|LH:\d+|end_of_record)$")
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
@@ -162,6 +164,14 @@ def cover_results(counts):
                 fail(f"cover point '{name}' has no {checker}.{label} in the coverage files")
             hits.append(sum(found))
         results.append({"name": name, "hits": min(hits)})
+    for name, checker, label in PER_INSTANCE:
+        found = defaultdict(int)
+        for (point_checker, point_label, hierarchy), count in counts.items():
+            if point_checker.split("__")[0] == checker and point_label == label:
+                found[hierarchy.rsplit(".", 2)[0]] += count
+        if not found:
+            fail(f"cover point '{name}' has no {checker}.{label} in the coverage files")
+        results += [{"name": f"{name} ({where})", "hits": hits} for where, hits in sorted(found.items())]
     return results
 
 
