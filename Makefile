@@ -138,6 +138,72 @@ $(UNITS:%=synth-unit-%): synth-unit-%:
 	  { cat $(APL_SYNTH_DIR)/$*.summary; tail -40 $(APL_SYNTH_DIR)/$*.sta; exit 1; }
 	@cat $(APL_SYNTH_DIR)/$*.summary
 
+# Layout units at 1/16 scale, two flow runs at a time
+PNR_DIR = build/pnr
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_TIMEOUT ?= 180m
+
+.PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-unit-%)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	$(MAKE) $(APL_SYNTH_DIR)/scale16.il
+	$(MAKE) -j $(PNR_JOBS) --output-sync=target -k $(PNR_UNITS:%=pnr-unit-%); status=$$?; \
+	  $(MAKE) pnr-report || status=1; exit $$status
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS)
+
+# Cut the unit out of its elaborated build, then run the stock flow on it
+# MAKEFLAGS is cleared so that the flow's own make does not join this jobserver.
+$(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
+	@set -- $$(awk -v unit=$* '!/^#/ && $$1 == unit { print $$2, $$3, $$3 "$$apl_top." $$4 }' syn/units.txt); \
+	  test -f $(APL_SYNTH_DIR)/$$1.il || { echo "pnr: $(APL_SYNTH_DIR)/$$1.il is missing" >&2; exit 1; }; \
+	  rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*; \
+	  echo "pnr: extracting $* from the $$1 build"; \
+	  yosys -q -l $(PNR_DIR)/$*/extract.log -p "read_rtlil $(APL_SYNTH_DIR)/$$1.il; hierarchy -top $$3; \
+	    flatten; rename $$3 $$2; opt_clean; write_verilog -noattr $(PNR_DIR)/$*/$$2.v" > /dev/null
+	@echo "pnr: openroad flow $* on $(PNR_CORES) cores"
+	@MAKEFLAGS= timeout $(PNR_TIMEOUT) nice $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk APL_UNIT=$* WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+	  NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -30 $(PNR_DIR)/$*/flow.log; echo "pnr: $* stopped (flow.log)"; exit 1; }
+	@echo "pnr: $* finished"
+
+# Netlist checks on the synthesized whole chip
+# The Verilator run reads a copy flattened with the cell functions of the Liberty files, and the
+# Icarus run reads the netlist as written with the platform's cell models.
+NETLIST_BUILD ?= small
+NETLIST ?= $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v
+NETLIST_DIR = build/netlist
+
+.PHONY: netlist netlist-sim netlist-reset
+
+netlist: netlist-sim netlist-reset
+
+netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).flat.v
+	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
+	APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
+	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
+
+netlist-reset:
+	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth first" >&2; exit 1; }
+	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
+	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
+
+$(NETLIST_DIR)/%.flat.v: $(APL_SYNTH_DIR)/%.v
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist: flattening $< with the cell functions"
+	yosys -q -l $(NETLIST_DIR)/$*.flat.log -p "$(foreach lib,$(APL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  $(foreach lib,$(APL_MACRO_LIBS),read_liberty -lib $(lib);) read_verilog $<; hierarchy -top apl_top; \
+	  flatten; opt_clean; write_verilog -noattr $@"
+
+$(APL_SYNTH_DIR)/$(NETLIST_BUILD).v:
+	@echo "netlist: $@ is missing, run make synth first" >&2
+	@exit 1
+
 ifneq ($(wildcard dv/murphi/Makefile.inc),)
 include dv/murphi/Makefile.inc
 else

@@ -92,10 +92,17 @@ def run(
     defines = defines or {}
 
     # Collect file lists and checkers
-    file_lists = [ROOT / "rtl" / f"apl_{build}.f", ROOT / "rtl" / "apl_macros.f"]
-    checkers = ROOT / "dv" / "sva" / "apl_sva.f"
-    if checkers.exists():
-        file_lists.append(checkers)
+    # A synthesized netlist named by APL_NETLIST takes the place of the RTL. The bound checkers
+    # stay out, because they name RTL signals that synthesis renames.
+    netlist = os.environ.get("APL_NETLIST")
+    file_lists = [ROOT / "rtl" / "apl_macros.f"]
+    if netlist:
+        sources = (*sources, Path(netlist).resolve())
+    else:
+        file_lists.insert(0, ROOT / "rtl" / f"apl_{build}.f")
+        checkers = ROOT / "dv" / "sva" / "apl_sva.f"
+        if checkers.exists():
+            file_lists.append(checkers)
     build_args = []
     for file_list in file_lists:
         build_args += ["-F", str(file_list)]
@@ -116,7 +123,8 @@ def run(
 
     # Build the model, or reuse the one another test built
     build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args + OPTIMIZE + PUBLIC)
-    print(f"apl_sim: building {name} ({build} build) in {build_dir}", flush=True)
+    design = f"netlist {netlist}" if netlist else f"{build} build"
+    print(f"apl_sim: building {name} ({design}) in {build_dir}", flush=True)
     runner = ModelRunner()
     build_model(
         runner,

@@ -6,12 +6,14 @@ import pytest
 SELECTED_ONLY = {
     "capacity": "capacity run on the 1/16-scale build, select it with -m capacity",
     "long": "max build: init sweep of 524,288 cycles, select it with -m long",
+    "netlist": "synthesized netlist in place of the RTL, select it with -m netlist (make netlist)",
 }
 
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "capacity: long capacity run, selected only with -m capacity")
     config.addinivalue_line("markers", "long: top-level run of many minutes, selected only with -m long")
+    config.addinivalue_line("markers", "netlist: top-level run on a synthesized netlist, selected only with -m netlist")
     config.addinivalue_line("markers", "scale16: 1/16-scale top-level run, which make test-scale16 runs alone")
 
 

@@ -1,0 +1,49 @@
+# Layout unit flow setup
+
+APL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+APL_UNITS_FILE := $(APL_ROOT)/syn/units.txt
+
+# Look up the unit row
+# A row gives the name, build, module and instance path, then either a bare list of registered
+# input prefixes or key=value fields (registered=, parts=).
+APL_ROW := $(shell awk -v unit=$(APL_UNIT) '!/^\#/ && $$1 == unit' $(APL_UNITS_FILE))
+ifeq ($(strip $(APL_ROW)),)
+  $(error layout unit '$(APL_UNIT)' is not in syn/units.txt)
+endif
+APL_FIELDS := $(wordlist 5,$(words $(APL_ROW)),$(APL_ROW))
+export APL_REGISTERED_INPUTS := $(strip $(filter-out %=%,$(APL_FIELDS)) \
+  $(patsubst registered=%,%,$(filter registered=%,$(APL_FIELDS))))
+ifneq ($(filter parts=%,$(APL_FIELDS)),)
+  $(error layout unit '$(APL_UNIT)' has parts, which are laid out as units of their own)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(word 3,$(APL_ROW))
+export DESIGN_NICKNAME = $(APL_UNIT)
+export VERILOG_FILES = $(APL_ROOT)/build/pnr/$(APL_UNIT)/$(DESIGN_NAME).v
+export SDC_FILE = $(APL_ROOT)/syn/pnr/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Fakeram macros of the RAM wrappers
+APL_MACROS := $(patsubst macros/%.sv,%,$(filter macros/%,$(file < $(APL_ROOT)/rtl/apl_macros.f)))
+export ADDITIONAL_LEFS = $(APL_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
+export ADDITIONAL_LIBS = $(APL_MACROS:%=$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# Report setup and hold slack at each corner
+export POST_FINAL_REPORT_TCL = $(APL_ROOT)/syn/pnr/corner_slack.tcl

@@ -1,0 +1,47 @@
+# Layout unit constraints
+
+set clk_period 2780
+set clock_port [get_ports clk]
+create_clock -name clk -period $clk_period $clock_port
+
+# Split inputs by driver
+# An input whose prefix is listed in syn/units.txt is driven straight from a flop in the
+# neighbouring unit and gets the smaller budget.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+set registered_inputs {}
+set late_inputs {}
+foreach port $data_inputs {
+  set name [get_full_name $port]
+  set registered 0
+  foreach prefix [split $::env(APL_REGISTERED_INPUTS) ", "] {
+    if {$prefix ne "" && [string first $prefix $name] == 0} {
+      set registered 1
+    }
+  }
+  if {$registered} {
+    lappend registered_inputs $port
+  } else {
+    lappend late_inputs $port
+  }
+}
+
+# Give each port its share of the period outside the unit
+# Port delays are taken from the clock pin of one flop of the unit, because the neighbouring
+# unit's flops sit on the same balanced clock tree. From an ideal clock, hold on every input
+# would fail by the whole insertion delay (about 120 ps at the fast corner).
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set late_budget [expr {0.3 * $clk_period}]
+set flop_budget [expr {0.1 * $clk_period}]
+if {[llength $late_inputs]} {
+  set_input_delay -clock clk -reference_pin $reference -max $late_budget $late_inputs
+}
+if {[llength $registered_inputs]} {
+  set_input_delay -clock clk -reference_pin $reference -max $flop_budget $registered_inputs
+}
+set_input_delay -clock clk -reference_pin $reference -min 0 $data_inputs
+set_output_delay -clock clk -reference_pin $reference -max $late_budget [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min 0 [all_outputs]
+
+# Drive and load the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
