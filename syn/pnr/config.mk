@@ -45,5 +45,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
-# Report setup and hold slack at each corner
-export POST_FINAL_REPORT_TCL = $(APL_ROOT)/syn/pnr/corner_slack.tcl
+# Overfix hold, because the routed parasitics add a few picoseconds to the estimate at the
+# slow corner
+export HOLD_SLACK_MARGIN ?= 20
+
+# Report slack per corner and unrouted nets
+export POST_FINAL_REPORT_TCL = $(APL_ROOT)/syn/pnr/signoff.tcl

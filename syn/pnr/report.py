@@ -42,33 +42,37 @@ def metric(metrics, key, source):
     return float(metrics[key])
 
 
-def read_corner_slack(path):
+def read_signoff(path):
     if not path.is_file():
         raise ReportError(f"{path.name} is missing")
     slack = {}
+    unrouted = None
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(\w+) (setup|hold) (-?[\d.]+(?:e[+-]?\d+)?)", line.strip())
-        if not match:
+        corner = re.fullmatch(r"(\w+) (setup|hold) (-?[\d.]+(?:e[+-]?\d+)?)", line.strip())
+        routing = re.fullmatch(r"unrouted (\d+)", line.strip())
+        if corner:
+            slack[(corner[1], corner[2])] = float(corner[3])
+        elif routing:
+            unrouted = int(routing[1])
+        else:
             raise ReportError(f"unparsed line in {path.name}: {line!r}")
-        slack[(match[1], match[2])] = float(match[3])
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise ReportError(f"{corner} {check} slack is missing from {path.name}")
-    return slack
+    if unrouted is None:
+        raise ReportError(f"unrouted net count is missing from {path.name}")
+    return slack, unrouted
 
 
-def read_route(log_dir):
+def read_drc(log_dir):
     log = log_dir / "5_2_route.log"
     if not log.is_file():
         raise ReportError(f"{log.name} is missing")
     counts = re.findall(r"Number of violations = (\d+)", log.read_text())
     if not counts:
         raise ReportError(f"no violation count in {log.name}")
-    metrics = read_metrics(log_dir / "5_2_route.json")
-    unrouted = metric(metrics, "detailedroute__route__net__unrouted", "5_2_route.json") \
-        if "detailedroute__route__net__unrouted" in metrics else None
-    return int(counts[-1]), unrouted
+    return int(counts[-1])
 
 
 def parse_elapsed(text):
@@ -106,8 +110,8 @@ def read_unit(unit_dir, unit):
     row["area"] = metric(final, "finish__design__instance__area", "6_report.json")
     row["utilization"] = 100 * metric(final, "finish__design__instance__utilization",
                                       "6_report.json")
-    row["slack"] = read_corner_slack(report_dir / "6_corner_slack.rpt")
-    row["drc"], row["unrouted"] = read_route(log_dir)
+    row["slack"], row["unrouted"] = read_signoff(report_dir / "6_signoff.rpt")
+    row["drc"] = read_drc(log_dir)
     return row
 
 
@@ -116,7 +120,7 @@ def verdict(row):
     if row["drc"]:
         faults.append(f"{row['drc']} DRC")
     if row["unrouted"]:
-        faults.append(f"{int(row['unrouted'])} unrouted nets")
+        faults.append(f"{row['unrouted']} unrouted nets")
     for (corner, check), slack in sorted(row["slack"].items()):
         if slack < 0:
             faults.append(f"{corner} {check} {slack:.1f} ps")

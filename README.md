@@ -102,8 +102,50 @@ These run outside `make ci`:
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about 1.5 hours with three units at a time |
 | `make synth` | the same flow on the whole 1/16-scale and default builds | it has not finished; see the known issues |
+| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | about 8 to 40 minutes per unit on two cores, two units at a time |
+| `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level test on the max build | its init sweep alone is 524,288 cycles |
+
+## Layout
+
+`make pnr` lays out each unit of the lookup pipeline that stays under 40,000 cells at 1/16 scale.
+A layout unit is cut out of the elaborated 1/16-scale build (`build/synth/scale16.il`), so it
+keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow in
+`$FLOW_HOME` then takes it from synthesis to routing with one configuration
+(`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`): the slang front end with `-noabc`,
+ASAP7 RVT cells, the fakeram macros of `rtl/apl_macros.f` from their LEF and Liberty files, and the
+slow (WC) and fast (BC) corners. Units with the same logic and macros are laid out once, as
+`syn/pnr/units.txt` lists:
+
+| Layout unit | Stands for |
+|---|---|
+| `walk_stage_8` | walk stages 1 to 4, 7 to 10 and 12 to 14 (1,024-node banks) |
+| `walk_stage_6` | walk stages 6 and 11 (2,048-node banks) |
+| `walk_stage_5` | walk stage 5 (8,192-node bank) |
+| `root_stage`, `result_stage`, `epoch_unit`, `acl_priority`, `acl_rule_bank`, `acl_overflow`, `node_bank_5` | themselves |
+
+A walk stage differs from another of the same bank depth only in the key nibble it reads and in
+its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. The other units of `syn/units.txt` are over 40,000 cells and are
+not laid out.
+
+The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the unit:
+
+| Port | Maximum delay | Minimum delay |
+|---|---|---|
+| Input driven through logic in the neighbouring unit | 834 ps (30%) | 0 |
+| Input driven straight from a flop (per unit in `syn/units.txt`) | 278 ps (10%) | 0 |
+| Output | 834 ps (30%) | 0 |
+
+The port delays are measured from the clock pin of one flop of the unit, because the flops of the
+neighbouring units sit on the same balanced clock tree. From an ideal clock, every input would
+miss hold by the whole insertion delay, which is about 120 ps at the fast corner.
+
+A unit passes when every net is routed, the detailed router reports no DRC violation, and setup
+and hold slack are 0 or more at both corners. Two units run at a time on two cores each
+(`PNR_JOBS`, `PNR_CORES`), and `PNR_UNITS` selects units. `make pnr-report` prints the table
+below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
+did not finish or left out a report.
 
 ## Measured results
 
@@ -148,7 +190,7 @@ a review, with its reason.
   update unit can be split out of the route engine, so those two can be laid out in parts.
   Shrinking the ECMP member table needs its member list in RAM, which the unit test's cycle
   bounds for member commands (one step per bucket) rule out today, so that design change is not
-  built. `make pnr` does not exist yet.
+  built. `make pnr` lays out only the units under the limit.
 - `make synth` on the whole chip has not finished: the 1/16-scale run did not end in 110 minutes
   and the default build has not been tried, so there is no whole-chip cell count or slack. Unit
   timing checks a path that has logic on both sides of a unit port only against the port budget
