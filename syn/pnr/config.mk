@@ -47,7 +47,7 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Overfix hold, because the routed parasitics add a few picoseconds to the estimate at the
 # slow corner
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
 
 # Report slack per corner and unrouted nets
 export POST_FINAL_REPORT_TCL = $(APL_ROOT)/syn/pnr/signoff.tcl

@@ -28,17 +28,19 @@ foreach port $data_inputs {
 # Give each port its share of the period outside the unit
 # Port delays are taken from the clock pin of one flop of the unit, because the neighbouring
 # unit's flops sit on the same balanced clock tree. From an ideal clock, hold on every input
-# would fail by the whole insertion delay (about 120 ps at the fast corner).
+# would fail by the whole insertion delay (about 120 ps at the fast corner). An input keeps a
+# 20 ps hold budget, below the clock-to-output delay of the smallest flop at the fast corner.
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set late_budget [expr {0.3 * $clk_period}]
 set flop_budget [expr {0.1 * $clk_period}]
+set hold_budget 20
 if {[llength $late_inputs]} {
   set_input_delay -clock clk -reference_pin $reference -max $late_budget $late_inputs
 }
 if {[llength $registered_inputs]} {
   set_input_delay -clock clk -reference_pin $reference -max $flop_budget $registered_inputs
 }
-set_input_delay -clock clk -reference_pin $reference -min 0 $data_inputs
+set_input_delay -clock clk -reference_pin $reference -min $hold_budget $data_inputs
 set_output_delay -clock clk -reference_pin $reference -max $late_budget [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min 0 [all_outputs]
 

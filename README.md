@@ -133,13 +133,16 @@ The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the
 
 | Port | Maximum delay | Minimum delay |
 |---|---|---|
-| Input driven through logic in the neighbouring unit | 834 ps (30%) | 0 |
-| Input driven straight from a flop (per unit in `syn/units.txt`) | 278 ps (10%) | 0 |
+| Input driven through logic in the neighbouring unit | 834 ps (30%) | 20 ps |
+| Input driven straight from a flop (per unit in `syn/units.txt`) | 278 ps (10%) | 20 ps |
 | Output | 834 ps (30%) | 0 |
 
 The port delays are measured from the clock pin of one flop of the unit, because the flops of the
 neighbouring units sit on the same balanced clock tree. From an ideal clock, every input would
-miss hold by the whole insertion delay, which is about 120 ps at the fast corner.
+miss hold by the whole insertion delay, which is about 120 ps at the fast corner. The 20 ps
+minimum on inputs is below the clock-to-output delay of the smallest ASAP7 flop at the fast corner
+(about 32 ps). Hold is repaired to a 10 ps margin, because the routed parasitics of the first walk
+stage left it 2.5 ps short at the slow corner without one.
 
 A unit passes when every net is routed, the detailed router reports no DRC violation, and setup
 and hold slack are 0 or more at both corners. Two units run at a time on two cores each
