@@ -150,6 +150,15 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
 did not finish or left out a report.
 
+`make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
+writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
+`rtl/apl_macros.f`, and the bound checkers are left out because they name RTL signals.
+
+| Check | Simulator | Passes when |
+|---|---|---|
+| `make netlist-sim` | Verilator, on a copy flattened with the cell functions of the ASAP7 Liberty files | `RouteChurnTest` of `dv/tests/top/test_top_routes.py` (inserts, replaces and deletes of both families under lookups) passes as on the RTL |
+| `make netlist-reset` | Icarus, with the platform's `*RVT*.v` and `empty.v` cell models, all state unknown at start | every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known from the last reset cycle to 200 cycles after reset, with all inputs held low |
+
 ## Measured results
 
 Each figure is printed by the named test, which `make test` runs on the small build unless stated.
