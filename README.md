@@ -150,6 +150,19 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
 did not finish or left out a report.
 
+The layout units routed so far, as `make pnr-report` prints them (slack in ps, runtime and peak
+memory summed and taken over the flow's steps, on two cores of a shared 8-core machine at a load
+of about 27):
+
+| Layout unit | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Runtime | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `walk_stage_8` | 1,326 | 188 | 46.6% | 555.5 | 11.1 | 1,025.4 | 16.3 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_6` | 1,388 | 196 | 46.1% | 480.3 | 12.0 | 1,034.3 | 17.2 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_5` | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
+
+Every net of these units is routed. The other layout units have not been run to the end (see the
+known issues).
+
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
 writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
 `rtl/apl_macros.f`, and the bound checkers are left out because they name RTL signals.
