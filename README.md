@@ -102,7 +102,7 @@ These run outside `make ci`:
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about 1.5 hours with three units at a time |
 | `make synth` | the same flow on the whole 1/16-scale and default builds | it has not finished; see the known issues |
-| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | about 8 to 40 minutes per unit on two cores, two units at a time |
+| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
 | `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level test on the max build | its init sweep alone is 524,288 cycles |
@@ -215,7 +215,16 @@ a review, with its reason.
   update unit can be split out of the route engine, so those two can be laid out in parts.
   Shrinking the ECMP member table needs its member list in RAM, which the unit test's cycle
   bounds for member commands (one step per bucket) rule out today, so that design change is not
-  built. `make pnr` lays out only the units under the limit.
+  built. `make pnr` lays out only the units under the limit, and it refuses a unit whose row in
+  `syn/units.txt` lists `parts=`, because those parts would need layout abstracts.
+- Only the three walk stages (standing for all 14) have been laid out, and they pass. The epoch
+  unit reached detailed routing after about 90 minutes on two cores of a loaded machine (pin
+  access alone took 22 minutes in global routing) and was stopped unfinished. The root stage,
+  result stage, ACL priority, ACL rule bank, ACL overflow and node bank 5 have not been run.
+- `make netlist` has no result yet. `syn/synth.tcl` on the small build maps each instance with
+  its own ABC run and had mapped 65 of about 1,600 modules after 45 minutes, and a flat synthesis
+  of the small build (168,230 flops) was still in ABC after 45 minutes. Neither netlist
+  simulation has been run.
 - `make synth` on the whole chip has not finished: the 1/16-scale run did not end in 110 minutes
   and the default build has not been tried, so there is no whole-chip cell count or slack. Unit
   timing checks a path that has logic on both sides of a unit port only against the port budget
