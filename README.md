@@ -219,7 +219,8 @@ a review, with its reason.
   `syn/units.txt` lists `parts=`, because those parts would need layout abstracts.
 - Only the three walk stages (standing for all 14) have been laid out, and they pass. The epoch
   unit reached detailed routing after about 90 minutes on two cores of a loaded machine (pin
-  access alone took 22 minutes in global routing) and was stopped unfinished. The root stage,
+  access alone took 22 minutes in global routing) and was stopped unfinished, with 2,438
+  violations left after the detailed router's first pass. The root stage,
   result stage, ACL priority, ACL rule bank, ACL overflow and node bank 5 have not been run.
 - `make netlist` has no result yet. `syn/synth.tcl` on the small build maps each instance with
   its own ABC run and had mapped 65 of about 1,600 modules after 45 minutes, and a flat synthesis
