@@ -1,4 +1,4 @@
-// Bucket-only ECMP remove harness
+// Bucket-only ECMP update harness
 
 module apl_ecmp_formal
   import apl_pkg::*;
@@ -22,6 +22,9 @@ module apl_ecmp_formal
     input logic                        give_valid,
     input logic [BucketIndexWidth-1:0] give_bucket,
 
+    // Command under check, taken at the clear
+    input logic [1:0] command_select,
+
     // Bucket under watch, held for the whole run
     input logic [BucketIndexWidth-1:0] watch_bucket
 );
@@ -30,15 +33,25 @@ module apl_ecmp_formal
     PhaseIdle,
     PhaseCleared,
     PhaseCount,
-    PhaseRemove,
+    PhaseUpdate,
     PhaseDone
   } phase_e;
+
+  typedef enum logic [1:0] {
+    CommandRemove,
+    CommandAdd,
+    CommandSwap
+  } command_e;
 
   logic                                    rst_n = 1'b0;
   logic                                    past_valid = 1'b0;
   phase_e                                  phase;
-  logic             [    NextHopWidth-1:0] removed_member;
+  command_e                                command;
+  command_e                                held_command;
+  logic             [    NextHopWidth-1:0] held_member;
+  logic             [    NextHopWidth-1:0] held_replacement;
   logic             [BucketIndexWidth-1:0] watch_held;
+  logic             [    MapWordWidth-1:0] watch_word;
   logic             [        MapWords-1:0] loaded;
   logic             [    NextHopWidth-1:0] original;
   logic             [    NextHopWidth-1:0] watched;
@@ -52,6 +65,9 @@ module apl_ecmp_formal
   logic             [BucketIndexWidth-1:0] element_bucket;
   logic                                    element_last;
   apl_bucket_word_t                        word_data;
+  apl_pass_e                               update_pass;
+  logic                                    changed;
+  logic                                    allowed;
 
   // Hold reset for the first cycle only
   always_ff @(posedge clk) begin
@@ -59,7 +75,7 @@ module apl_ecmp_formal
     past_valid <= rst_n;
   end
 
-  // Follow the manager through one remove
+  // Follow the manager through one member command
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase  <= PhaseIdle;
@@ -73,7 +89,7 @@ module apl_ecmp_formal
           end
         end
         PhaseCleared: if (pass_start) phase <= PhaseCount;
-        PhaseCount: if (pass_start) phase <= PhaseRemove;
+        PhaseCount: if (pass_start) phase <= PhaseUpdate;
         default: if (!pass_busy) phase <= PhaseDone;
       endcase
       if (load_valid) loaded[load_index] <= 1'b1;
@@ -82,28 +98,46 @@ module apl_ecmp_formal
 
   always_ff @(posedge clk) begin
     watch_held <= watch_bucket;
-    if (phase == PhaseCleared && pass_start) removed_member <= member;
-    if (phase == PhaseCount && pass_start) original <= watched;
+    if (clear && (phase == PhaseIdle || phase == PhaseDone)) held_command <= command;
+    if (phase == PhaseCleared && pass_start) begin
+      held_member <= member;
+      held_replacement <= replacement;
+    end
+    if (load_valid && load_index == watch_word)
+      original <= load_word[watch_bucket[BucketLaneWidth-1:0]];
   end
 
+  assign command = command_e'(command_select);
+  assign watch_word = watch_bucket[BucketIndexWidth-1:BucketLaneWidth];
   assign all_loaded = &loaded[NarrowWords-1:0];
 
+  always_comb begin
+    case (held_command)
+      CommandAdd: update_pass = PassAdd;
+      CommandSwap: update_pass = PassSwap;
+      default: update_pass = PassRemove;
+    endcase
+  end
+
   // Keep the inputs to the order the manager drives them in
-  // Each bucket word is read from the pool once per command, so a second load is ruled out.
-  // Gives belong to an add, so none comes while the harness follows a remove.
+  // Each bucket word is read from the pool once per command, so a second load is ruled out. The
+  // member list picks only for a remove and gives only for an add, once the count is done.
   always_comb begin
     if (rst_n) begin
       assume (!past_valid || watch_bucket == watch_held);
       assume (int'(watch_bucket) < NarrowBuckets);
+      assume (command == CommandRemove || command == CommandAdd || command == CommandSwap);
       assume (!clear || phase == PhaseIdle || phase == PhaseDone);
       assume (!pass_start || phase == PhaseCleared || phase == PhaseCount);
       assume (!pass_start || phase != PhaseCleared || pass == PassCount);
-      assume (!pass_start || phase != PhaseCount || pass == PassRemove && !pass_busy && all_loaded);
+      assume (!pass_start || phase != PhaseCount || pass == update_pass && !pass_busy && all_loaded);
       assume (!load_valid || phase == PhaseCount && int'(load_index) < NarrowWords
               && !loaded[load_index]);
-      assume (!pick_valid || phase == PhaseRemove);
-      assume (!give_valid);
-      assume (phase != PhaseCount && phase != PhaseRemove || member == removed_member);
+      assume (!pick_valid || phase == PhaseUpdate && held_command == CommandRemove);
+      assume (!give_valid || held_command == CommandAdd && int'(give_bucket) < NarrowBuckets
+              && (phase == PhaseUpdate || phase == PhaseCount && all_loaded && !pass_busy));
+      assume (phase != PhaseCount && phase != PhaseUpdate || member == held_member
+              && replacement == held_replacement);
     end
   end
 
@@ -133,16 +167,28 @@ module apl_ecmp_formal
       .pick_key           (pick_key),
       .give_valid         (give_valid),
       .give_bucket        (give_bucket),
-      .word_index         (watch_bucket[BucketIndexWidth-1:BucketLaneWidth]),
+      .word_index         (watch_word),
       .word_data          (word_data)
   );
 
   assign watched = word_data[watch_bucket[BucketLaneWidth-1:0]];
 
-  // Check that the remove rewrites only buckets of the removed member
+  // Check that the command rewrites only the buckets it hands on
+  // A remove changes only buckets of the member, a swap hands exactly those to the replacement,
+  // and an add gives buckets only to the new member.
+  always_comb begin
+    case (held_command)
+      CommandAdd: allowed = watched == held_member;
+      CommandSwap: allowed = original == held_member && watched == held_replacement;
+      default: allowed = original == held_member;
+    endcase
+  end
+
+  assign changed = watched != original;
+
   always_ff @(posedge clk) begin
-    if (past_valid && (phase == PhaseRemove || phase == PhaseDone)) begin
-      assert (watched == original || original == removed_member);
+    if (past_valid && phase >= PhaseCount && phase <= PhaseDone && loaded[watch_word]) begin
+      assert (!changed || allowed);
     end
   end
 
@@ -152,14 +198,18 @@ module apl_ecmp_formal
     if (past_valid) begin
       assert (phase <= PhaseDone);
       assert (u_map.loaded == loaded);
+      assert (phase != PhaseIdle && phase != PhaseCleared || loaded == '0);
       assert (phase != PhaseCount || u_map.mode == PassCount);
-      assert (phase != PhaseRemove && phase != PhaseDone || u_map.mode == PassRemove);
-      assert (phase != PhaseDone || u_map.removed == '0);
-      assert (phase == PhaseCount || !u_map.running);
-      assert (phase == PhaseCount || phase == PhaseRemove || u_map.removed == '0);
+      assert (phase != PhaseUpdate && phase != PhaseDone || u_map.mode == update_pass);
+      assert (phase != PhaseDone || u_map.removed == '0 || held_command != CommandRemove);
+      assert (phase == PhaseCount || phase == PhaseUpdate && held_command == CommandSwap
+              || !u_map.running);
+      assert (phase == PhaseCount || phase == PhaseUpdate || phase == PhaseDone
+              || u_map.removed == '0);
       assert (!u_map.removed[watch_bucket] || phase != PhaseCount
-              || watched == removed_member && loaded[watch_bucket[BucketIndexWidth-1:BucketLaneWidth]]);
-      assert (!u_map.removed[watch_bucket] || phase != PhaseRemove || original == removed_member);
+              || watched == held_member && loaded[watch_word]);
+      assert (!u_map.removed[watch_bucket] || phase != PhaseUpdate && phase != PhaseDone
+              || held_command != CommandRemove || original == held_member);
     end
   end
 
