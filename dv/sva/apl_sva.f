@@ -25,6 +25,7 @@ apl_host_table_chk.sv
 apl_host_stash_chk.sv
 apl_host_update_chk.sv
 apl_mover_chk.sv
+apl_mover_visible_chk.sv
 apl_bank_binds.sv
 apl_front_binds.sv
 apl_prim_binds.sv
@@ -38,3 +39,4 @@ apl_acl_binds.sv
 apl_cuckoo_binds.sv
 apl_acl_engine_binds.sv
 apl_host_binds.sv
+apl_mover_visible_binds.sv
