@@ -257,7 +257,8 @@ Formal proofs
 slang front end, and each property is an immediate assertion in a clocked block, because the proof
 flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
 missing tool, an elaboration error, a counterexample or an undecided proof fails it. It takes
-about 15 seconds. Run directories are written to ``build/formal``.
+about 2 minutes 20 seconds on a shared 8-core machine, of which the reclamation proof takes 102
+seconds and the visibility check 20. Run directories are written to ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -270,18 +271,14 @@ about 15 seconds. Run directories are written to ``build/formal``.
      - ``apl_epoch_formal``
      - abc pdr
      - Proven (unbounded)
-   * - Bucket-only ECMP member remove
+   * - Bucket-only ECMP member remove, add and swap
      - ``apl_ecmp_formal``
      - smtbmc yices, k-induction
      - Proven (unbounded, induction at depth 3)
-   * - Bucket-only ECMP member add and swap
-     - None
-     -
-     - Not done
    * - Make-before-break visibility
-     - None
-     -
-     - Not done
+     - ``apl_mover_formal``
+     - abc bmc3
+     - Bounded, depth 20 (a whole chain of two moves)
 
 Reclamation safety
 ~~~~~~~~~~~~~~~~~~
@@ -313,35 +310,91 @@ lookups are in flight and a release after the epoch counter has wrapped. When th
 in the unit is weakened from ``>=`` to ``>`` in a copy, abc pdr finds a counterexample in frame 4.
 The same release rule is checked as concurrent SVA in simulation by ``apl_epoch_unit_chk``.
 
-Bucket-only ECMP remove
-~~~~~~~~~~~~~~~~~~~~~~~
+Bucket-only ECMP updates
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness holds the bucket map (``apl_ecmp_map``) of the small build, a 64-bucket group, and
-follows the manager through one member remove: a clear, the count pass with the removed member
-while the 8 bucket words are loaded, and the remove pass. Every bucket word, the member, each
-pick and its key and the watched bucket are free inputs. The member list is left out, so a pick
-may hand any key at any time of the remove pass, which covers every answer the list can give.
-The environment keeps these rules:
+follows the manager through one member command, a remove, an add or a swap, chosen at the clear.
+Each command runs a clear, the count pass with its member while the 8 bucket words are loaded,
+and then its own pass. Every bucket word, the member, the replacement, each pick with its key,
+each give with its bucket and the watched bucket are free inputs. The member list is left out, so
+a pick or a give may come at any time the list can send one, which covers every answer it can
+give. The environment keeps these rules:
 
-* The passes come in the manager's order, and the remove pass starts only once the count pass is
+* The passes come in the manager's order, and the last pass starts only once the count pass is
   done and every word is loaded.
 * Each bucket word is loaded once, during the count pass.
-* The member is held from the count pass to the end of the remove.
+* The member and the replacement are held from the count pass to the end of the command.
+* Picks come only during a remove pass. Gives come only for an add, once the count is done.
 * The watched bucket is below 64 and never changes.
-* No give of an add arrives, because gives belong to adds only.
 
-The proven assertion is that, from the start of the remove pass until the next clear, the watched
-bucket holds its value from the start of the remove pass unless that value was the removed
-member. The harness reads the map's marks, load flags and mode through hierarchical references and
-asserts how they stand in each phase, which makes the property inductive at depth 3. A cover task
-reaches a marked bucket of the removed member. No cover reaches a finished remove, because the
-64-cycle count pass makes that trace about 75 cycles long, and a cover run at depth 80 had not
-decided step 74 after ten minutes. When the pick write in the map is moved to the next word in a
-copy, the induction no longer closes.
+The proven assertion is that, from the load of its word until the next clear, the watched bucket
+keeps its loaded value unless the command may change it. A remove may change it only if it held
+the member. A swap may change it only from the member to the replacement, and an add only to the
+new member. The harness reads the map's marks, load flags and mode through hierarchical
+references and asserts how they stand in each phase, which makes the property inductive at
+depth 3. A cover task reaches a marked bucket of the removed member. No cover reaches a finished
+command, because the 64-cycle count pass makes that trace about 75 cycles long, and a cover run
+at depth 80 had not decided step 74 after ten minutes.
 
-The proof shows that a remove changes only the removed member's buckets. It does not show that
-each of them is handed on by the reassignment rule, which the ECMP tests check against the
-reference model.
+Each command was checked once against a fault planted in a copy of the map. For each of them the
+induction no longer closes, so ``make formal`` fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Fault in the copy
+   * - Remove
+     - The pick write is moved to the next word.
+   * - Swap
+     - The swap pass writes the replacement into buckets that do not hold the member.
+   * - Add
+     - A give writes the replacement input instead of the new member.
+
+The proof shows that each command changes only the buckets it hands on. It does not show that
+the member list picks the buckets that the reassignment rule names, which the ECMP tests check
+against the reference model.
+
+Make-before-break visibility
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host table and the ACL bucket tables run their cuckoo chains through one mover
+(``apl_mover``). The harness holds it with its type parameter set to a 3-bit entry, two slots per
+bucket, two buckets per table and chains of up to two moves. The copying does not depend on the
+entry's contents, so the narrow entry loses nothing. The harness drives the mover from an
+abstract bank and watches one entry of the chain, chosen at the start, in its two homes: its slot
+at the start and the next position of the chain. The bank keeps the two watched slots and answers
+every other slot of a word with free data. These are free inputs:
+
+* The start, the plan, the item, the watched position and the two watched entries.
+* The grant of a free slot to a request, with at most two requests open.
+* The cycle of each request's RAM access, in order, and the cycle of its answer, in order and
+  strictly after its access. A write acknowledge therefore always follows the RAM write.
+* The ECC status of every answer. An uncorrectable answer carries free data in every slot.
+
+A stage is counted as committed at its RAM access, which is the earliest that the commit can
+overwrite the old copy. The plan keeps the planner's rules, which ``apl_cuckoo_plan_chk`` asserts
+in simulation: consecutive positions lie in different tables and no position repeats. The plan
+is held while the mover is busy. The watched entry is never zero, because the clear writes zero.
+
+The checked assertion is that, on every cycle from the start of a chain to the next start, the
+watched entry is in one of its two homes. A lookup reads both homes in the same cycle, so this is
+what keeps the entry visible to every lookup. The run covers chains that finish and chains
+stopped by an uncorrectable read, with the clear of the stale copy. It is a bounded check with
+abc bmc3 at depth 20. A cover task finishes the longest chain at step 19 and reaches a chain
+stopped after a move, with its clear acknowledged, at step 16, so the depth covers a whole chain
+at this size. The mover was built without relocation (``RELOCATE`` clear, as the host table uses
+it), so the ACL engine's wait for its rule table updates and the clear after a relocation error
+are not in the check. No unbounded proof was found: abc pdr had not closed after four minutes, and
+the SMT bounded run took over a minute a step beyond step 17. When the mover is made to copy from
+the target word instead of the source word in a copy, abc bmc3 finds a counterexample at step 12.
+
+In simulation, ``apl_mover_visible_chk`` is bound to every mover instance and checks the same
+rule as concurrent SVA during the unit and top-level tests. It shadows each chain position from
+the words that the mover reads and writes, counts a position as unknown while a write to it is
+open or a stage waits for its commit, and asserts on every busy cycle that each entry it has read
+from the chain is in its old slot or its new one.
 
 Synthesis and timing
 --------------------
@@ -400,5 +453,5 @@ Planned tests
 These tests cover rules that the specification states for units that are not built yet, or cases
 that need more than the units built so far:
 
-* Coverage (90% of lines and branches with the test plan's cover points) and the formal proofs of
-  make-before-break visibility and of bucket-only ECMP member add and swap.
+* Coverage (90% of lines and branches with the test plan's cover points) and an unbounded proof
+  of make-before-break visibility.
