@@ -151,7 +151,7 @@ mutants:
 
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass
-FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover
+FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover mover:acl_prove mover:acl_cover
 
 formal:
 	@mkdir -p build/formal

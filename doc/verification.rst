@@ -257,8 +257,8 @@ Formal proofs
 slang front end, and each property is an immediate assertion in a clocked block, because the proof
 flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
 missing tool, an elaboration error, a counterexample or an undecided proof fails it. It takes
-about 2 minutes 20 seconds on a shared 8-core machine, of which the reclamation proof takes 102
-seconds and the visibility check 20. Run directories are written to ``build/formal``.
+a few minutes on a shared 8-core machine, most of it in the reclamation proof and the two
+visibility checks. Run directories are written to ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +278,7 @@ seconds and the visibility check 20. Run directories are written to ``build/form
    * - Make-before-break visibility
      - ``apl_mover_formal``
      - abc bmc3
-     - Bounded, depth 20 (a whole chain of two moves)
+     - Bounded, depth 20 (host) and 21 (ACL), a whole chain of two moves
 
 Reclamation safety
 ~~~~~~~~~~~~~~~~~~
@@ -381,14 +381,34 @@ is held while the mover is busy. The watched entry is never zero, because the cl
 The checked assertion is that, on every cycle from the start of a chain to the next start, the
 watched entry is in one of its two homes. A lookup reads both homes in the same cycle, so this is
 what keeps the entry visible to every lookup. The run covers chains that finish and chains
-stopped by an uncorrectable read, with the clear of the stale copy. It is a bounded check with
-abc bmc3 at depth 20. A cover task finishes the longest chain at step 19 and reaches a chain
-stopped after a move, with its clear acknowledged, at step 16, so the depth covers a whole chain
-at this size. The mover was built without relocation (``RELOCATE`` clear, as the host table uses
-it), so the ACL engine's wait for its rule table updates and the clear after a relocation error
-are not in the check. No unbounded proof was found: abc pdr had not closed after four minutes, and
-the SMT bounded run took over a minute a step beyond step 17. When the mover is made to copy from
-the target word instead of the source word in a copy, abc bmc3 finds a counterexample at step 12.
+stopped by an uncorrectable read, with the clear of the stale copy. The mover is checked as the
+host table builds it and, with ``RELOCATE`` set, as the ACL engine builds it, where the
+relocations' done and error inputs are free as well, so the check also covers the clear after a
+relocation error. Both are bounded checks with abc bmc3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Longest chain finished at
+     - Stopped chain cleared at
+     - Planted fault found at
+   * - ``prove`` (host)
+     - 20
+     - step 19
+     - step 16
+     - step 12
+   * - ``acl_prove``
+     - 21
+     - step 20
+     - step 14
+     - step 13
+
+The chain steps come from the cover tasks, so each depth covers a whole chain at this size. The
+planted fault, applied once to a copy, makes the mover copy from the target word instead of the
+source word. No unbounded proof was found: abc pdr had not closed after four minutes, and the SMT
+bounded run took over a minute a step beyond step 17.
 
 In simulation, ``apl_mover_visible_chk`` is bound to every mover instance and checks the same
 rule as concurrent SVA during the unit and top-level tests. It shadows each chain position from

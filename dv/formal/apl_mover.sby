@@ -1,19 +1,22 @@
 [tasks]
-prove
-cover
+prove host prove_mode
+cover host cover_mode
+acl_prove acl prove_mode
+acl_cover acl cover_mode
 
 [options]
-prove: mode bmc
-prove: depth 20
-cover: mode cover
-cover: depth 20
+prove_mode: mode bmc
+host: depth 20
+acl: depth 21
+cover_mode: mode cover
 
 [engines]
-prove: abc bmc3
-cover: smtbmc yices
+prove_mode: abc bmc3
+cover_mode: smtbmc yices
 
 [script]
-read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
+host: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
+acl: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 -G RELOCATE=1 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
 prep -top apl_mover_formal
 
 [files]
