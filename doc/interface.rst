@@ -1102,6 +1102,12 @@ A rule insert that names a rule ID whose delete is still in deferred free waits 
 returns EXISTS for that reason. A rule delete whose slot no longer holds the rule (after an audit
 write) still completes with OK.
 
+A bucket word of an insert's chain can become uncorrectable while the insert runs, after some of
+its moves are written. The insert then completes with ECC_ERROR and does not place the rule. The
+moves already written stay, and the older copy of the rule moved last is cleared, so every moved
+rule is held in one slot and audit reads of the chain's buckets show the new placement. A lookup
+sees the same rules as before the insert.
+
 Registers
 ---------
 

@@ -175,6 +175,26 @@ def rule_insert(build, fields, tables):
     return model.STATUS_OK, replace(tables.with_rule(rule_id, rule), acl=state)
 
 
+def stopped_insert(build, fields, tables, moves_written):
+    """Tables after an insert whose chain stopped at an uncorrectable word after some moves.
+
+    The moves already written stay and the older copy of the rule moved last is cleared. The rule
+    itself is not placed. The tables are those before the insert, without the broken word."""
+    state = state_of(tables, build)
+    work = working_copy(tables, build)
+    value = fields["value"] & fields["mask"]
+    writes = work.place(Slot(fields["rule_id"], fields["priority"], value, fields["mask"]))
+    if writes is None or moves_written < 1 or moves_written >= len(writes):
+        return tables
+    work.apply(writes[:moves_written])
+    work.write(writes[moves_written][0], None)
+    locations = dict(state.locations)
+    for location, entry in writes[:moves_written]:
+        locations[entry.rule_id] = location
+    state = replace(state, slots=work.slots, overflow=tuple(work.overflow), locations=locations)
+    return replace(tables, acl=state)
+
+
 def rule_delete(build, fields, tables):
     rule_id = fields["rule_id"]
     if rule_id >= build.acl_rules:
