@@ -7,7 +7,8 @@ same state, full queues, errors and resets in mid-operation), recomputed its bud
 only faults they could show with a failing case. Findings 1 to 9 come from that review and
 findings 10 to 13 from a second reading of the fixed plan. Finding 14 was found in the built ACL
 engine, and its fix changed the plan. Findings 15 and 16 come from the review of the ECMP member
-list in RAM, which replaced the member CAM. Every fix is part of
+list in RAM, which replaced the member CAM. Finding 17 was found in the reference model against
+the built ACL engine. Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
 finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
@@ -192,3 +193,14 @@ advances far rarer than the pipeline drain.
        the unit test checks the measured cycles against it.
      - ``unit/ecmp/test_ecmp_groups.py`` (``test_group_cycles`` with adds at one and two members
        and a remove of 255 buckets in a 256-bucket group)
+   * - 17
+     - An ACL insert whose chain met an uncorrectable bucket after its first move completed with
+       ECC_ERROR. The design kept the move and cleared the older copy, while the reference model
+       kept the placement from before the insert, and the specification stated neither, so an
+       audit read of the chain's buckets had no defined answer.
+     - low
+     - :doc:`interface` states that the moves already written stay and the older copy of the rule
+       moved last is cleared. The model gives that placement for an insert stopped after a given
+       number of moves.
+     - ``top/test_top_acl.py`` (``test_top_acl_stopped_placement_small``, every lane of the two
+       buckets the chain wrote audited against the model)

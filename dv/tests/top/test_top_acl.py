@@ -21,6 +21,7 @@ import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus  # noqa: E402
+import secded  # noqa: E402
 from acl_stimulus import (  # noqa: E402
     PATTERN_HOST,
     PATTERN_PROTOCOL,
@@ -839,6 +840,48 @@ class AclMoverErrorTest(AclTest):
         return landed, self.buckets.read(*middle) != before
 
 
+@pyuvm.test()
+class AclStoppedPlacementTest(AclMoverErrorTest):
+    """The buckets of a two-move chain audited after the insert stopped between its moves"""
+
+    seed_offset = 90
+
+    async def scenario(self):
+        setup = stimulus.chain_setup(self.seed + 2000, self.build, PATTERN_PROTOCOL, 2, 200)
+        if setup is None:
+            self.runner.fail("search for a two-move chain", "a rule set that needs one", "none found")
+            return
+        items, writes = setup
+        last = items[-1]
+        free, middle, home = (location[1:4] for location, _ in writes)
+        for item in items:
+            self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
+        await self.cycles(400)
+
+        # Stop the insert after its first move and record the placement that the design keeps
+        self.buckets = AclBucketBackdoor(self.dut, self.build.acl_groups, acl_model.BUCKET_WORD_BITS)
+        command = self.command_for(last)
+        ticket = self.runner.submit(command, strict=True)
+        landed, _ = await self.break_after_first_move(ticket, free, home, middle)
+        status = commands.status_name(ticket.status)
+        self.logger.info(f"stopped insert: rule {last.rule_id} gave {status}, first move in cycle {landed}")
+        await self.runner.settle()
+        number = self.scoreboard.command_pushed(self.cycle)
+        self.model.publish(acl_model.stopped_insert(self.build, command.fields, self.model.tables(), 1))
+        self.scoreboard.command_completed(number, self.cycle)
+
+        # Audit every lane of the two buckets the chain wrote, which the runner compares with the model
+        reads = [
+            audit(model.OP_AUDIT_READ, acl_model.TABLE_BUCKET_FIRST + 2 * group + table, bucket, lane=lane)
+            for group, table, bucket in (free, middle)
+            for lane in range(len(secded.lane_widths(acl_model.BUCKET_WORD_BITS)))
+        ]
+        await self.runner.run_all(reads, strict=True)
+        self.logger.info(f"stopped insert: {len(reads)} lanes of buckets {free} and {middle} audited")
+        await self.cycles(400)
+
+
 SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRateTest"]
 
 
@@ -863,6 +906,10 @@ def test_top_acl_churn_small():
 
 def test_top_acl_mover_error_small():
     run("small", ["AclMoverErrorTest"], "top_acl_mover_error_small")
+
+
+def test_top_acl_stopped_placement_small():
+    run("small", ["AclStoppedPlacementTest"], "top_acl_stopped_placement_small")
 
 
 @pytest.mark.scale16
