@@ -407,8 +407,9 @@ relocation error. Both are bounded checks with abc bmc3:
 
 The chain steps come from the cover tasks, so each depth covers a whole chain at this size. The
 planted fault, applied once to a copy, makes the mover copy from the target word instead of the
-source word. No unbounded proof was found: abc pdr had not closed after four minutes, and the SMT
-bounded run took over a minute a step beyond step 17.
+source word. No unbounded proof was found. With four slots and four buckets per table, abc pdr
+had not closed after four minutes, and the SMT bounded run took over a minute a step beyond
+step 17.
 
 In simulation, ``apl_mover_visible_chk`` is bound to every mover instance and checks the same
 rule as concurrent SVA during the unit and top-level tests. It shadows each chain position from

@@ -879,6 +879,15 @@ class AclStoppedPlacementTest(AclMoverErrorTest):
         ]
         await self.runner.run_all(reads, strict=True)
         self.logger.info(f"stopped insert: {len(reads)} lanes of buckets {free} and {middle} audited")
+
+        # Clear the broken bucket so that every rule can be deleted
+        group, table, bucket = home
+        table_id = acl_model.TABLE_BUCKET_FIRST + 2 * group + table
+        await self.runner.run(audit(model.OP_AUDIT_WRITE, table_id, bucket, zero_lanes=True), strict=True)
+        await self.cycles(400)
+        rules = sorted(self.model.tables().rules)
+        await self.runner.run_all([rule_delete(rule_id) for rule_id in rules], strict=True)
+        self.logger.info(f"stopped insert: {len(rules)} rules deleted by cycle {self.cycle}")
         await self.cycles(400)
 
 
