@@ -1070,7 +1070,8 @@ The ordering models fixed the following rules, which the RTL must keep exactly:
   other cycle. One staging register per bank is enough, because each table has one owner and an
   engine starts its next command only after its commit is written.
 - A scrub write-back is dropped when a commit or a maintenance write has written the word since
-  the scrub read it.
+  the scrub read it, and deferred when a stage or a slice write takes the bank's code-word
+  register first.
 - A lookup is counted from its entry cycle through the cycle of its last read (cycle 36). A block
   released in one cycle can be granted in the next.
 - Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
@@ -1189,39 +1190,103 @@ Table bank
 SECDED, the lookup port, the maintenance port, the commit stage, the init sweep and the scrubber. A
 word of W data bits is coded as L = ceil(W / 128) lanes, each with its own extended Hamming check
 bits. Lane i holds floor((W + L - 1 - i) / L) data bits, so lane widths differ by at most one bit,
-and the lanes are placed in order from data bit 0. An ACL bucket word has 21 lanes (lanes 0 to 12
-of 128 bits, 13 to 20 of 127), a host bucket word 5 (four of 125 bits, then 124), and every other
-RAM word one lane. For audit commands the overflow entry (6 lanes of 112, 112, 112, 112, 111 and
+and the lanes are placed in order from data bit 0. A bank built with ``SLICES`` = S splits each of
+its S slices of W / S bits in the same way, slice 0 lowest, so that no lane crosses a slice
+boundary. An ACL bucket word has 21 lanes (lanes 0 to 12 of 128 bits, 13 to 20 of 127), a host
+bucket word 5 (four of 125 bits, then 124), and every other RAM word one lane. Built with four
+slices, a bucket word would have 24 lanes (six of 112, 112, 112, 112, 111 and 111 bits per slot) and
+2,872 stored bits. For audit commands the overflow entry (6 lanes of 112, 112, 112, 112, 111 and
 111 bits) and the stash entry (2 lanes of 78 bits) are split the same way. A word has one status
 per read: clean, corrected (some lane had a single-bit error) or uncorrectable (some lane had a
 double-bit error).
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
-write), the maintenance port, an error injection, and the scrubber. The injection keeps the
-scrubber off the port until it is done, and its write-back cancels a scrub write-back of the same
-word. Each unit fans the injection request out to its banks by table id, and the fan-out at the top
-level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a cycle whose slot is
-used and until init is done. Maintenance responses return in request order ``BankReadLatency`` (2)
-cycles after the grant. Reads return corrected data, the word's status and the status of each
-lane, and writes and stages return an acknowledgement.
+write), the maintenance port, the write of a merged slice, an error injection, and the scrubber.
+Each unit fans the injection request out to its banks by table id, and the fan-out at the top
+level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a
+cycle whose slot is used, until init is done, and in the cases listed below. Maintenance
+responses return in request order ``BankReadLatency`` (2) cycles after the grant, except that a
+slice write answers 2 cycles after its RAM write. Reads return corrected data, the word's status
+and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is
+24), and writes and stages return an acknowledgement.
 
-A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup
-port in the cycle after the read, unregistered. Maintenance and scrub reads still pass through the
-read register, which is then loaded only for them. The scrubber of such a bank writes back from
-the read register and keeps no copy of its own, so a maintenance read that reaches the bank before
-the write-back drops it, and the word is corrected on the next sweep. The ACL bucket tables use
-this option.
+A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup port
+in the cycle after the read, unregistered. Its read register then holds only maintenance read
+data, one slice wide in a bank with slices. The ACL bucket tables use this option.
 
-The commit stage holds one (address, data) word. ``staged`` stays high until the token's commit
-writes it, and ``commit_done`` pulses in the write cycle.
+Code-word register
+~~~~~~~~~~~~~~~~~~
+
+Each bank has one register as wide as its stored word. It holds the staged commit word, the
+word of a slice write between its read and its RAM write, the word an injection writes back, and
+the word a scrub writes back. Only one of them holds it at a time:
+
+* A stage, and in a bank with slices a write, takes the register at its grant and keeps it until
+  the commit or the RAM write. ``req_ready`` is low for such a request while an injection is in
+  progress or the scrubber has a deferred correction (see below), so that neither waits behind a
+  run of stages.
+* While a word is staged, a stage to the same address is accepted and replaces its slice in the
+  staged word. A stage to another address, and a slice write, wait for the commit. Reads, and
+  writes of a one-slice bank, are served as usual and return or change the RAM word.
+* An injection reads its word only while no maintenance request holds the register, so an
+  injection requested while a word is staged waits for that word's commit.
+* A scrub read that finds a correctable error loads the register only if it is free. When it is
+  not, or when a stage, a slice write or an injection takes the register before the write-back,
+  the correction is deferred. The scrubber keeps its address and reads the word again once the
+  register is free. A deferred correction is dropped when scrubbing is turned off.
+
+``staged`` stays high until the token's commit writes the staged word, and ``commit_done`` pulses
+in the write cycle. A commit needs ``staged``. With one slice it is set in the cycle after the
+stage grant. With
+slices it is set two cycles after the grant, together with the stage response, because the word
+is read in the grant cycle and merged in the next, so the token must not reach the bank before
+the stage response.
+
+Slices
+~~~~~~
+
+A bank built with ``SLICES`` greater than one (which needs ``EARLY_SLOT``) carries one slice on
+its maintenance port (``apl_maint_if`` with ``DATA_W`` the slice width and ``req_slice`` the
+slice index). The lookup port still reads the whole word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Request
+     - Bank operation
+   * - ``MaintRead``
+     - Reads the word in the grant cycle and returns the corrected slice two cycles later, with the
+       status of the whole word and of each of its lanes
+   * - ``MaintWrite``
+     - Reads the word in the grant cycle, loads the encoded slice into the register, and in the
+       next cycle loads the other slices from the read word with their single-bit errors
+       corrected. Lanes with a double-bit error are kept as they are. The word is written in the
+       next free cycle, and the response comes two cycles after that write with the status of the
+       lanes that were kept (corrected or uncorrectable). ``req_ready`` is low from the grant to
+       the write
+   * - ``MaintStage``
+     - Merges like ``MaintWrite`` and keeps the word staged until the commit. A stage into the
+       staged word replaces that slice without a read
+   * - Read of the merge
+     - Reports its error on the sideband with source maintenance
+
+The code word of zero data is all zeros. During reset and init the encoder input is held at zero
+and the register loads its output in every slice, so the init sweep writes the register.
+
+Init and scrub
+~~~~~~~~~~~~~~
 
 After reset the bank writes zero data with valid check bits to address k in cycle k, then raises
 ``init_done``.
 
 The scrubber reads one address every ``SCRUB_INTERVAL`` cycles (0 turns it off), stepping through
-the bank, in a cycle that no one else uses. It writes a corrected word back in a later free cycle
-unless any write reached that address after the scrub read. A double-bit error is reported and
-never written back. Allocator bitmap words are not scrubbed.
+the bank, in a cycle that no one else uses. When a lane has a single-bit error it writes the word
+back in a later free cycle with every such lane corrected, and lanes with a double-bit error are
+written back unchanged. The write-back is dropped when any write reached that address after the
+scrub read, and deferred as described above when the register is taken. A word whose only errors
+are double-bit errors is reported and never written. The scrubber waits while an injection is in
+progress. Allocator bitmap words are not scrubbed.
 
 The error sideband (``apl_bank_error_t``) carries one event per word read with an error, with its
 source (lookup, maintenance or scrub) and address. A double-bit error seen by a lookup also sets
@@ -1230,8 +1295,9 @@ reason. An engine that reads an uncorrectable word while preparing a command cha
 completes with ECC_ERROR.
 
 Error injection for tests reads the stored codeword of the chosen address in a free cycle and
-writes it back with data bits 0 (single) or 0 and 1 (double) of the chosen lane inverted. Like a
-scrub write-back, it is skipped if the address was written in between.
+writes it back with data bits 0 (single) or 0 and 1 (double) of the chosen lane inverted. It is
+skipped if the address was written in between, which only a write of a one-slice bank can do,
+because every other write waits for the injection.
 
 Repair
 ~~~~~~

@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it (operations tha
 same state, full queues, errors and resets in mid-operation), recomputed its budgets, and reported
 only faults they could show with a failing case. Findings 1 to 9 come from that review and
 findings 10 to 13 from a second reading of the fixed plan. Finding 14 was found in the built ACL
-engine, and its fix changed the plan. Every fix is part of
+engine, and its fix changed the plan. Findings 15 to 18 come from the review of the table bank's
+single code-word register and slice maintenance, and finding 19 was found in that bank once built.
+Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
 finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
@@ -172,3 +174,56 @@ advances far rarer than the pipeline drain.
        checker ``apl_acl_move_chk`` (no slot a move left still holds its rule once the engine is
        idle), ``top/test_top_acl.py`` (the source bucket of the second move broken in the cycle
        the first move lands, then every rule deleted under lookups aimed at the moved rules)
+   * - 15
+     - An audit write staged slice 0 of a word and, one cycle later, slice 1. The first stage was
+       still merging and ``staged`` was low, so the second was taken as a new stage, read the RAM
+       again and lost the first slice from the staged word.
+     - medium
+     - A stage or slice write holds the bank's code-word register from its grant, and
+       ``req_ready`` is low in the merge cycle. Once ``staged`` is set, only a stage to the staged
+       address may take the register, and it replaces its slice without a read.
+     - ``unit/bank/test_table_bank_slices.py`` (four back-to-back stages of one word committed
+       together, a slice write right behind a stage waits for the commit), the checker
+       ``apl_table_bank_chk`` (no grant during a merge, the register written back only by the
+       unit that loaded it last)
+   * - 16
+     - A word had double-bit errors in a lane of slot 0 and a lane of slot 2. A maintenance read
+       of slot 0 that reported only the six lanes of its slot hid the second lane, so an audit
+       repair of the first lane committed and left the word uncorrectable.
+     - medium
+     - ``rsp_lane_ecc`` keeps the status of every lane of the word, and ``MaintLanes`` counts the
+       24 slot-aligned lanes of a bucket word.
+     - ``unit/bank/test_table_bank_slices.py`` (every lane's status checked on every read,
+       single and double errors at each of the 24 lanes)
+   * - 17
+     - In a one-slice node bank an injection had read its word when a stage of the same word took
+       the code-word register. The injection was to restart after the commit and leave the
+       committed word uncorrectable, and GO stayed set until the commit.
+     - low
+     - A stage, and a write of a bank with slices, waits while an injection is in progress, so an
+       injection is never overtaken and finishes before the stage. An injection requested while a
+       word is staged waits for its commit, which the interface specification states.
+     - ``unit/bank/test_table_bank.py`` (stage of the injected word and of another word after the
+       injection's read, injection held while a word is staged, then committed),
+       ``unit/bank/test_table_bank_slices.py`` (the same with slices)
+   * - 18
+     - A word had a single-bit error in lane 3 and a double-bit error in lane 9. The scrubber now
+       writes back lane 3 corrected, while the architecture specification said that a word with a
+       double-bit error is never written back.
+     - low
+     - The scrub paragraph states that lanes with a single-bit error are corrected and lanes with
+       a double-bit error are written back unchanged. The error counters do not change, because a
+       word with any double-bit lane is one uncorrectable event before and after.
+     - ``unit/bank/test_table_bank_slices.py`` (single errors in two slices corrected, the double
+       error kept bit for bit)
+   * - 19
+     - With stages on a third of maintenance requests, a word was staged almost all the time, and
+       each commit was followed at once by the next stage. Injections waited for a free code-word
+       register for over 2,000 cycles, and a correctable error found by the scrubber would have
+       waited as long.
+     - medium
+     - A stage or slice write is refused while an injection is in progress or the scrubber holds
+       a deferred correction, unless it goes into the staged word.
+     - ``unit/bank/test_table_bank.py`` (injections under lookups on 83% of cycles and stage
+       traffic), ``unit/bank/test_table_bank_slices.py`` (the same with slice traffic and
+       scrubbing)

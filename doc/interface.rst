@@ -858,7 +858,8 @@ Audit commands
 
 Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 128-bit data field.
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
-word formats are in :doc:`architecture`. The ACL bucket tables have 21 lanes, the host ways 5, the
+word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
+its own, so no lane crosses a slice. The ACL bucket tables have 21 lanes, the host ways 5, the
 overflow array 6, the stash 2 and every other table 1. The flop tables (range tables 40 and 41,
 overflow 42, stash 43) can be read but not written by audit. A range-table read returns the active
 copy.
@@ -1347,8 +1348,9 @@ Error injection
 Writing ``ECC_INJECT`` with GO set starts one injection at ``ECC_INJECT_ADDR`` of the target
 table (or allocator bitmap word, with ALLOCATOR set). The bank reads the stored word in a free
 cycle and writes it back with data bit 0 (one bit) or data bits 0 and 1 (two bits) of the lane
-inverted. GO reads 1 until the injection is done. SKIPPED is set when the injection was dropped
-because the word was written in between, and cleared by the next GO. Flop tables and a bits value
+inverted. GO reads 1 until the injection is done, which includes waiting for the commit of a word
+staged in the target bank. SKIPPED is set when the injection was dropped because the word was
+written in between, and cleared by the next GO. Flop tables and a bits value
 of 0 or 3 inject nothing. An injection into a table that the build does not contain, at an address
 at or above the depth of the table, or at a lane the word does not have changes nothing and
 completes at once with SKIPPED set. A lookup accepted after GO reads 0 sees the injected error.
@@ -1430,10 +1432,12 @@ Requests that meet
      - Later commands may be prepared, but none commits or completes before the fence
    * - Scrub and an update write on one word
      - The update wins. The scrub write-back is dropped when the word was written after the scrub
-       read
-   * - Scrub and a maintenance read of an ACL bucket table
-     - The scrub write-back is dropped when the read reaches the bank before it, and the word is
-       corrected on the next sweep
+       read. When a stage or a slice write takes the bank's code-word register before the
+       write-back, the scrubber reads the word again once the register is free
+   * - Scrub and a maintenance read
+     - No effect. The write-back goes ahead
+   * - Scrub and a staged word in the same bank
+     - Scrub reads go on. A correction found while the word is staged is made after its commit
    * - Scrub and lookup
      - No effect. Scrubs use free cycles and write back only corrected data
    * - Audit read and updates of that table
@@ -1445,12 +1449,16 @@ Requests that meet
    * - Audit repair and an update that rewrote the word
      - The repair finds the word correctable and completes with NOT_REPAIRED, changing nothing
    * - Error injection and a write to the same word
-     - A commit or maintenance write between the injection's read and its write-back wins, the
-       injection is dropped and SKIPPED is set. A write before the read is kept, and the
+     - A maintenance write to a table without slices between the injection's read and its
+       write-back wins, the injection is dropped and SKIPPED is set. A stage, or a write to a table
+       with slices, waits until the injection is done. A write before the read is kept, and the
        injection lands on the new word
+   * - Error injection and a staged word in the same bank
+     - The injection waits for the commit of the staged word, then lands on the stored word. GO
+       stays 1 until then
    * - Error injection and scrub
      - The scrubber waits until the injection is done and drops a pending write-back of that
-       word. The next scrub read reports the injected error and corrects a single-bit one
+       word. It then reads the word again, reports the injected error and corrects a single-bit one
    * - Register write (miss or default ACL action) and lookup
      - Order is free for lookups in flight, as stated above
    * - Command push and completion read on the AXI4 port

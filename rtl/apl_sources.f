@@ -19,6 +19,7 @@ common/apl_order_if.sv
 common/apl_alloc_if.sv
 common/apl_inject_if.sv
 common/apl_secded_enc.sv
+common/apl_secded_fix.sv
 common/apl_secded_dec.sv
 common/apl_ram_sp.sv
 common/apl_ram_1r1w.sv

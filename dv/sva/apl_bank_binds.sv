@@ -1,7 +1,8 @@
 // Table bank checker binds
 
 bind apl_table_bank apl_table_bank_chk #(
-    .TABLE_ID(TABLE_ID)
+    .TABLE_ID(TABLE_ID),
+    .SLICES  (SLICES)
 ) u_table_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -10,6 +11,7 @@ bind apl_table_bank apl_table_bank_chk #(
     .req_valid        (maint.req_valid),
     .req_ready        (maint.req_ready),
     .req_op           (maint.req_op),
+    .req_addr         (TableAddrWidth'(maint.req_addr)),
     .req_tag          (maint.req_tag),
     .rsp_valid        (maint.rsp_valid),
     .rsp_op           (maint.rsp_op),
@@ -30,5 +32,12 @@ bind apl_table_bank apl_table_bank_chk #(
     .inject_done      (inject.done),
     .inject_skipped   (inject.skipped),
     .inject_read      (inject_read),
-    .inject_write     (inject_write)
+    .inject_write     (inject_write),
+    .clearing         (clearing),
+    .maint_take       (maint_take),
+    .merge_p1         (merge_p1),
+    .merge_write      (merge_write),
+    .merge_store      (merge_store),
+    .scrub_capture    (scrub_capture),
+    .inject_capture   (inject_capture)
 );

@@ -3,7 +3,8 @@
 module apl_table_bank_chk
   import apl_pkg::*;
 #(
-    parameter apl_table_t TABLE_ID = TableNone
+    parameter apl_table_t  TABLE_ID = TableNone,
+    parameter int unsigned SLICES   = 1
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -12,6 +13,7 @@ module apl_table_bank_chk
     input logic                               req_valid,
     input logic                               req_ready,
     input apl_maint_op_e                      req_op,
+    input logic          [TableAddrWidth-1:0] req_addr,
     input logic          [ MaintTagWidth-1:0] req_tag,
     input logic                               rsp_valid,
     input apl_maint_op_e                      rsp_op,
@@ -32,12 +34,34 @@ module apl_table_bank_chk
     input logic                               inject_done,
     input logic                               inject_skipped,
     input logic                               inject_read,
-    input logic                               inject_write
+    input logic                               inject_write,
+    input logic                               clearing,
+    input logic                               maint_take,
+    input logic                               merge_p1,
+    input logic                               merge_write,
+    input logic                               merge_store,
+    input logic                               scrub_capture,
+    input logic                               inject_capture
 );
+
+  typedef enum logic [1:0] {
+    OwnerNone,
+    OwnerMaint,
+    OwnerInject,
+    OwnerScrub
+  } owner_e;
+
 
   logic                                                   slot_used;
   logic                                                   grant;
   logic          [                2:0]                    sweep_access;
+  logic                                                   answer;
+  logic          [  MaintTagWidth-1:0]                    answer_tag;
+  apl_maint_op_e                                          answer_op;
+  logic          [  MaintTagWidth-1:0]                    held_tag;
+  apl_maint_op_e                                          held_op;
+  logic          [ TableAddrWidth-1:0]                    staged_addr;
+  owner_e                                                 owner;
   logic          [BankReadLatency-1:0]                    grant_delay;
   logic          [BankReadLatency-1:0][MaintTagWidth-1:0] tag_delay;
   apl_maint_op_e [BankReadLatency-1:0]                    op_delay;
@@ -83,8 +107,42 @@ module apl_table_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |-> staged)
   else $error("bank %0d: commit with nothing staged", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grant && req_op == MaintStage |-> !staged)
-  else $error("bank %0d: stage while a word is staged", TABLE_ID);
+  // Take the staged word only for a stage to its own address
+  always_ff @(posedge clk) begin
+    if (grant && req_op == MaintStage) staged_addr <= req_addr;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant && req_op == MaintStage && staged |-> req_addr == staged_addr)
+  else $error("bank %0d: stage to another address while a word is staged", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant && req_op == MaintWrite && SLICES > 1 |-> !staged)
+  else $error("bank %0d: slice write while a word is staged", TABLE_ID);
+
+  // Keep the port closed through a slice merge
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) merge_p1 || merge_write |-> !req_ready)
+  else $error("bank %0d: maintenance ready during a slice merge", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(staged && merge_write))
+  else $error("bank %0d: slice write pending while a word is staged", TABLE_ID);
+
+  // Write the code-word register only for the unit that loaded it last
+  always_ff @(posedge clk) begin
+    if (!rst_n || clearing) owner <= OwnerNone;
+    else if (maint_take) owner <= OwnerMaint;
+    else if (inject_capture) owner <= OwnerInject;
+    else if (scrub_capture) owner <= OwnerScrub;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit || merge_store |-> owner == OwnerMaint)
+  else $error("bank %0d: staged or merged word written after another unit reloaded it", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_write |-> owner == OwnerInject)
+  else $error("bank %0d: injection written back after another unit reloaded the word", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scrub_write |-> owner == OwnerScrub)
+  else $error("bank %0d: scrub written back after another unit reloaded the word", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == slot_commit)
   else $error("bank %0d: commit_done not in the commit cycle", TABLE_ID);
@@ -92,20 +150,32 @@ module apl_table_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |=> !staged)
   else $error("bank %0d: staged still set after the commit", TABLE_ID);
 
-  // Delay each grant to its response cycle
+  // Delay each grant, or a slice write's RAM write, to its response cycle
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      held_tag <= req_tag;
+      held_op  <= req_op;
+    end
+  end
+
+  assign answer = (grant && !(SLICES > 1 && req_op == MaintWrite)) || merge_store;
+  assign answer_tag = grant ? req_tag : held_tag;
+  assign answer_op = grant ? req_op : held_op;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_delay <= '0;
     end else begin
-      grant_delay <= {grant_delay[BankReadLatency-2:0], grant};
+      grant_delay <= {grant_delay[BankReadLatency-2:0], answer};
     end
-    tag_delay <= {tag_delay[BankReadLatency-2:0], req_tag};
-    op_delay  <= {op_delay[BankReadLatency-2:0], req_op};
+    tag_delay <= {tag_delay[BankReadLatency-2:0], answer_tag};
+    op_delay  <= {op_delay[BankReadLatency-2:0], answer_op};
   end
 
-  // Answer every grant at the fixed latency
+  // Answer a grant at the fixed latency, and a slice write as long after its RAM write
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid == grant_delay[BankReadLatency-1])
-  else $error("bank %0d: response not %0d cycles after its grant", TABLE_ID, BankReadLatency);
+  else
+    $error("bank %0d: response not %0d cycles after its grant or write", TABLE_ID, BankReadLatency);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rsp_valid |-> rsp_tag == tag_delay[BankReadLatency-1] &&
@@ -115,6 +185,9 @@ module apl_table_bank_chk
   // Keep the sweep out of used cycles
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) |sweep_access |-> !slot_used && !grant)
   else $error("bank %0d: sweep access in a used cycle", TABLE_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) merge_store |-> !slot_used && !grant)
+  else $error("bank %0d: slice write in a used cycle", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(sweep_access))
   else $error("bank %0d: two sweep accesses in one cycle", TABLE_ID);
@@ -127,7 +200,7 @@ module apl_table_bank_chk
   else $error("bank %0d: injection access in a used cycle", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
-      {sweep_access, inject_access}
+      {sweep_access, inject_access, merge_store}
   ))
   else $error("bank %0d: injection and sweep access in one cycle", TABLE_ID);
 

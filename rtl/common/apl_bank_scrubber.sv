@@ -4,27 +4,25 @@ module apl_bank_scrubber
   import apl_pkg::*;
 #(
     parameter  int unsigned DEPTH         = 64,
-    parameter  int unsigned DATA_W        = 64,
-    // Write back straight from the bank's read register instead of a copy of the word
-    parameter  bit          SHARED_WORD   = 1'b0,
     localparam int unsigned BankAddrWidth = width_of(DEPTH)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic [ScrubIntervalWidth-1:0] scrub_interval,
     input  logic                          port_free,
+    input  logic                          hold_free,
+    input  logic                          capture,
+    input  logic                          preempt,
     input  logic                          write_valid,
     input  logic [     BankAddrWidth-1:0] write_addr,
     input  logic                          result_valid,
     input  logic                          result_corrected,
-    input  logic [            DATA_W-1:0] result_data,
-    input  logic                          result_lost,
     output logic                          init_done,
     output logic                          init_write,
     output logic                          scrub_read,
     output logic                          scrub_write,
-    output logic [     BankAddrWidth-1:0] sweep_addr,
-    output logic [            DATA_W-1:0] writeback_data
+    output logic                          deferred,
+    output logic [     BankAddrWidth-1:0] sweep_addr
 );
 
   typedef enum logic [1:0] {
@@ -36,23 +34,30 @@ module apl_bank_scrubber
 
   sweep_state_e                          state;
   logic                                  advance;
+  logic                                  defer;
   logic         [     BankAddrWidth-1:0] next_addr;
   logic         [ScrubIntervalWidth-1:0] remaining;
   logic                                  due;
   logic                                  tick;
   logic                                  cancelled;
+  logic                                  held;
+  logic                                  waiting;
 
   // Grant port cycles
+  // After a deferred correction the word is read again only once the bank's register is free.
   assign init_write = state == SweepInit && port_free;
-  assign scrub_read = state == SweepIdle && due && port_free;
+  assign scrub_read = state == SweepIdle && due && port_free && !(waiting && !hold_free);
   assign scrub_write = state == SweepWriteBack && !cancelled && port_free;
   assign init_done = state != SweepInit;
 
   // Step the sweep address
+  // A correction that lost the bank's register keeps the address, to read the word again.
+  assign defer = (state == SweepRead && result_valid && result_corrected && (!held || preempt)) ||
+      (state == SweepWriteBack && preempt);
   assign next_addr = (sweep_addr == BankAddrWidth'(DEPTH - 1)) ? '0 : sweep_addr + BankAddrWidth'(1);
   assign advance = init_write ||
                    (state == SweepRead && result_valid && !result_corrected) ||
-                   (state == SweepWriteBack && (cancelled || port_free));
+                   (state == SweepWriteBack && !preempt && (cancelled || port_free));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,8 +75,10 @@ module apl_bank_scrubber
       unique case (state)
         SweepInit: if (init_write && sweep_addr == BankAddrWidth'(DEPTH - 1)) state <= SweepIdle;
         SweepIdle: if (scrub_read) state <= SweepRead;
-        SweepRead: if (result_valid) state <= result_corrected ? SweepWriteBack : SweepIdle;
-        SweepWriteBack: if (cancelled || port_free) state <= SweepIdle;
+        SweepRead: begin
+          if (result_valid) state <= result_corrected && !defer ? SweepWriteBack : SweepIdle;
+        end
+        SweepWriteBack: if (preempt || cancelled || port_free) state <= SweepIdle;
       endcase
     end
   end
@@ -94,9 +101,25 @@ module apl_bank_scrubber
 
       if (!init_done || scrub_interval == '0 || scrub_read) begin
         due <= 1'b0;
-      end else if (tick) begin
+      end else if (tick || defer) begin
         due <= 1'b1;
       end
+    end
+  end
+
+  assign deferred = waiting;
+
+  // Hold the bank's register from the capture until the write-back or its loss
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held    <= 1'b0;
+      waiting <= 1'b0;
+    end else begin
+      if (capture) held <= 1'b1;
+      else if (preempt || state == SweepIdle) held <= 1'b0;
+
+      if (scrub_read || scrub_interval == '0) waiting <= 1'b0;
+      else if (defer) waiting <= 1'b1;
     end
   end
 
@@ -108,17 +131,6 @@ module apl_bank_scrubber
       cancelled <= 1'b0;
     end else if (write_valid && write_addr == sweep_addr) begin
       cancelled <= 1'b1;
-    end else if (SHARED_WORD && result_lost) begin
-      cancelled <= 1'b1;
-    end
-  end
-
-  // Hold the corrected word, or drop the write-back once another read reloads the bank's register
-  if (SHARED_WORD) begin : gen_shared_word
-    assign writeback_data = result_data;
-  end else begin : gen_own_word
-    always_ff @(posedge clk) begin
-      if (state == SweepRead && result_valid && result_corrected) writeback_data <= result_data;
     end
   end
 

@@ -2,10 +2,13 @@
 
 interface apl_maint_if #(
     parameter int unsigned ADDR_W = 8,
-    parameter int unsigned DATA_W = 8
+    parameter int unsigned DATA_W = 8,
+    parameter int unsigned SLICES = 1
 );
 
   import apl_pkg::*;
+
+  localparam int unsigned SliceIdWidth = width_of(SLICES);
 
   // Request, granted only in a cycle the lookup slot leaves free
   logic                              req_valid;
@@ -14,6 +17,12 @@ interface apl_maint_if #(
   logic          [       ADDR_W-1:0] req_addr;
   logic          [       DATA_W-1:0] req_data;
   logic          [MaintTagWidth-1:0] req_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // verilator lint_off UNDRIVEN
+  // A bank of one slice ignores the slice index, and its engine leaves it undriven.
+  logic          [ SliceIdWidth-1:0] req_slice;
+  // verilator lint_on UNDRIVEN
+  // verilator lint_on UNUSEDSIGNAL
 
   // Response, in request order, for reads, writes and stages alike
   logic                              rsp_valid;
@@ -37,6 +46,7 @@ interface apl_maint_if #(
       output req_addr,
       output req_data,
       output req_tag,
+      output req_slice,
       input rsp_valid,
       input rsp_op,
       input rsp_tag,
@@ -53,6 +63,7 @@ interface apl_maint_if #(
       input req_addr,
       input req_data,
       input req_tag,
+      input req_slice,
       output rsp_valid,
       output rsp_op,
       output rsp_tag,

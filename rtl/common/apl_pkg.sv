@@ -486,9 +486,10 @@ package apl_pkg;
 
   typedef apl_acl_slot_t [AclSlots-1:0] apl_acl_bucket_word_t;
 
-  // SECDED lanes of the widest table word, an ACL bucket
+  // SECDED lanes of the widest table word, an ACL bucket with lanes aligned to its slots
   localparam int unsigned LaneBits = 128;
-  localparam int unsigned MaintLanes = ($bits(apl_acl_bucket_word_t) + LaneBits - 1) / LaneBits;
+  localparam int unsigned AclSlotBits = $bits(apl_acl_slot_t);
+  localparam int unsigned MaintLanes = AclSlots * ((AclSlotBits + LaneBits - 1) / LaneBits);
 
   // Rule location: a bucket slot, or with overflow set an overflow index in bucket and slot
   typedef struct packed {

@@ -9,7 +9,9 @@ module apl_table_bank
     parameter int unsigned LANE_W = 128,
     // Give lookups the corrected word in the cycle after the read, unregistered, so a wide bank
     // can compare in that cycle instead of registering the whole word.
-    parameter bit EARLY_SLOT = 1'b0
+    parameter bit EARLY_SLOT = 1'b0,
+    // Serve the maintenance port one slice of the word at a time, merging it into the stored word
+    parameter int unsigned SLICES = 1
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -22,11 +24,14 @@ module apl_table_bank
 );
 
   localparam int unsigned BankAddrWidth = width_of(DEPTH);
-  localparam int unsigned Lanes = (DATA_W + LANE_W - 1) / LANE_W;
+  localparam int unsigned SliceWidth = DATA_W / SLICES;
+  localparam int unsigned SliceIdWidth = width_of(SLICES);
+  localparam int unsigned SliceLanes = (SliceWidth + LANE_W - 1) / LANE_W;
+  localparam int unsigned Lanes = SLICES * SliceLanes;
 
-  // Split the word into lanes that differ by at most one bit, to avoid storing pad bits.
+  // Split each slice into lanes that differ by at most one bit, to avoid storing pad bits.
   function automatic int unsigned lane_width(input int unsigned lane);
-    return (DATA_W + Lanes - 1 - lane) / Lanes;
+    return (SliceWidth + SliceLanes - 1 - lane % SliceLanes) / SliceLanes;
   endfunction
 
   function automatic int unsigned lane_base(input int unsigned lane);
@@ -43,6 +48,7 @@ module apl_table_bank
     return base;
   endfunction
 
+  localparam int unsigned SliceCodeWidth = code_base(SliceLanes);
   localparam int unsigned CodeWidth = code_base(Lanes);
 
   typedef enum logic [2:0] {
@@ -53,192 +59,312 @@ module apl_table_bank
     InjectDone
   } inject_state_e;
 
-  logic                                  slot_used;
-  logic                                  maint_grant;
-  logic                                  maint_read;
-  logic                                  maint_write;
-  logic                                  maint_stage;
-  logic                                  port_free;
-  logic                                  sweep_free;
-  logic                                  table_write;
-  logic                                  init_write;
-  logic                                  scrub_read;
-  logic                                  scrub_write;
-  logic              [BankAddrWidth-1:0] sweep_addr;
-  logic              [       DATA_W-1:0] writeback_data;
+  logic                                   slot_used;
+  logic                                   word_op;
+  logic                                   word_refused;
+  logic                                   maint_grant;
+  logic                                   maint_read;
+  logic                                   maint_write;
+  logic                                   maint_take;
+  logic                                   merge_read;
+  logic                                   merge_p1;
+  logic                                   merge_write;
+  logic                                   merge_store;
+  logic                                   maint_holds;
+  logic                                   port_free;
+  logic                                   sweep_free;
+  logic                                   table_write;
+  logic                                   init_write;
+  logic                                   scrub_read;
+  logic                                   scrub_write;
+  logic                                   scrub_capture;
+  logic                                   scrub_deferred;
+  logic              [ BankAddrWidth-1:0] sweep_addr;
 
-  logic                                  staged;
-  logic              [BankAddrWidth-1:0] staged_addr;
-  logic              [    CodeWidth-1:0] staged_code;
+  logic                                   staged;
+  logic              [ BankAddrWidth-1:0] maint_addr;
+  logic              [        SLICES-1:0] take_slice;
+  logic              [        SLICES-1:0] keep_slice;
+  logic              [     CodeWidth-1:0] word_code;
+  logic              [     CodeWidth-1:0] read_mask;
+  logic                                   clearing;
 
-  inject_state_e                         inject_state;
-  logic                                  inject_claim;
-  logic                                  inject_start;
-  logic                                  inject_busy;
-  logic                                  inject_read;
-  logic                                  inject_write;
-  logic                                  inject_data_select;
-  logic                                  inject_cancelled;
-  logic              [BankAddrWidth-1:0] inject_addr;
-  logic              [        Lanes-1:0] flip_lane;
-  logic                                  flip_pair;
-  logic              [    CodeWidth-1:0] flip_mask;
-  logic              [    CodeWidth-1:0] inject_code;
+  inject_state_e                          inject_state;
+  logic                                   inject_claim;
+  logic                                   inject_start;
+  logic                                   inject_busy;
+  logic                                   inject_read;
+  logic                                   inject_capture;
+  logic                                   inject_write;
+  logic                                   inject_cancelled;
+  logic              [ BankAddrWidth-1:0] inject_addr;
+  logic              [         Lanes-1:0] flip_lane;
+  logic                                   flip_pair;
+  logic              [     CodeWidth-1:0] flip_mask;
 
-  logic              [       DATA_W-1:0] write_data;
-  logic              [    CodeWidth-1:0] write_code;
-  logic                                  ram_enable;
-  logic                                  ram_write;
-  logic              [BankAddrWidth-1:0] side_addr;
-  logic              [BankAddrWidth-1:0] ram_addr;
-  logic              [    CodeWidth-1:0] ram_wdata;
-  logic              [    CodeWidth-1:0] ram_rdata;
+  logic              [    SliceWidth-1:0] encode_data;
+  logic              [SliceCodeWidth-1:0] slice_code;
+  logic                                   ram_enable;
+  logic                                   ram_write;
+  logic              [ BankAddrWidth-1:0] side_addr;
+  logic              [ BankAddrWidth-1:0] ram_addr;
+  logic              [     CodeWidth-1:0] ram_wdata;
+  logic              [     CodeWidth-1:0] ram_rdata;
 
-  logic                                  lookup_read_p1;
-  logic                                  maint_read_p1;
-  logic                                  scrub_read_p1;
-  logic                                  response_p1;
-  apl_maint_op_e                         response_op_p1;
-  logic              [MaintTagWidth-1:0] response_tag_p1;
-  logic              [BankAddrWidth-1:0] read_addr_p1;
-  logic                                  any_read_p1;
-  logic                                  hold_read;
+  logic                                   lookup_read_p1;
+  logic                                   maint_read_p1;
+  logic                                   scrub_read_p1;
+  logic                                   response_p1;
+  apl_maint_op_e                          response_op_p1;
+  logic              [ MaintTagWidth-1:0] response_tag_p1;
+  logic              [ BankAddrWidth-1:0] read_addr_p1;
+  logic                                   any_read_p1;
 
-  logic              [       DATA_W-1:0] corrected;
-  logic              [        Lanes-1:0] lane_single;
-  logic              [        Lanes-1:0] lane_double;
-  apl_ecc_e          [   MaintLanes-1:0] response_lane_ecc;
-  logic                                  word_single;
-  logic                                  word_double;
+  logic              [     CodeWidth-1:0] fix_mask;
+  logic              [        DATA_W-1:0] corrected;
+  logic              [         Lanes-1:0] lane_single;
+  logic              [         Lanes-1:0] lane_double;
+  logic              [         Lanes-1:0] kept_lane;
+  apl_ecc_e          [    MaintLanes-1:0] response_lane_ecc;
+  logic                                   word_single;
+  logic                                   word_double;
+  apl_ecc_e                               kept_ecc;
+  apl_ecc_e                               write_ecc;
 
-  logic              [       DATA_W-1:0] read_data;
-  logic                                  response_valid;
-  apl_maint_op_e                         response_op;
-  logic              [MaintTagWidth-1:0] response_tag;
-  apl_ecc_e                              response_ecc;
-  logic                                  scrub_result;
-  logic                                  scrub_corrected;
-  logic                                  error_valid;
-  logic                                  error_double;
-  apl_error_source_e                     error_source;
-  logic              [BankAddrWidth-1:0] error_addr;
+  logic              [    SliceWidth-1:0] read_data;
+  logic                                   response_valid;
+  apl_maint_op_e                          response_op;
+  logic              [ MaintTagWidth-1:0] response_tag;
+  apl_ecc_e                               response_ecc;
+  logic                                   scrub_result;
+  logic                                   scrub_corrected;
+  logic                                   error_valid;
+  logic                                   error_double;
+  apl_error_source_e                      error_source;
+  logic              [ BankAddrWidth-1:0] error_addr;
 
   // Check parameters
   if (DEPTH < 2 || BankAddrWidth > TableAddrWidth) begin : gen_depth_check
     $error("apl_table_bank needs DEPTH from 2 to 2**TableAddrWidth, got %0d", DEPTH);
   end
 
+  if (SLICES < 1 || DATA_W % SLICES != 0 || (SLICES > 1 && !EARLY_SLOT)) begin : gen_slice_check
+    $error("apl_table_bank needs SLICES dividing DATA_W, and EARLY_SLOT for more than one");
+  end
+
   if (Lanes > MaintLanes) begin : gen_lane_count_check
     $error("apl_table_bank reports at most %0d lanes, got DATA_W %0d", MaintLanes, DATA_W);
   end
 
-  if (lane_width(Lanes - 1) < 2) begin : gen_lane_check
+  if (lane_width(SliceLanes - 1) < 2) begin : gen_lane_check
     $error("apl_table_bank needs two data bits per lane for injection, got DATA_W %0d", DATA_W);
   end
 
   // Arbitrate the port
-  assign slot_used       = slot.read || slot.commit;
-  assign maint.req_ready = rst_n && init_done && !slot_used;
-  assign maint_grant     = maint.req_valid && maint.req_ready;
-  assign maint_read      = maint_grant && maint.req_op == MaintRead;
-  assign maint_write     = maint_grant && maint.req_op == MaintWrite;
-  assign maint_stage     = maint_grant && maint.req_op == MaintStage;
-  assign port_free       = !slot_used && !maint_grant;
-  assign table_write     = slot.commit || maint_write;
+  // A stage, and with slices a write, takes the code-word register. It waits while an injection
+  // or a deferred scrub correction needs the free register, so that neither starves behind a run
+  // of stages. While a word is staged only a stage to the same address may take it again.
+  assign slot_used = slot.read || slot.commit;
+  assign word_op = maint.req_op == MaintStage || (SLICES > 1 && maint.req_op == MaintWrite);
+  assign word_refused = word_op && (staged ?
+      !(maint.req_op == MaintStage && maint.req_addr == maint_addr) :
+      inject_busy || scrub_deferred);
+  assign maint.req_ready = rst_n && init_done && !slot_used && !merge_p1 && !merge_write
+      && !word_refused;
+  assign maint_grant = maint.req_valid && maint.req_ready;
+  assign maint_read = maint_grant && maint.req_op == MaintRead;
+  assign maint_write = maint_grant && maint.req_op == MaintWrite && SLICES == 1;
+  assign maint_take = maint_grant && word_op;
+  assign maint_holds = staged || merge_p1 || merge_write;
+  assign merge_store = merge_write && !slot_used;
+  assign table_write = slot.commit || maint_write || merge_store;
 
-  // Give free cycles to an injection ahead of the sweep
-  assign sweep_free      = port_free && !inject_busy;
+  // Give free cycles to a slice write-back, then an injection, then the sweep
+  assign port_free = !slot_used && !maint_grant && !merge_write;
+  assign sweep_free = port_free && !inject_busy;
 
-  // Let the scrubber of an early-slot bank write back from the read register, which lookups never
-  // load there.
+  // Load the scrub word only while no one else needs the register
+  assign scrub_capture = scrub_read_p1 && !maint_holds && !maint_take && !inject_busy;
+
   apl_bank_scrubber #(
-      .DEPTH      (DEPTH),
-      .DATA_W     (DATA_W),
-      .SHARED_WORD(EARLY_SLOT)
+      .DEPTH(DEPTH)
   ) u_scrubber (
       .clk             (clk),
       .rst_n           (rst_n),
       .scrub_interval  (scrub_interval),
       .port_free       (sweep_free),
+      .hold_free       (!maint_holds),
+      .capture         (scrub_capture),
+      .preempt         (maint_take || inject_read),
       .write_valid     (table_write || inject_write),
       .write_addr      (side_addr),
       .result_valid    (scrub_result),
       .result_corrected(scrub_corrected),
-      .result_data     (read_data),
-      .result_lost     (maint_read_p1),
       .init_done       (init_done),
       .init_write      (init_write),
       .scrub_read      (scrub_read),
       .scrub_write     (scrub_write),
-      .sweep_addr      (sweep_addr),
-      .writeback_data  (writeback_data)
+      .deferred        (scrub_deferred),
+      .sweep_addr      (sweep_addr)
   );
 
-  // Encode write data
-  always_comb begin
-    if (!init_done) begin
-      write_data = '0;
-    end else if (maint.req_valid) begin
-      write_data = maint.req_data;
-    end else begin
-      write_data = writeback_data;
-    end
+  // Encode the request slice
+  // Zero data codes to an all-zero word, so the encoder also clears the register for init.
+  assign clearing = !rst_n || !init_done;
+  assign encode_data = clearing ? '0 : maint.req_data;
+
+  for (genvar lane = 0; lane < SliceLanes; lane++) begin : gen_encoder
+    localparam int unsigned Width = lane_width(lane);
+    localparam int unsigned LaneCodeWidth = Width + secded_check_bits(Width);
+
+    apl_secded_enc #(
+        .DATA_W(Width)
+    ) u_encoder (
+        .data(encode_data[lane_base(lane)+:Width]),
+        .code(slice_code[code_base(lane)+:LaneCodeWidth])
+    );
   end
 
+  // Decode every lane of the read word
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
     localparam int unsigned Width = lane_width(lane);
     localparam int unsigned DataBase = lane_base(lane);
     localparam int unsigned CodeBase = code_base(lane);
     localparam int unsigned LaneCodeWidth = Width + secded_check_bits(Width);
 
-    apl_secded_enc #(
-        .DATA_W(Width)
-    ) u_encoder (
-        .data(write_data[DataBase+:Width]),
-        .code(write_code[CodeBase+:LaneCodeWidth])
-    );
-
-    apl_secded_dec #(
+    apl_secded_fix #(
         .DATA_W(Width)
     ) u_decoder (
         .code        (ram_rdata[CodeBase+:LaneCodeWidth]),
-        .data        (corrected[DataBase+:Width]),
+        .flip        (fix_mask[CodeBase+:LaneCodeWidth]),
         .single_error(lane_single[lane]),
         .double_error(lane_double[lane])
     );
+
+    assign corrected[DataBase+:Width] = ram_rdata[CodeBase+:Width] ^ fix_mask[CodeBase+:Width];
   end
 
-  // Hold the staged commit word
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      staged <= 1'b0;
-    end else if (maint_stage) begin
-      staged <= 1'b1;
-    end else if (slot.commit) begin
-      staged <= 1'b0;
+
+  // Sequence slice writes and stages
+  if (SLICES > 1) begin : gen_slices
+    logic [SliceIdWidth-1:0] grant_slice;
+    logic                    grant_stage;
+
+    // Read the word in the grant cycle, unless the stage goes into the staged word
+    assign merge_read = maint_take && !staged;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        merge_p1    <= 1'b0;
+        merge_write <= 1'b0;
+      end else begin
+        merge_p1 <= merge_read;
+        if (merge_p1 && !grant_stage) merge_write <= 1'b1;
+        else if (merge_store) merge_write <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (maint_grant) begin
+        grant_slice <= maint.req_slice;
+        grant_stage <= maint.req_op == MaintStage;
+      end
+    end
+
+    for (genvar index = 0; index < SLICES; index++) begin : gen_slice
+      assign take_slice[index] = maint.req_slice == SliceIdWidth'(index);
+      assign keep_slice[index] = merge_p1 && grant_slice != SliceIdWidth'(index);
+    end
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : gen_kept_lane
+      assign kept_lane[lane] = grant_slice != SliceIdWidth'(lane / SliceLanes);
+    end
+
+    // Stage the merged word once it is whole
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        staged <= 1'b0;
+      end else if (merge_p1 && grant_stage) begin
+        staged <= 1'b1;
+      end else if (slot.commit) begin
+        staged <= 1'b0;
+      end
+    end
+
+    // Hold the kept lanes' status until the write is answered
+    always_ff @(posedge clk) begin
+      if (merge_p1) kept_ecc <= write_ecc;
+    end
+
+    // Return the addressed slice
+    always_ff @(posedge clk) begin
+      if (maint_read_p1) read_data <= corrected[grant_slice*SliceWidth+:SliceWidth];
+    end
+  end else begin : gen_whole
+    logic hold_read;
+
+    assign merge_read  = 1'b0;
+    assign merge_p1    = 1'b0;
+    assign merge_write = 1'b0;
+    assign take_slice  = 1'b1;
+    assign keep_slice  = 1'b0;
+    assign kept_lane   = '0;
+    assign kept_ecc    = EccClean;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        staged <= 1'b0;
+      end else if (maint_take) begin
+        staged <= 1'b1;
+      end else if (slot.commit) begin
+        staged <= 1'b0;
+      end
+    end
+
+    // Register corrected data for responses, and for lookups of a late-slot bank
+    assign hold_read = maint_read_p1 || (lookup_read_p1 && !EARLY_SLOT);
+
+    always_ff @(posedge clk) begin
+      if (hold_read) read_data <= corrected;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (maint_stage) begin
-      staged_addr <= maint.req_addr;
-      staged_code <= write_code;
-    end
+    if (maint_take) maint_addr <= maint.req_addr;
   end
 
   assign maint.staged = staged;
   assign maint.commit_done = slot.commit;
 
+  // Load the code-word register
+  assign read_mask = inject_capture ? flip_mask : fix_mask;
+
+  for (genvar index = 0; index < SLICES; index++) begin : gen_word
+    localparam int unsigned Base = index * SliceCodeWidth;
+
+    always_ff @(posedge clk) begin
+      if (clearing || (maint_take && take_slice[index])) begin
+        word_code[Base+:SliceCodeWidth] <= slice_code;
+      end else if (keep_slice[index] || inject_capture || scrub_capture) begin
+        word_code[Base+:SliceCodeWidth] <= ram_rdata[Base+:SliceCodeWidth]
+            ^ read_mask[Base+:SliceCodeWidth];
+      end
+    end
+  end
+
   // Keep the late lookup address on the last mux level
-  assign ram_enable = slot_used || maint_read || maint_write || init_write || scrub_read
-      || scrub_write || inject_read || inject_write;
-  assign ram_write = slot.commit || maint_write || init_write || scrub_write || inject_write;
+  assign ram_enable = slot_used || maint_read || maint_write || merge_read || merge_store
+      || init_write || scrub_read || scrub_write || inject_read || inject_write;
+  assign ram_write = slot.commit || maint_write || merge_store || init_write || scrub_write
+      || inject_write;
 
   always_comb begin
     if (slot.commit) begin
-      side_addr = staged_addr;
+      side_addr = maint_addr;
     end else if (maint_grant) begin
       side_addr = maint.req_addr;
+    end else if (merge_write) begin
+      side_addr = maint_addr;
     end else if (inject_busy) begin
       side_addr = inject_addr;
     end else begin
@@ -246,11 +372,15 @@ module apl_table_bank
     end
   end
 
-  // Steer write data without the late slot read, because a lookup cycle writes nothing
-  assign inject_data_select = inject_state == InjectWrite && !maint.req_valid;
-
   assign ram_addr = slot.read ? slot.addr : side_addr;
-  assign ram_wdata = slot.commit ? staged_code : (inject_data_select ? inject_code : write_code);
+
+  // Steer a one-slice write without the late slot read, because a lookup cycle writes nothing
+  if (SLICES > 1) begin : gen_word_write
+    assign ram_wdata = word_code;
+  end else begin : gen_direct_write
+    assign ram_wdata = maint.req_valid && maint.req_op == MaintWrite && !slot.commit ?
+        slice_code : word_code;
+  end
 
   apl_ram_sp #(
       .DEPTH(DEPTH),
@@ -269,7 +399,8 @@ module apl_table_bank
       && 32'(inject.addr) < DEPTH && 32'(inject.lane) < Lanes;
   assign inject_start = inject.valid && inject_claim && init_done && inject_state == InjectIdle;
   assign inject_busy = inject_state != InjectIdle;
-  assign inject_read = inject_state == InjectRead && port_free;
+  assign inject_read = inject_state == InjectRead && port_free && !maint_holds;
+  assign inject_capture = inject_state == InjectCapture;
   assign inject_write = inject_state == InjectWrite && !inject_cancelled && port_free;
 
   // Read the word, then write it back with the flips
@@ -301,9 +432,8 @@ module apl_table_bank
   // Flip the stored code word
   // A lane's code word keeps its data bits lowest, so its two lowest bits are data bits 0 and 1.
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_flip
-    localparam int unsigned Width = lane_width(lane);
     localparam int unsigned CodeBase = code_base(lane);
-    localparam int unsigned LaneCodeWidth = Width + secded_check_bits(Width);
+    localparam int unsigned LaneCodeWidth = lane_width(lane) + secded_check_bits(lane_width(lane));
 
     assign flip_mask[CodeBase+:LaneCodeWidth] = {
       {(LaneCodeWidth - 2) {1'b0}}, flip_lane[lane] && flip_pair, flip_lane[lane]
@@ -316,7 +446,6 @@ module apl_table_bank
       flip_lane   <= Lanes'(1) << inject.lane;
       flip_pair   <= inject.flip_count == 2'd2;
     end
-    if (inject_state == InjectCapture) inject_code <= ram_rdata ^ flip_mask;
   end
 
   assign inject.owned   = inject_claim;
@@ -334,28 +463,36 @@ module apl_table_bank
       lookup_read_p1 <= slot.read;
       maint_read_p1  <= maint_read;
       scrub_read_p1  <= scrub_read;
-      response_p1    <= maint_grant;
+      response_p1    <= (maint_grant && !(SLICES > 1 && maint.req_op == MaintWrite))
+          || merge_store;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_addr_p1    <= ram_addr;
-    response_op_p1  <= maint.req_op;
-    response_tag_p1 <= maint.req_tag;
+    read_addr_p1 <= ram_addr;
+    if (maint_grant) begin
+      response_op_p1  <= maint.req_op;
+      response_tag_p1 <= maint.req_tag;
+    end
   end
 
   // Classify the word
-  assign any_read_p1 = lookup_read_p1 || maint_read_p1 || scrub_read_p1;
+  assign any_read_p1 = lookup_read_p1 || maint_read_p1 || scrub_read_p1 || merge_p1;
   assign word_double = |lane_double;
   assign word_single = |lane_single && !word_double;
 
-  // Register corrected data and status
-  assign hold_read   = maint_read_p1 || scrub_read_p1 || (lookup_read_p1 && !EARLY_SLOT);
-
-  always_ff @(posedge clk) begin
-    if (hold_read) read_data <= corrected;
+  // Rate the lanes a slice write keeps
+  always_comb begin
+    if (|(lane_double & kept_lane)) begin
+      write_ecc = EccUncorrectable;
+    end else if (|(lane_single & kept_lane)) begin
+      write_ecc = EccCorrected;
+    end else begin
+      write_ecc = EccClean;
+    end
   end
 
+  // Register status
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       response_valid  <= 1'b0;
@@ -366,7 +503,7 @@ module apl_table_bank
     end else begin
       response_valid  <= response_p1;
       scrub_result    <= scrub_read_p1;
-      scrub_corrected <= scrub_read_p1 && word_single;
+      scrub_corrected <= scrub_read_p1 && |lane_single;
       error_valid     <= any_read_p1 && (word_single || word_double);
       error_double    <= any_read_p1 && word_double;
     end
@@ -384,12 +521,12 @@ module apl_table_bank
   always_ff @(posedge clk) begin
     response_op  <= response_op_p1;
     response_tag <= response_tag_p1;
-    if (!maint_read_p1) begin
-      response_ecc <= EccClean;
-    end else if (word_double) begin
-      response_ecc <= EccUncorrectable;
-    end else if (word_single) begin
-      response_ecc <= EccCorrected;
+    if (maint_read_p1) begin
+      response_ecc <= word_double ? EccUncorrectable : (word_single ? EccCorrected : EccClean);
+    end else if (merge_p1) begin
+      response_ecc <= write_ecc;
+    end else if (response_p1 && SLICES > 1 && response_op_p1 == MaintWrite) begin
+      response_ecc <= kept_ecc;
     end else begin
       response_ecc <= EccClean;
     end
@@ -397,7 +534,7 @@ module apl_table_bank
     error_addr <= read_addr_p1;
     if (lookup_read_p1) begin
       error_source <= SourceLookup;
-    end else if (maint_read_p1) begin
+    end else if (maint_read_p1 || merge_p1) begin
       error_source <= SourceMaint;
     end else begin
       error_source <= SourceScrub;

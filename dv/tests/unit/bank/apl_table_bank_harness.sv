@@ -7,7 +7,10 @@ module apl_table_bank_harness
     parameter  int unsigned DATA_W        = 66,
     parameter  int unsigned LANE_W        = 128,
     parameter  bit          EARLY_SLOT    = 1'b0,
-    localparam int unsigned BankAddrWidth = width_of(DEPTH)
+    parameter  int unsigned SLICES        = 1,
+    localparam int unsigned BankAddrWidth = width_of(DEPTH),
+    localparam int unsigned SliceWidth    = DATA_W / SLICES,
+    localparam int unsigned SliceIdWidth  = width_of(SLICES)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -21,13 +24,15 @@ module apl_table_bank_harness
     output logic                          maint_req_ready,
     input  logic [                   1:0] maint_req_op,
     input  logic [     BankAddrWidth-1:0] maint_req_addr,
-    input  logic [            DATA_W-1:0] maint_req_data,
+    input  logic [        SliceWidth-1:0] maint_req_data,
     input  logic [     MaintTagWidth-1:0] maint_req_tag,
+    input  logic [      SliceIdWidth-1:0] maint_req_slice,
     output logic                          maint_rsp_valid,
     output logic [                   1:0] maint_rsp_op,
     output logic [     MaintTagWidth-1:0] maint_rsp_tag,
-    output logic [            DATA_W-1:0] maint_rsp_data,
+    output logic [        SliceWidth-1:0] maint_rsp_data,
     output logic [                   1:0] maint_rsp_ecc,
+    output logic [      2*MaintLanes-1:0] maint_rsp_lane_ecc,
     output logic                          maint_staged,
     output logic                          maint_commit_done,
     input  logic                          inject_valid,
@@ -56,45 +61,48 @@ module apl_table_bank_harness
 
   apl_maint_if #(
       .ADDR_W(BankAddrWidth),
-      .DATA_W(DATA_W)
+      .DATA_W(SliceWidth),
+      .SLICES(SLICES)
   ) maint ();
 
   apl_inject_if inject ();
   apl_inject_if bank_inject[1] ();
 
   // Flatten the lookup slot
-  assign slot.read         = slot_read;
-  assign slot.commit       = slot_commit;
-  assign slot.addr         = slot_addr;
-  assign slot_data         = slot.data;
-  assign slot_single_error = slot.single_error;
-  assign slot_double_error = slot.double_error;
+  assign slot.read          = slot_read;
+  assign slot.commit        = slot_commit;
+  assign slot.addr          = slot_addr;
+  assign slot_data          = slot.data;
+  assign slot_single_error  = slot.single_error;
+  assign slot_double_error  = slot.double_error;
 
   // Flatten the maintenance port
-  assign maint.req_valid   = maint_req_valid;
-  assign maint_req_ready   = maint.req_ready;
-  assign maint.req_op      = apl_maint_op_e'(maint_req_op);
-  assign maint.req_addr    = maint_req_addr;
-  assign maint.req_data    = maint_req_data;
-  assign maint.req_tag     = maint_req_tag;
-  assign maint_rsp_valid   = maint.rsp_valid;
-  assign maint_rsp_op      = maint.rsp_op;
-  assign maint_rsp_tag     = maint.rsp_tag;
-  assign maint_rsp_data    = maint.rsp_data;
-  assign maint_rsp_ecc     = maint.rsp_ecc;
-  assign maint_staged      = maint.staged;
-  assign maint_commit_done = maint.commit_done;
+  assign maint.req_valid    = maint_req_valid;
+  assign maint_req_ready    = maint.req_ready;
+  assign maint.req_op       = apl_maint_op_e'(maint_req_op);
+  assign maint.req_addr     = maint_req_addr;
+  assign maint.req_data     = maint_req_data;
+  assign maint.req_tag      = maint_req_tag;
+  assign maint.req_slice    = maint_req_slice;
+  assign maint_rsp_valid    = maint.rsp_valid;
+  assign maint_rsp_op       = maint.rsp_op;
+  assign maint_rsp_tag      = maint.rsp_tag;
+  assign maint_rsp_data     = maint.rsp_data;
+  assign maint_rsp_ecc      = maint.rsp_ecc;
+  assign maint_rsp_lane_ecc = maint.rsp_lane_ecc;
+  assign maint_staged       = maint.staged;
+  assign maint_commit_done  = maint.commit_done;
 
   // Flatten the injection request, answered at once when the bank does not own it
-  assign inject.valid      = inject_valid;
-  assign inject.flip_count = inject_flip_count;
-  assign inject.lane       = inject_lane;
-  assign inject.table_id   = inject_table;
-  assign inject.allocator  = inject_allocator;
-  assign inject.addr       = inject_addr;
-  assign inject_owned      = inject.owned;
-  assign inject_done       = inject.done;
-  assign inject_skipped    = inject.skipped;
+  assign inject.valid       = inject_valid;
+  assign inject.flip_count  = inject_flip_count;
+  assign inject.lane        = inject_lane;
+  assign inject.table_id    = inject_table;
+  assign inject.allocator   = inject_allocator;
+  assign inject.addr        = inject_addr;
+  assign inject_owned       = inject.owned;
+  assign inject_done        = inject.done;
+  assign inject_skipped     = inject.skipped;
 
   apl_inject_fanout #(
       .TARGETS       (1),
@@ -115,7 +123,8 @@ module apl_table_bank_harness
       .DEPTH     (DEPTH),
       .DATA_W    (DATA_W),
       .LANE_W    (LANE_W),
-      .EARLY_SLOT(EARLY_SLOT)
+      .EARLY_SLOT(EARLY_SLOT),
+      .SLICES    (SLICES)
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -22,6 +22,7 @@ CONFIGS = {
     "lanes": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128},
     "uneven": {"DEPTH": 16, "DATA_W": 201, "LANE_W": 64},
     "early": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128, "EARLY_SLOT": 1},
+    "slices": {"DEPTH": 32, "DATA_W": 2680, "LANE_W": 128, "EARLY_SLOT": 1, "SLICES": 4},
 }
 
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
@@ -41,16 +42,18 @@ def secded_check_bits(data_width):
     return hamming + 1
 
 
-def lane_layout(data_width, lane_width):
-    """Stored bit range of each lane's code word, lowest lane first"""
-    lanes = -(-data_width // lane_width)
+def lane_layout(data_width, lane_width, slices=1):
+    """Stored bit range of each lane's code word, lowest lane first, each slice whole lanes"""
+    slice_width = data_width // slices
+    lanes = -(-slice_width // lane_width)
     layout = []
     base = 0
-    for lane in range(lanes):
-        width = (data_width + lanes - 1 - lane) // lanes
-        code = width + secded_check_bits(width)
-        layout.append(range(base, base + code))
-        base += code
+    for _ in range(slices):
+        for lane in range(lanes):
+            width = (slice_width + lanes - 1 - lane) // lanes
+            code = width + secded_check_bits(width)
+            layout.append(range(base, base + code))
+            base += code
     return layout
 
 
@@ -109,10 +112,13 @@ class BankBench:
         self.log = dut._log
         self.depth = config["DEPTH"]
         self.data_width = config["DATA_W"]
-        self.lanes = lane_layout(config["DATA_W"], config["LANE_W"])
+        self.slices = config.get("SLICES", 1)
+        self.slice_width = self.data_width // self.slices
+        self.lanes = lane_layout(config["DATA_W"], config["LANE_W"], self.slices)
+        self.lanes_per_slice = len(self.lanes) // self.slices
         self.early_slot = bool(config.get("EARLY_SLOT", 0))
         self.slot_latency = 1 if self.early_slot else BANK_READ_LATENCY
-        self.lane_widths = secded.lane_widths(config["DATA_W"], config["LANE_W"])
+        self.lane_widths = secded.lane_widths(self.slice_width, config["LANE_W"]) * self.slices
         self.code_width = self.lanes[-1].stop
         self.random = random.Random(seed)
         self.cycle_limit = cycle_limit
@@ -135,11 +141,16 @@ class BankBench:
         self.free_cycles = 0
         self.scrub_events = []
         self.error_sources = Counter()
+        self.merge_writes = []
+        self.track_scrub = False
+        self.scrub_repairs = 0
+        self.seen = deque(maxlen=BANK_READ_LATENCY)
 
     def _clear_model(self):
         self.words = {}
         self.faults = {}
         self.staged = None
+        self.merge = None
         self.expected_slot = {}
         self.expected_response = {}
         self.expected_error = {}
@@ -148,18 +159,72 @@ class BankBench:
 
     # Model
 
-    def status(self, addr):
-        flipped = self.faults.get(addr, set())
-        per_lane = [len([bit for bit in flipped if bit in lane]) for lane in self.lanes]
-        if any(count >= 2 for count in per_lane):
-            return ECC_UNCORRECTABLE
-        if any(per_lane):
-            return ECC_CORRECTED
-        return ECC_CLEAN
+    def lane_status(self, faults):
+        """ECC status of every lane for a set of flipped stored bits"""
+        statuses = []
+        for lane in self.lanes:
+            count = len([bit for bit in faults if bit in lane])
+            statuses.append(ECC_UNCORRECTABLE if count >= 2 else ECC_CORRECTED if count else ECC_CLEAN)
+        return statuses
 
-    def _store(self, addr, data):
+    def status(self, addr, faults=None):
+        statuses = self.lane_status(self.faults.get(addr, set()) if faults is None else faults)
+        return max(statuses)
+
+    def slice_lanes(self, index):
+        return range(index * self.lanes_per_slice, (index + 1) * self.lanes_per_slice)
+
+    def slice_of(self, data, index):
+        return (data >> (index * self.slice_width)) & ((1 << self.slice_width) - 1)
+
+    def replace_slice(self, data, index, value):
+        mask = ((1 << self.slice_width) - 1) << (index * self.slice_width)
+        return (data & ~mask) | (value << (index * self.slice_width))
+
+    def merged(self, addr, index, value):
+        """Word, faults and kept-lane status after a slice merge of the stored word"""
+        faults = self.faults.get(addr, set())
+        kept = set()
+        status = ECC_CLEAN
+        for lane_index, lane in enumerate(self.lanes):
+            if lane_index in self.slice_lanes(index):
+                continue
+            bits = {bit for bit in faults if bit in lane}
+            if len(bits) >= 2:
+                kept |= bits
+                status = ECC_UNCORRECTABLE
+            elif bits and status == ECC_CLEAN:
+                status = ECC_CORRECTED
+        return self.replace_slice(self.words.get(addr, 0), index, value), kept, status
+
+    def needs_word(self, op):
+        """A stage, or a slice write, takes the bank's code-word register"""
+        return op == MAINT_STAGE or (op == MAINT_WRITE and self.slices > 1)
+
+    def injection_busy(self):
+        """The bank works on an injection from the cycle after the request is first seen"""
+        request = self.injection
+        return (request is not None and request["owned"] and request["start"] is not None
+                and request["start"] < self.cycle)
+
+    def expected_ready(self, head, init_done, slot_used):
+        if not init_done or slot_used or self.merge is not None:
+            return False
+        if head is None or not self.needs_word(head[0]):
+            return True
+        if self.staged is not None:
+            return head[0] == MAINT_STAGE and head[1] == self.staged[0]
+
+        # The register goes first to an injection or to a correction the scrubber deferred
+        deferred = int(self.dut.u_bank.u_scrubber.waiting.value)
+        return not self.injection_busy() and not deferred
+
+    def _store(self, addr, data, faults=None):
         self.words[addr] = data
-        self.faults.pop(addr, None)
+        if faults:
+            self.faults[addr] = set(faults)
+        else:
+            self.faults.pop(addr, None)
 
     def _flip_model(self, addr, bits):
         self.faults[addr] = self.faults.get(addr, set()) ^ set(bits)
@@ -186,10 +251,10 @@ class BankBench:
 
     # Stimulus
 
-    def request(self, op, addr, data=0):
+    def request(self, op, addr, data=0, index=0):
         tag = self.next_tag
         self.next_tag = (self.next_tag + 1) % 256
-        self.maint_queue.append((op, addr, data, tag))
+        self.maint_queue.append((op, addr, data, tag, index))
         return tag
 
     def flip(self, addr, bits):
@@ -259,6 +324,7 @@ class BankBench:
         dut.maint_req_addr.value = 0
         dut.maint_req_data.value = 0
         dut.maint_req_tag.value = 0
+        dut.maint_req_slice.value = 0
         dut.inject_valid.value = 0
         dut.inject_flip_count.value = 0
         dut.inject_lane.value = 0
@@ -281,12 +347,14 @@ class BankBench:
         dut.slot_addr.value = read if read is not None else self.random.randrange(self.depth)
         head = self.maint_queue[0] if self.maint_queue else None
         dut.maint_req_valid.value = int(head is not None)
+        dut.maint_req_op.value = MAINT_READ
         if head is not None:
-            op, addr, data, tag = head
+            op, addr, data, tag, index = head
             dut.maint_req_op.value = op
             dut.maint_req_addr.value = addr
             dut.maint_req_data.value = data
             dut.maint_req_tag.value = tag
+            dut.maint_req_slice.value = index
 
         # Drive a pending injection, with valid low in the cycle after the last one was done
         injection = self.injection if self.cycle > self.last_inject_done + 1 else None
@@ -321,8 +389,13 @@ class BankBench:
             self.reset_end = cycle
         ready = int(dut.maint_req_ready.value)
         slot_used = read is not None or commit
-        assert ready == int(init_done and not slot_used), (
-            f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}"
+        if self.merge is not None and self.merge["op"] == MAINT_STAGE and cycle >= self.merge["due"]:
+            self.staged = self.merge["staged"]
+            self.merge = None
+        expected = self.expected_ready(head, init_done, slot_used)
+        assert ready == int(expected), (
+            f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}, "
+            f"staged {self.staged is not None}, merge {self.merge is not None}, expected {expected}"
         )
         assert int(dut.maint_staged.value) == int(self.staged is not None), (
             f"cycle {cycle}: staged flag does not match"
@@ -334,6 +407,8 @@ class BankBench:
         self._check_response(cycle)
         self._check_error(cycle)
         self._check_inject(cycle)
+        if self.track_scrub:
+            self._follow_scrub()
 
         # Apply this cycle's accesses to the model
         if init_done and not slot_used:
@@ -347,25 +422,62 @@ class BankBench:
             assert self.staged is not None, f"cycle {cycle}: test committed with nothing staged"
             self._store(*self.staged)
             self.staged = None
+        if self.merge is not None and self.merge["op"] == MAINT_WRITE and not slot_used:
+            self._write_merge(cycle)
         if head is not None and ready:
             self.maint_queue.popleft()
             self._grant(cycle, head)
 
+        # Remember what a scrub read in this cycle sees, for its event two cycles later
+        self.seen.append((cycle, {addr: self.status(addr) for addr in self.faults}))
+
     def _grant(self, cycle, head):
-        op, addr, data, tag = head
+        op, addr, data, tag, index = head
         self.grants += 1
         due = cycle + BANK_READ_LATENCY
         if op == MAINT_READ:
             status = self.status(addr)
-            self.expected_response[due] = (op, tag, self.words.get(addr, 0), status)
+            lanes = self.lane_status(self.faults.get(addr, set()))
+            word = self.slice_of(self.words.get(addr, 0), index)
+            self.expected_response[due] = (op, tag, word, (status, lanes, index))
             self._expect_error(due, SOURCE_MAINT, addr, status)
             return
-        self.expected_response[due] = (op, tag, None, None)
-        if op == MAINT_WRITE:
-            self._store(addr, data)
-        else:
-            assert self.staged is None, f"cycle {cycle}: test staged twice"
-            self.staged = (addr, data)
+        if self.slices == 1:
+            self.expected_response[due] = (op, tag, None, None)
+            if op == MAINT_WRITE:
+                self._store(addr, data)
+            else:
+                self.staged = (addr, data, set())
+            return
+
+        # Replace the slice in the staged word, without a read
+        if op == MAINT_STAGE and self.staged is not None:
+            staged_addr, word, faults = self.staged
+            assert staged_addr == addr, f"cycle {cycle}: stage to {addr} granted while {staged_addr} is staged"
+            lanes = self.slice_lanes(index)
+            faults = {bit for bit in faults if not any(bit in self.lanes[lane] for lane in lanes)}
+            self.staged = (addr, self.replace_slice(word, index, data), faults)
+            self.expected_response[due] = (op, tag, None, ECC_CLEAN)
+            return
+
+        # Read the word in the grant cycle and merge the slice in the next
+        word, kept, status = self.merged(addr, index, data)
+        self._expect_error(due, SOURCE_MAINT, addr, self.status(addr))
+        self.merge = {"op": op, "tag": tag, "addr": addr, "grant": cycle, "status": status,
+                      "staged": (addr, word, kept), "due": due}
+        if op == MAINT_STAGE:
+            self.expected_response[due] = (op, tag, None, status)
+
+    def _write_merge(self, cycle):
+        """The merged word goes to the RAM in the first free cycle two or more after the grant"""
+        merge = self.merge
+        if cycle < merge["grant"] + 2:
+            return
+        self._store(*merge["staged"])
+        self.expected_response[cycle + BANK_READ_LATENCY] = (MAINT_WRITE, merge["tag"], None,
+                                                             merge["status"])
+        self.merge_writes.append(cycle - merge["grant"])
+        self.merge = None
 
     def _check_slot(self, cycle):
         dut = self.dut
@@ -400,15 +512,23 @@ class BankBench:
         op, tag, data, status = expected
         assert int(dut.maint_rsp_op.value) == op, f"cycle {cycle}: response op"
         assert int(dut.maint_rsp_tag.value) == tag, f"cycle {cycle}: response tag"
+        ecc = int(dut.maint_rsp_ecc.value)
         if op == MAINT_READ:
+            status, lanes, index = status
             self.response_data[tag] = int(dut.maint_rsp_data.value)
-            ecc = int(dut.maint_rsp_ecc.value)
             assert ecc == status, f"cycle {cycle}: maintenance read ecc {ecc}, expected {status}"
-            if status != ECC_UNCORRECTABLE:
+            lane_ecc = int(dut.maint_rsp_lane_ecc.value)
+            actual_lanes = [(lane_ecc >> (2 * lane)) & 3 for lane in range(len(lanes))]
+            assert actual_lanes == lanes, (
+                f"cycle {cycle}: lane status {actual_lanes}, expected {lanes}"
+            )
+            if all(lanes[lane] != ECC_UNCORRECTABLE for lane in self.slice_lanes(index)):
                 actual = int(dut.maint_rsp_data.value)
                 assert actual == data, (
                     f"cycle {cycle}: maintenance read {actual:#x}, model {data:#x}"
                 )
+        elif status is not None:
+            assert ecc == status, f"cycle {cycle}: slice write or stage ecc {ecc}, expected {status}"
         self.completed[tag] = cycle
 
     def _check_error(self, cycle):
@@ -428,7 +548,9 @@ class BankBench:
             return
         assert expected is None, f"cycle {cycle}: scrub event in a lookup or maintenance read cycle"
         source, addr, double = event
-        status = self.status(addr)
+        read_cycle, statuses = self.seen[0]
+        assert read_cycle == cycle - BANK_READ_LATENCY, f"cycle {cycle}: no model state of the read"
+        status = statuses.get(addr, ECC_CLEAN)
         assert status != ECC_CLEAN, f"cycle {cycle}: scrub reported clean word {addr}"
         assert double == (status == ECC_UNCORRECTABLE), f"cycle {cycle}: scrub event type at {addr}"
         self.scrub_events.append((cycle, addr, double))
@@ -467,6 +589,30 @@ class BankBench:
         self.injection = None
         self.last_inject_done = cycle
 
+    def scrubbed(self, faults):
+        """Faults left after a write-back that corrects every lane with one flipped bit"""
+        left = set()
+        for lane in self.lanes:
+            bits = {bit for bit in faults if bit in lane}
+            if len(bits) >= 2:
+                left |= bits
+        return left
+
+    def _follow_scrub(self):
+        """Take a scrub write-back into the model once the RAM shows it"""
+        for addr in list(self.faults):
+            left = self.scrubbed(self.faults[addr])
+            if left == self.faults[addr]:
+                continue
+            raw = self.backdoor.peek(addr, self.code_width)
+            if raw == self.stored_word(addr):
+                continue
+            self._store(addr, self.words.get(addr, 0), left)
+            assert raw == self.stored_word(addr), (
+                f"cycle {self.cycle}: word {addr} changed to {raw:#x} outside the model"
+            )
+            self.scrub_repairs += 1
+
     # Sequences
 
     async def wait_init(self):
@@ -488,7 +634,7 @@ class BankBench:
 
     async def drain(self):
         """Step idle until every request has been answered"""
-        while self.maint_queue or self.expected_response or self.expected_slot:
+        while self.maint_queue or self.merge or self.expected_response or self.expected_slot:
             await self.step()
 
     async def write(self, addr, data):
@@ -523,12 +669,27 @@ class BankBench:
     def check_stored(self, addr):
         raw = self.backdoor.peek(addr, self.code_width)
         expected = self.stored_word(addr)
+        differ = raw ^ expected
+        lanes = sorted({index for index, lane in enumerate(self.lanes) for bit in lane
+                        if differ >> bit & 1})
         assert raw == expected, (
-            f"word {addr} holds {raw:#x}, model {expected:#x} (differ in {raw ^ expected:#x})"
+            f"word {addr} holds {raw:#x}, model {expected:#x} (differ in {differ:#x}, lanes {lanes})"
         )
 
     def random_data(self):
         return self.random.getrandbits(self.data_width)
+
+    def random_slice(self):
+        return self.random.getrandbits(self.slice_width)
+
+    async def write_slice(self, addr, index, value):
+        self.request(MAINT_WRITE, addr, value, index)
+        await self.drain()
+
+    async def read_slice(self, addr, index):
+        tag = self.request(MAINT_READ, addr, 0, index)
+        await self.drain()
+        return self.response_data[tag]
 
     def lane_of(self, bit):
         return next(lane for lane in self.lanes if bit in lane)
@@ -711,7 +872,7 @@ async def test_ecc_every_bit(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_scrub(dut):
-    """Scrubber corrects in place, leaves doubles, and yields to writes after its read"""
+    """Scrubber corrects in place, leaves doubles, yields to writes after its read, keeps its copy"""
     bench = await start_bench(dut, seed=53, cycle_limit=400000)
     await bench.wait_init()
     bench.scrub_interval = 1
@@ -785,34 +946,25 @@ async def test_scrub(dut):
         kind = "commit" if use_commit else "maintenance write"
         bench.log.info("scrub: %s at %d after the scrub read kept its word", kind, addr)
 
-    # In an early-slot bank, drop the write-back after a maintenance read reloads the read register
-    if bench.early_slot:
-        addr = bench.near_sweep(8)
-        other = (addr + 1) % bench.depth
-        await bench.write(addr, bench.random_data())
-        clean = bench.backdoor.peek(addr, bench.code_width)
-        bench.flip(addr, [bench.random.randrange(bench.code_width)])
-        await bench.step()
-        corrupt = bench.backdoor.peek(addr, bench.code_width)
-        await bench.wait_scrub(addr, limit)
-        bench.request(MAINT_READ, other)
-        await bench.step()
-        await bench.step(read=other)
-        await bench.drain()
-        raw = bench.backdoor.peek(addr, bench.code_width)
-        assert raw == corrupt, f"scrubber wrote {raw:#x} at {addr} after its word was reloaded"
-
-        # Find the word corrected on the next sweep
-        cycle, double = await bench.wait_scrub(addr, limit)
-        assert not double
-        await bench.idle(4)
-        await bench.drain()
-        raw = bench.backdoor.peek(addr, bench.code_width)
-        assert raw == clean, f"scrubber left {raw:#x} at {addr}, expected {clean:#x}"
-        bench.faults.pop(addr)
-        await bench.lookup(addr)
-        bench.log.info("scrub: write-back at %d dropped after a maintenance read, next sweep corrected it "
-                       "(cycle %d)", addr, cycle)
+    # Write back the correction even when a maintenance read comes between the scrub read and it
+    addr = bench.near_sweep(8)
+    other = (addr + 1) % bench.depth
+    await bench.write(addr, bench.random_data())
+    clean = bench.backdoor.peek(addr, bench.code_width)
+    bench.flip(addr, [bench.random.randrange(bench.code_width)])
+    cycle, double = await bench.wait_scrub(addr, limit)
+    assert not double
+    bench.request(MAINT_READ, other)
+    await bench.step()
+    await bench.step(read=other)
+    await bench.drain()
+    await bench.idle(4)
+    raw = bench.backdoor.peek(addr, bench.code_width)
+    assert raw == clean, f"scrubber left {raw:#x} at {addr} after a maintenance read, expected {clean:#x}"
+    bench.faults.pop(addr)
+    await bench.lookup(addr)
+    bench.log.info("scrub: write-back at %d kept across a maintenance read (event in cycle %d)", addr,
+                   cycle)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
@@ -936,15 +1088,17 @@ async def test_inject(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
 async def test_inject_race(dut):
-    """A write or commit between the injection's read and write-back wins and skips it"""
+    """A write between the injection's read and write-back skips it, a staged word holds it off"""
     bench = await start_bench(dut, seed=79, cycle_limit=40000)
     await bench.wait_init()
     variants = [
         ("maintenance write after the read", True),
         ("maintenance write while the write-back waits", True),
-        ("commit after the read", True),
+        ("commit while the injection waits for the staged word", False),
         ("write to another word after the read", False),
         ("write before the read", False),
+        ("stage of the word after the read", False),
+        ("stage of another word after the read", False),
     ]
     for trial in range(2 * len(variants)):
         variant = trial % len(variants)
@@ -966,8 +1120,15 @@ async def test_inject_race(dut):
             for _ in range(3):
                 await bench.step(read=other)
 
+        # Hold the injection off while its word is staged, then commit
+        if variant == 2:
+            for _ in range(8):
+                await bench.step()
+                assert not int(dut.u_bank.inject_read.value), "injection read a staged word"
+            await bench.step(commit=True)
+
         # Find the injection's read, then write behind it
-        while variant != 4 and not int(dut.u_bank.inject_read.value):
+        while variant not in (2, 4) and not int(dut.u_bank.inject_read.value):
             await bench.step()
         if variant == 0:
             bench.request(MAINT_WRITE, addr, fresh)
@@ -975,12 +1136,19 @@ async def test_inject_race(dut):
             for _ in range(3):
                 await bench.step(read=other)
             bench.request(MAINT_WRITE, addr, fresh)
-        elif variant == 2:
-            await bench.step(commit=True)
         elif variant == 3:
             bench.request(MAINT_WRITE, other, fresh)
-        _, waited, skipped = await bench.finish_injection()
+        elif variant >= 5:
+            tag = bench.request(MAINT_STAGE, addr if variant == 5 else other, fresh)
+        done, waited, skipped = await bench.finish_injection()
         await bench.drain()
+
+        # Take the stage only after the injection, then commit it
+        if variant >= 5:
+            granted = bench.completed[tag] - BANK_READ_LATENCY
+            assert granted > done, f"stage granted in cycle {granted}, injection done in {done}"
+            await bench.step(commit=True)
+            await bench.step()
         bench.check_stored(addr)
         await bench.lookup(addr)
         await bench.maint_read(addr)
@@ -1065,7 +1233,7 @@ async def test_inject_traffic(dut):
 
         # Start an injection at a word no queued write or staged word touches
         if bench.injection is None and bench.random.random() < 0.05:
-            taken = {addr for op, addr, _, _ in bench.maint_queue if op != MAINT_READ}
+            taken = {addr for op, addr, _, _, _ in bench.maint_queue if op != MAINT_READ}
             if bench.staged is not None:
                 taken.add(bench.staged[0])
             addr = bench.random.randrange(bench.depth)
@@ -1115,7 +1283,7 @@ async def test_inject_traffic(dut):
     bench.log.info("inject traffic: reset dropped the injection in flight, the next one landed")
 
 
-@pytest.mark.parametrize("config", list(CONFIGS))
+@pytest.mark.parametrize("config", [name for name in CONFIGS if name != "slices"])
 def test_table_bank(config, monkeypatch):
     monkeypatch.setenv("APL_BANK_CONFIG", config)
     apl_sim.run(
