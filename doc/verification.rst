@@ -71,9 +71,14 @@ Unit tests
      - FIFO and skid buffer under random valid and ready, popcount and priority encoder
    * - ``unit/bank/test_table_bank.py``
      - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
-       and its write-back rule, error injection and its races, each in five bank shapes. One
-       shape is built with ``EARLY_SLOT``, where a maintenance read between a scrub read and its
-       write-back drops the write-back and the next sweep corrects the word
+       and its write-back rule, error injection and its races with writes, stages and staged
+       words, each in five bank shapes of one slice, one of them built with ``EARLY_SLOT``
+   * - ``unit/bank/test_table_bank_slices.py``
+     - a 2,680-bit word in four slices: slice writes, reads of each slice, stages into the staged
+       word and commits, requests held while a word is staged, reset between a slice write's read
+       and its RAM write, single errors in other slices corrected and double errors kept by a
+       slice write, injection at all 24 lanes, scrub around slice writes and staged words, and
+       slice traffic with injections and scrubbing under lookups on 83% of cycles
    * - ``unit/bank/test_inject_tree.py``
      - injection fan-out by table id, unowned targets skipped at once
    * - ``unit/front/test_front_*.py``
