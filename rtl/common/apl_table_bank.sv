@@ -86,7 +86,8 @@ module apl_table_bank
   logic              [        SLICES-1:0] take_slice;
   logic              [        SLICES-1:0] keep_slice;
   logic              [     CodeWidth-1:0] word_code;
-  logic              [     CodeWidth-1:0] read_mask;
+  logic              [     CodeWidth-1:0] fixed_code;
+  logic              [     CodeWidth-1:0] write_code;
   logic                                   clearing;
 
   inject_state_e                          inject_state;
@@ -241,7 +242,7 @@ module apl_table_bank
         .double_error(lane_double[lane])
     );
 
-    assign corrected[DataBase+:Width] = ram_rdata[CodeBase+:Width] ^ fix_mask[CodeBase+:Width];
+    assign corrected[DataBase+:Width] = fixed_code[CodeBase+:Width];
   end
 
 
@@ -337,7 +338,9 @@ module apl_table_bank
   assign maint.commit_done = slot.commit;
 
   // Load the code-word register
-  assign read_mask = inject_capture ? flip_mask : fix_mask;
+  // An injection keeps the word raw and flips it on the way out, so the register shares the
+  // lookup path's correcting XOR instead of a masked one of its own.
+  assign fixed_code = ram_rdata ^ fix_mask;
 
   for (genvar index = 0; index < SLICES; index++) begin : gen_word
     localparam int unsigned Base = index * SliceCodeWidth;
@@ -346,8 +349,8 @@ module apl_table_bank
       if (clearing || (maint_take && take_slice[index])) begin
         word_code[Base+:SliceCodeWidth] <= slice_code;
       end else if (keep_slice[index] || inject_capture || scrub_capture) begin
-        word_code[Base+:SliceCodeWidth] <= ram_rdata[Base+:SliceCodeWidth]
-            ^ read_mask[Base+:SliceCodeWidth];
+        word_code[Base+:SliceCodeWidth] <= inject_capture ? ram_rdata[Base+:SliceCodeWidth] :
+            fixed_code[Base+:SliceCodeWidth];
       end
     end
   end
@@ -372,14 +375,17 @@ module apl_table_bank
     end
   end
 
-  assign ram_addr = slot.read ? slot.addr : side_addr;
+  assign ram_addr   = slot.read ? slot.addr : side_addr;
+
+  // Flip the injected bits, which no other writer of the register meets
+  assign write_code = word_code ^ (flip_mask & {CodeWidth{inject_state == InjectWrite}});
 
   // Steer a one-slice write without the late slot read, because a lookup cycle writes nothing
   if (SLICES > 1) begin : gen_word_write
-    assign ram_wdata = word_code;
+    assign ram_wdata = write_code;
   end else begin : gen_direct_write
     assign ram_wdata = maint.req_valid && maint.req_op == MaintWrite && !slot.commit ?
-        slice_code : word_code;
+        slice_code : write_code;
   end
 
   apl_ram_sp #(
