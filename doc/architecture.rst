@@ -830,26 +830,32 @@ rule IDs filed for deferred free in a list of 66 entries (the deferred-free queu
 path), so an insert can tell whether its rule ID is pending by comparing it with every entry.
 Rule IDs come back on ``rule_release`` in filing order and leave the list from its head.
 
-The command's step and words are held by ``apl_acl_engine_sequencer``, which also drives the
-bucket, overflow and rule table ports for each step. The engine around it decodes the command,
-keeps the directory and connects the planner, the mover, the rule table update queue and the bank
-ports. The planner's client is ``apl_acl_engine_probe``. It takes each bucket that the sequencer
-reads for the planner and hashes the bucket's rules into the other table.
+The engine reaches the bucket tables one rule slot at a time. Every bucket-table request carries
+the slot (``req_slice``) and 670 bits of data, and the bank merges a written slot into its word
+(a read-modify-write for ``MaintWrite``, the staged word for ``MaintStage``). The engine therefore
+never holds a bucket word. The command's step and its one slot register are held by
+``apl_acl_engine_sequencer``, which also drives the bucket, overflow and rule table ports for each
+step. The engine around it decodes the command, keeps the directory and connects the planner, the
+mover, the rule table update queue and the bank ports. The planner's client is
+``apl_acl_engine_probe``. It turns each bucket read that the planner asks for into four slot reads,
+hashes each returned rule into the other table, and answers the planner once the fourth slot is
+in. Any uncorrectable answer among the four marks the bucket as uncorrectable.
 
 An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
 free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
-(``apl_mover``, shared with the host table update) from the free end. It reads the bucket of the
-free slot and the bucket of the last victim, writes
+(``apl_mover``, shared with the host table update) from the free end. It reads the free slot, to
+find an uncorrectable word before anything is written, and the slot of the last victim, writes
 the victim into the free slot, and waits for the acknowledgement before it reads the next source
-bucket and overwrites the old copy. Each read is issued only after the previous write has been
-acknowledged, so a bucket that appears twice in a chain is always read with its latest contents.
-The rule table locations of the moved rules are rewritten by a queue that reads each entry and
-writes it back with the new location while the bucket moves continue. After the last move the
-mover waits until the queue is empty, and then the item goes into position 0 with ``MaintStage``.
-That word is the commit, and the new rule's entry is written after it. The engine requests the
-commit only when the staged word and every rule table write have been acknowledged. An insert
-into the overflow array writes the rule table entry and stages the entry at the lowest free index.
+slot and overwrites the old copy. Each read is issued only after the previous write has been
+acknowledged, and the bank merges each slot into the word as it is at that time, so a bucket that
+appears twice in a chain keeps both writes. Each move is reported to the rule table update queue
+when its write is acknowledged. The queue reads each moved rule's entry and writes it back with
+the new location while the moves continue. After the last move the mover waits until the queue is
+empty, and then the item goes into position 0 with ``MaintStage``. That word is the commit, and
+the new rule's entry is written after it. The engine requests the commit only when the staged
+word and every rule table write have been acknowledged. An insert into the overflow array writes
+the rule table entry and stages the entry at the lowest free index.
 
 An uncorrectable word stops an insert with ECC_ERROR and no table write in its commit, and the
 mover leaves each moved rule in one slot as follows.
@@ -863,36 +869,40 @@ mover leaves each moved rule in one slot as follows.
    * - The free end's bucket or the first source bucket, before any move is written
      - Nothing is written
    * - A later source bucket (position j - 1, read after the move into position j + 1)
-     - The moves into positions k to j + 1 are kept. The mover writes the bucket at position j
-       back from its register with slot j cleared, which removes the copy that the last move left
-   * - Position 0's bucket, read for the last move and for the staged word
+     - The moves into positions k to j + 1 are kept. The mover writes a zero slot at position j,
+       which removes the copy that the last move left
+   * - The bucket that a move writes into (position j), found by the write's acknowledgement
+     - The mover writes a zero slot at position j again. The victim stays at position j - 1, and
+       the moves into positions k to j + 1 are kept
+   * - Position 0's bucket, read for the last move
      - As for a later source bucket. Nothing is staged
    * - A moved rule's rule table entry, on read-back
      - The queue leaves the entry as it is, and every move is completed. Instead of staging the
-       item, the mover writes position 0's bucket with that slot cleared
+       item, the mover writes a zero slot at position 0
 
-The bucket word written back to clear a slot is the one the mover read for the previous move, and
-no other write reaches that bucket in between, because consecutive positions of a chain lie in
-different tables. A bucket that appears twice in the chain is read again after its earlier write
-has been acknowledged, so the word written back includes that write. Because every uncorrectable
-word is found before the item is staged, no staged word is ever left without its commit. A lookup
-that hits the uncorrectable bucket or rule table entry traps, and the word stays until an audit
-write or repair replaces it. A moved rule whose entry was uncorrectable keeps its old location,
-so a delete of it returns ECC_ERROR until the entry is repaired with the location of its one
-slot.
+Because every uncorrectable word is found before the item is staged, no staged word is ever left
+without its commit. An error that appears in position 0's word after its last read stays in its
+own lanes, and the staged item is still committed. A lookup that hits the uncorrectable bucket or
+rule table entry traps, and the word stays until an audit write or repair replaces it. A moved
+rule whose entry was uncorrectable keeps its old location, so a delete of it returns ECC_ERROR
+until the entry is repaired with the location of its one slot.
 
-A delete that finds its slot stages the bucket word with that slot cleared (an overflow delete
-stages a zero entry) and clears the valid bit of the rule table entry. Its commit files the rule ID
-as ``apl_free_t`` with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A
-pattern change is written to the lookup unit and a range entry to the front end's shadow copy when
-the command's commit is granted. A range swap commits with table id 40 or 41, and an audit read of
-a range table returns the front end's active entry.
+A delete that finds its slot stages a zero slot there (an overflow delete stages a zero entry)
+and clears the valid bit of the rule table entry. Its commit files the rule ID as ``apl_free_t``
+with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A pattern change is
+written to the lookup unit and a range entry to the front end's shadow copy when the command's
+commit is granted. A range swap commits with table id 40 or 41, and an audit read of a range table
+returns the front end's active entry.
 
-An audit of a bucket, rule or overflow word reads the whole word and selects or replaces the lane
-with the bank's lane split. Besides the word's status, a maintenance read returns the status of
-every lane (``rsp_lane_ecc``), so an audit read reports the addressed lane's own status, and an
-audit write or repair with ZERO_LANES clear gives ECC_ERROR only when a lane other than the
-addressed one is uncorrectable.
+The lanes of a bucket word are aligned to its slots, six lanes per slot, so an audit of bucket
+lane L reads slot L / 6 only and selects or replaces lane L mod 6 of that slot. An audit of a rule
+or overflow word reads the whole word. Besides the word's status, a maintenance read returns the
+status of every lane of the word (``rsp_lane_ecc``), so an audit read reports the addressed lane's
+own status, and an audit write or repair with ZERO_LANES clear gives ECC_ERROR only when a lane
+other than the addressed one is uncorrectable. An audit write of a bucket stages the merged slot.
+With ZERO_LANES set it then stages the bucket's other three slots as zeros into the same staged
+word, which the bank accepts because they address the staged word. Apart from these, no request
+reaches a bank that holds the engine's staged word before its commit.
 
 The registers ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` count rule IDs that are present or
 pending and overflow entries in use. Both are zero after reset and again once every rule has been
@@ -1194,10 +1204,9 @@ word of W data bits is coded as L = ceil(W / 128) lanes, each with its own exten
 bits. Lane i holds floor((W + L - 1 - i) / L) data bits, so lane widths differ by at most one bit,
 and the lanes are placed in order from data bit 0. A bank built with ``SLICES`` = S splits each of
 its S slices of W / S bits in the same way, slice 0 lowest, so that no lane crosses a slice
-boundary. An ACL bucket word has 21 lanes (lanes 0 to 12 of 128 bits, 13 to 20 of 127), a host
-bucket word 5 (four of 125 bits, then 124), and every other RAM word one lane. Built with four
-slices, a bucket word would have 24 lanes (six of 112, 112, 112, 112, 111 and 111 bits per slot) and
-2,872 stored bits. For audit commands the overflow entry (6 lanes of 112, 112, 112, 112, 111 and
+boundary. The ACL bucket tables are built with four slices, one per rule slot, so a bucket word
+has 24 lanes (six of 112, 112, 112, 112, 111 and 111 bits per slot) and 2,872 stored bits. A host
+bucket word has 5 lanes (four of 125 bits, then 124), and every other RAM word one lane. For audit commands the overflow entry (6 lanes of 112, 112, 112, 112, 111 and
 111 bits) and the stash entry (2 lanes of 78 bits) are split the same way. A word has one status
 per read: clean, corrected (some lane had a single-bit error) or uncorrectable (some lane had a
 double-bit error).

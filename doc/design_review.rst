@@ -8,7 +8,8 @@ only faults they could show with a failing case. Findings 1 to 9 come from that 
 findings 10 to 13 from a second reading of the fixed plan. Finding 14 was found in the built ACL
 engine, and its fix changed the plan. Findings 15 to 18 come from the review of the table bank's
 single code-word register and slice maintenance, and finding 19 was found in that bank once built.
-Every fix is part of
+Findings 20 to 23 come from the review of the ACL update engine's change to one rule slot per
+bucket-table request. Every fix is part of
 :doc:`architecture` and :doc:`interface`. The last column names the test or run that covers each
 finding (paths below ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41 cycles
 of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the free
@@ -227,3 +228,42 @@ advances far rarer than the pipeline drain.
      - ``unit/bank/test_table_bank.py`` (injections under lookups on 83% of cycles and stage
        traffic), ``unit/bank/test_table_bank_slices.py`` (the same with slice traffic and
        scrubbing)
+   * - 20
+     - With 21 lanes over a 2,680-bit bucket, lanes 5, 10 and 15 cross a slot boundary. A double
+       error injected in lane 5 (priority bits of the rule in slot 0) after the planner read the
+       bucket was re-encoded raw by the stage of slot 1, so the rule's priority changed and lookups
+       that should have trapped matched another rule.
+     - high
+     - Bucket lanes are aligned to slots: 24 lanes, six per slot of 112 or 111 bits, so a slot
+       write or stage never re-encodes a lane of another slot. Bucket lane L lies in slot L / 6.
+     - ``unit/bank`` slice tests (double error in another slice survives a slice write),
+       ``unit/acl_engine/test_acl_engine.py`` (audit read, write and repair of lanes beside a
+       broken lane, lane 24 refused)
+   * - 21
+     - The free end's bucket was never read, so a double error injected into it after the plan let
+       a one-move chain write the victim there and complete OK, where the specification gives
+       ECC_ERROR with nothing written. The answer of a slot write was not checked either.
+     - medium
+     - The mover reads the free end's slot before the first move and stops with nothing written if
+       the word is uncorrectable. A slot write answered uncorrectable is cleared again with a zero
+       slot, the victim stays at its old slot, the move is not reported to the rule table, and the
+       insert completes with ECC_ERROR.
+     - ``unit/acl_engine/test_acl_engine.py`` (uncorrectable source after the plan, before and
+       after moves). Planned: the free end broken between the plan and the first move, for chains
+       of 0, 1 and 8 moves
+   * - 22
+     - A moved rule's rule table entry read back uncorrectable, and the slot-granular plan did not
+       say whether the item was staged.
+     - medium
+     - The moves are finished, position 0 (the first victim's old copy) is written with a zero slot,
+       nothing is staged, and the insert completes with ECC_ERROR.
+     - ``unit/acl_engine/test_acl_engine.py`` (broken rule table entry of the first rule to move)
+   * - 23
+     - An audit write of a lane in two slots staged the first slot and then read the second, but no
+       request may reach a bank holding a staged word before its commit, so the command hung.
+     - low
+     - With slot-aligned lanes an audit touches one slot. Every read of a command comes before its
+       first stage, and after a stage only further stages of the same word are sent (an audit write
+       with ZERO_LANES stages the lane's slot and then the other three as zeros) until the commit.
+     - ``unit/acl_engine/test_acl_engine.py`` (audit write with ZERO_LANES of a broken bucket, then
+       an insert into it), ``top/test_top_acl.py`` (repair test)

@@ -859,7 +859,8 @@ Audit commands
 Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 128-bit data field.
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
 word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
-its own, so no lane crosses a slice. The ACL bucket tables have 21 lanes, the host ways 5, the
+its own, so no lane crosses a slice. The ACL bucket tables have 24 lanes (lanes 6s to 6s + 5 in
+slot s), the host ways 5, the
 overflow array 6, the stash 2 and every other table 1. The flop tables (range tables 40 and 41,
 overflow 42, stash 43) can be read but not written by audit. A range-table read returns the active
 copy.

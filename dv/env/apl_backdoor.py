@@ -198,8 +198,9 @@ def route_tables(tables, routes):
 class AclBucketBackdoor:
     """Stored code words of the ACL bucket banks, read and corrupted in place"""
 
-    def __init__(self, dut, groups, width):
+    def __init__(self, dut, groups, width, slots=1):
         self.width = width
+        self.slots = slots
         self.banks = {}
         for group in range(groups):
             unit = dut.u_acl_lookup.gen_group[group].u_group
@@ -216,9 +217,9 @@ class AclBucketBackdoor:
         return code
 
     def flip_two(self, group, table, bucket, lane):
-        """Invert data bits 0 and 1 of one lane, as a two-bit ECC_INJECT does"""
+        """Invert data bits 0 and 1 of one lane, as a two-bit ECC_INJECT does, lanes aligned to slots"""
         backdoor = self.banks[(group, table)]
-        widths = secded.lane_widths(self.width)
+        widths = secded.lane_widths(self.width // self.slots) * self.slots
         low = sum(width + secded.check_bits(width) for width in widths[:lane])
         code = self.read(group, table, bucket) ^ 0b11 << low
         row, offset = divmod(bucket, backdoor.tile_depth)

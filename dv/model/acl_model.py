@@ -324,8 +324,15 @@ def word(build, tables, table, address):
     return code, model.mask(BUCKET_WORD_BITS)
 
 
+def lane_list(width):
+    """Lane widths of a table word, the lanes of a bucket aligned to its slots"""
+    if width == BUCKET_WORD_BITS:
+        return secded.lane_widths(SLOT_BITS) * placement.SLOTS
+    return secded.lane_widths(width)
+
+
 def lane_span(width, lane):
-    widths = secded.lane_widths(width)
+    widths = lane_list(width)
     return sum(widths[:lane]), widths[lane]
 
 
@@ -360,7 +367,7 @@ def audit(build, command, tables):
     if geometry is None:
         return model.STATUS_BAD_COMMAND, None
     depth, width = geometry
-    if address >= depth or lane >= len(secded.lane_widths(width)):
+    if address >= depth or lane >= len(lane_list(width)):
         return model.STATUS_BAD_COMMAND, None
     if command.opcode == model.OP_AUDIT_READ:
         return model.STATUS_OK, None

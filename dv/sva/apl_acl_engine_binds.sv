@@ -63,6 +63,7 @@ bind apl_acl_engine apl_acl_move_chk #(
     .slot_req_op   (slot_req_op),
     .slot_req_bank (slot_req_bank),
     .slot_req_addr (slot_req_addr),
+    .slot_req_slice(slot_req_slice),
     .slot_req_data (slot_req_data),
     .commit_done   (commit_done)
 );

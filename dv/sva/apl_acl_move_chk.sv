@@ -24,13 +24,14 @@ module apl_acl_move_chk
     input logic [  SlotWidth-1:0] left_slot,
 
     // Bucket port and the commit of the staged word
-    input logic                              slot_req_valid,
-    input logic                              slot_req_ready,
-    input apl_maint_op_e                     slot_req_op,
-    input logic                 [BANK_W-1:0] slot_req_bank,
-    input logic                 [ADDR_W-1:0] slot_req_addr,
-    input apl_acl_bucket_word_t              slot_req_data,
-    input logic                              commit_done
+    input logic                          slot_req_valid,
+    input logic                          slot_req_ready,
+    input apl_maint_op_e                 slot_req_op,
+    input logic          [   BANK_W-1:0] slot_req_bank,
+    input logic          [   ADDR_W-1:0] slot_req_addr,
+    input logic          [SlotWidth-1:0] slot_req_slice,
+    input apl_acl_slot_t                 slot_req_data,
+    input logic                          commit_done
 );
 
   logic [MAX_MOVES-1:0] left_valid;
@@ -43,6 +44,7 @@ module apl_acl_move_chk
   logic [BANK_W-1:0] staged_bank;
   logic [BucketWidth-1:0] staged_bucket;
   apl_acl_bucket_word_t staged_word;
+  logic [AclSlots-1:0] staged_slots;
   logic write_fire;
   logic [BANK_W-1:0] left_bank;
 
@@ -54,10 +56,11 @@ module apl_acl_move_chk
     if (!rst_n) begin
       staged_valid <= 1'b0;
     end else if (slot_req_valid && slot_req_ready && slot_req_op == MaintStage) begin
-      staged_valid  <= 1'b1;
-      staged_bank   <= slot_req_bank;
+      staged_valid <= 1'b1;
+      staged_bank <= slot_req_bank;
       staged_bucket <= BucketWidth'(slot_req_addr);
-      staged_word   <= slot_req_data;
+      staged_word[slot_req_slice] <= slot_req_data;
+      staged_slots <= (staged_valid ? staged_slots : '0) | AclSlots'(1) << slot_req_slice;
     end else if (commit_done) begin
       staged_valid <= 1'b0;
     end
@@ -72,12 +75,12 @@ module apl_acl_move_chk
       for (int index = 0; index < MAX_MOVES; index++) begin
         if (write_fire && slot_req_bank == left_banks[index] &&
             BucketWidth'(slot_req_addr) == left_buckets[index] &&
-            !(slot_req_data[left_slots[index]].valid &&
-              slot_req_data[left_slots[index]].rule_id == left_rules[index])) begin
+            slot_req_slice == left_slots[index] &&
+            !(slot_req_data.valid && slot_req_data.rule_id == left_rules[index])) begin
           left_valid[index] <= 1'b0;
         end
         if (commit_done && staged_valid && staged_bank == left_banks[index] &&
-            staged_bucket == left_buckets[index] &&
+            staged_bucket == left_buckets[index] && staged_slots[left_slots[index]] &&
             !(staged_word[left_slots[index]].valid &&
               staged_word[left_slots[index]].rule_id == left_rules[index])) begin
           left_valid[index] <= 1'b0;

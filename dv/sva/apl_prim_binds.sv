@@ -68,7 +68,7 @@ bind apl_skid apl_fifo_chk #(
 
 bind apl_mover apl_mover_chk #(
     .ENTRY_T(ENTRY_T),
-    .SLOTS  (SLOTS)
+    .SLOTS  (UnitSlots)
 ) u_mover_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -77,7 +77,7 @@ bind apl_mover apl_mover_chk #(
     .req_ready  (req_ready),
     .req_op     (req_op),
     .rsp_valid  (rsp_valid),
-    .write_slot (SLOTS'(1) << write_slot),
+    .write_slot (SLICED ? UnitSlots'(1) : UnitSlots'(1) << write_slot),
     .target_word(target_word),
     .write_word (write_word)
 );

@@ -45,7 +45,8 @@ module apl_acl_bucket_table
       .TABLE_ID  (TABLE_ID),
       .DEPTH     (AclBuckets),
       .DATA_W    (WordWidth),
-      .EARLY_SLOT(1'b1)
+      .EARLY_SLOT(1'b1),
+      .SLICES    (AclSlots)
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),

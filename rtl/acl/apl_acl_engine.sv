@@ -68,6 +68,8 @@ module apl_acl_engine
   apl_range_entry_t                                                  range_entry;
   apl_table_t                                                        audit_table;
   logic                    [                   4:0]                  audit_lane;
+  logic                    [         SlotWidth-1:0]                  audit_slice;
+  logic                    [                   4:0]                  audit_slot_lane;
   // verilator lint_off UNUSEDSIGNAL
   // The address is range checked at decode, so its upper bits are zero.
   logic                    [    TableAddrWidth-1:0]                  audit_addr;
@@ -101,17 +103,18 @@ module apl_acl_engine
   logic                    [    BankIndexWidth-1:0]                  slot_req_bank;
   apl_maint_op_e                                                     slot_req_op;
   logic                    [     SlotAddrWidth-1:0]                  slot_req_addr;
-  apl_acl_bucket_word_t                                              slot_req_data;
+  logic                    [         SlotWidth-1:0]                  slot_req_slice;
+  apl_acl_slot_t                                                     slot_req_data;
   logic                    [     MaintTagWidth-1:0]                  slot_req_tag;
   logic                                                              slot_rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Each step knows which answer it waits for, so the answered operation is not decoded. Only
-  // probe reads are tagged, with the table they read in bit 0.
+  // probe reads are tagged, with the table they read in bit 0 and the slot above it.
   apl_maint_op_e                                                     slot_rsp_op;
   apl_maint_op_e                                                     rule_rsp_op;
   logic                    [     MaintTagWidth-1:0]                  slot_rsp_tag;
   // verilator lint_on UNUSEDSIGNAL
-  apl_acl_bucket_word_t                                              slot_rsp_data;
+  apl_acl_slot_t                                                     slot_rsp_data;
   apl_ecc_e                                                          slot_rsp_ecc;
   logic                                                              rule_req_valid;
   logic                                                              rule_req_ready;
@@ -155,7 +158,8 @@ module apl_acl_engine
   logic                                                              mover_req_table;
   apl_maint_op_e                                                     mover_req_op;
   logic                    [       BucketWidth-1:0]                  mover_req_bucket;
-  apl_acl_bucket_word_t                                              mover_req_data;
+  logic                    [         SlotWidth-1:0]                  mover_req_slot;
+  apl_acl_slot_t                                                     mover_req_data;
   logic                                                              moved_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Only the rule ID of a moved slot goes to the rule table.
@@ -178,13 +182,8 @@ module apl_acl_engine
   apl_rule_word_t                                                    update_req_data;
 
   // Audit lanes
-  logic                    [                 127:0]                  bucket_lane;
-  apl_acl_bucket_word_t                                              bucket_merged;
-  logic                    [                 127:0]                  overflow_lane;
-  // verilator lint_off UNUSEDSIGNAL
-  // The flop tables are never written by audit, so their merged word is not used.
-  apl_acl_slot_t                                                     overflow_merged;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                    [                 127:0]                  slot_lane;
+  apl_acl_slot_t                                                     slot_merged;
   logic                    [                 127:0]                  rule_lane;
   apl_rule_word_t                                                    rule_merged;
 
@@ -219,6 +218,8 @@ module apl_acl_engine
       .range_entry    (range_entry),
       .audit_table    (audit_table),
       .audit_lane     (audit_lane),
+      .audit_slot     (audit_slice),
+      .audit_slot_lane(audit_slot_lane),
       .audit_addr     (audit_addr),
       .audit_data     (audit_data),
       .zero_lanes     (zero_lanes),
@@ -272,25 +273,14 @@ module apl_acl_engine
   assign range_read_index = RangeIndexWidth'(audit_addr);
 
   apl_acl_engine_lane #(
-      .WIDTH(BucketWordWidth)
-  ) u_bucket_lane (
-      .word       (path.word),
-      .lane       (audit_lane),
-      .new_data   (audit_data),
-      .zero_others(zero_lanes),
-      .lane_data  (bucket_lane),
-      .merged     (bucket_merged)
-  );
-
-  apl_acl_engine_lane #(
       .WIDTH(SlotWordWidth)
-  ) u_overflow_lane (
-      .word       (path.word[0]),
-      .lane       (audit_lane),
+  ) u_slot_lane (
+      .word       (path.slot),
+      .lane       (audit_slot_lane),
       .new_data   (audit_data),
       .zero_others(zero_lanes),
-      .lane_data  (overflow_lane),
-      .merged     (overflow_merged)
+      .lane_data  (slot_lane),
+      .merged     (slot_merged)
   );
 
   apl_acl_engine_lane #(
@@ -317,6 +307,7 @@ module apl_acl_engine
       .range_table         (range_table),
       .audit_table         (audit_table),
       .audit_lane          (audit_lane),
+      .audit_slice         (audit_slice),
       .audit_addr          (audit_addr),
       .is_insert           (is_insert),
       .is_delete           (is_delete),
@@ -356,6 +347,7 @@ module apl_acl_engine
       .mover_req_table     (mover_req_table),
       .mover_req_op        (mover_req_op),
       .mover_req_bucket    (mover_req_bucket),
+      .mover_req_slot      (mover_req_slot),
       .mover_req_data      (mover_req_data),
       .moved_valid         (moved_valid),
       .moved_rule_id       (moved_rule_id),
@@ -372,16 +364,16 @@ module apl_acl_engine
       .update_req_op       (update_req_op),
       .update_req_addr     (update_req_addr),
       .update_req_data     (update_req_data),
-      .bucket_lane         (bucket_lane),
-      .overflow_lane       (overflow_lane),
+      .slot_lane           (slot_lane),
       .rule_lane           (rule_lane),
-      .bucket_merged       (bucket_merged),
+      .slot_merged         (slot_merged),
       .rule_merged         (rule_merged),
       .slot_req_valid      (slot_req_valid),
       .slot_req_ready      (slot_req_ready),
       .slot_req_bank       (slot_req_bank),
       .slot_req_op         (slot_req_op),
       .slot_req_addr       (slot_req_addr),
+      .slot_req_slice      (slot_req_slice),
       .slot_req_data       (slot_req_data),
       .slot_req_tag        (slot_req_tag),
       .slot_rsp_valid      (slot_rsp_valid),
@@ -448,8 +440,9 @@ module apl_acl_engine
       .rst_n      (rst_n),
       .rsp_valid  (now.state == StatePlanWait && slot_rsp_valid),
       .rsp_table  (slot_rsp_tag[0]),
+      .rsp_slice  (slot_rsp_tag[SlotWidth:1]),
       .rsp_ecc    (slot_rsp_ecc),
-      .word       (path.word),
+      .slot       (path.slot),
       .pattern    (path.group_pattern),
       .probe_valid(probe_valid),
       .probe_error(probe_error),
@@ -465,7 +458,8 @@ module apl_acl_engine
       .SLOTS    (AclSlots),
       .BUCKET_W (BucketWidth),
       .MAX_MOVES(MaxMoves),
-      .RELOCATE (1'b1)
+      .RELOCATE (1'b1),
+      .SLICED   (1'b1)
   ) u_mover (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -484,10 +478,7 @@ module apl_acl_engine
       .req_table       (mover_req_table),
       .req_op          (mover_req_op),
       .req_bucket      (mover_req_bucket),
-      // verilator lint_off PINCONNECTEMPTY
-      // Bucket words are written whole.
-      .req_slot        (),
-      // verilator lint_on PINCONNECTEMPTY
+      .req_slot        (mover_req_slot),
       .req_data        (mover_req_data),
       .rsp_valid       (slot_rsp_valid && now.state == StateMove),
       .rsp_data        (slot_rsp_data),
@@ -531,6 +522,7 @@ module apl_acl_engine
       .slot_req_bank    (slot_req_bank),
       .slot_req_op      (slot_req_op),
       .slot_req_addr    (slot_req_addr),
+      .slot_req_slice   (slot_req_slice),
       .slot_req_data    (slot_req_data),
       .slot_req_tag     (slot_req_tag),
       .slot_rsp_valid   (slot_rsp_valid),

@@ -2,7 +2,9 @@
 
 module apl_acl_engine_decode
   import apl_pkg::*;
-(
+#(
+    localparam int unsigned SlotWidth = $clog2(AclSlots)
+) (
     input logic clk,
 
     // Accepted descriptor
@@ -27,6 +29,8 @@ module apl_acl_engine_decode
     output apl_range_entry_t                            range_entry,
     output apl_table_t                                  audit_table,
     output logic             [                     4:0] audit_lane,
+    output logic             [           SlotWidth-1:0] audit_slot,
+    output logic             [                     4:0] audit_slot_lane,
     output logic             [      TableAddrWidth-1:0] audit_addr,
     output logic             [                   127:0] audit_data,
     output logic                                        zero_lanes,
@@ -58,8 +62,9 @@ module apl_acl_engine_decode
   localparam int unsigned AclActions = 4;
   localparam int unsigned Policers = 1 << PolicerWidth;
   localparam int unsigned Counters = 1 << CounterWidth;
-  localparam int unsigned BucketLanes = ($bits(apl_acl_bucket_word_t) + 127) / 128;
-  localparam int unsigned OverflowLanes = ($bits(apl_acl_slot_t) + 127) / 128;
+  localparam int unsigned SlotLanes = ($bits(apl_acl_slot_t) + 127) / 128;
+  localparam int unsigned BucketLanes = AclSlots * SlotLanes;
+  localparam int unsigned OverflowLanes = SlotLanes;
   localparam int unsigned FirstBucketTable = int'(TableAclBucket0);
   localparam int unsigned BucketTables = 2 * AclGroups;
 
@@ -159,7 +164,19 @@ module apl_acl_engine_decode
 
   // Audit fields
   assign audit_table = apl_table_t'(target_field[7:0]);
-  assign audit_lane = target_field[12:8];
+  assign audit_lane  = target_field[12:8];
+
+  // Find the slot that holds a bucket lane, since bucket lanes never cross a slot
+  always_comb begin
+    audit_slot = '0;
+    for (int slot = 1; slot < AclSlots; slot++) begin
+      if (32'(audit_lane) >= slot * SlotLanes && audit_table != TableRule &&
+          audit_table != TableOverflow) begin
+        audit_slot = SlotWidth'(slot);
+      end
+    end
+    audit_slot_lane = audit_lane - 5'(32'(audit_slot) * SlotLanes);
+  end
   assign audit_addr = word_field[TableAddrWidth-1:0];
   assign audit_data = data_field;
   assign zero_lanes = flag_field[0];

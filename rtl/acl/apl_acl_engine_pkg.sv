@@ -15,7 +15,6 @@ package apl_acl_engine_pkg;
       OverflowIndexWidth;
   localparam int unsigned BankIndexWidth = $clog2(2 * AclGroups + 1);
   localparam int unsigned RuleAddrWidth = width_of(AclRules);
-  localparam int unsigned BucketWordWidth = $bits(apl_acl_bucket_word_t);
   localparam int unsigned SlotWordWidth = $bits(apl_acl_slot_t);
   localparam int unsigned RuleWordWidth = $bits(apl_rule_word_t);
   localparam logic [BankIndexWidth-1:0] OverflowBank = BankIndexWidth'(2 * AclGroups);
@@ -59,12 +58,14 @@ package apl_acl_engine_pkg;
     logic                  overflow;
     logic                  slot_match;
     logic                  stage_open;
+    logic [SlotWidth-1:0]  slice;
+    logic [SlotWidth-1:0]  zero_left;
     apl_rule_location_t    location;
   } apl_acl_engine_control_t;
 
   // Words and addresses of the command
   typedef struct packed {
-    apl_acl_bucket_word_t      word;
+    apl_acl_slot_t             slot;
     apl_rule_word_t            rule_word;
     logic [BankIndexWidth-1:0] stage_bank;
     logic [SlotAddrWidth-1:0]  stage_addr;

@@ -9,22 +9,24 @@ module apl_acl_engine_ports
     localparam int unsigned OverflowIndexWidth = width_of(AclOverflow),
     localparam int unsigned SlotAddrWidth = BucketWidth > OverflowIndexWidth ? BucketWidth :
         OverflowIndexWidth,
-    localparam int unsigned RuleAddrWidth = width_of(AclRules)
+    localparam int unsigned RuleAddrWidth = width_of(AclRules),
+    localparam int unsigned SlotWidth = $clog2(AclSlots)
 ) (
     // Bucket tables, then the overflow array as the last bank
-    input  logic                                      slot_req_valid,
-    output logic                                      slot_req_ready,
-    input  logic                 [BankIndexWidth-1:0] slot_req_bank,
-    input  apl_maint_op_e                             slot_req_op,
-    input  logic                 [ SlotAddrWidth-1:0] slot_req_addr,
-    input  apl_acl_bucket_word_t                      slot_req_data,
-    input  logic                 [ MaintTagWidth-1:0] slot_req_tag,
-    output logic                                      slot_rsp_valid,
-    output apl_maint_op_e                             slot_rsp_op,
-    output logic                 [ MaintTagWidth-1:0] slot_rsp_tag,
-    output apl_acl_bucket_word_t                      slot_rsp_data,
-    output apl_ecc_e                                  slot_rsp_ecc,
-    output apl_ecc_e             [    MaintLanes-1:0] slot_rsp_lane_ecc,
+    input  logic                               slot_req_valid,
+    output logic                               slot_req_ready,
+    input  logic          [BankIndexWidth-1:0] slot_req_bank,
+    input  apl_maint_op_e                      slot_req_op,
+    input  logic          [ SlotAddrWidth-1:0] slot_req_addr,
+    input  logic          [     SlotWidth-1:0] slot_req_slice,
+    input  apl_acl_slot_t                      slot_req_data,
+    input  logic          [ MaintTagWidth-1:0] slot_req_tag,
+    output logic                               slot_rsp_valid,
+    output apl_maint_op_e                      slot_rsp_op,
+    output logic          [ MaintTagWidth-1:0] slot_rsp_tag,
+    output apl_acl_slot_t                      slot_rsp_data,
+    output apl_ecc_e                           slot_rsp_ecc,
+    output apl_ecc_e      [    MaintLanes-1:0] slot_rsp_lane_ecc,
 
     // Rule table
     input  logic                               rule_req_valid,
@@ -54,7 +56,7 @@ module apl_acl_engine_ports
   logic [BucketTables-1:0] bucket_rsp_valid;
   apl_maint_op_e [BucketTables-1:0] bucket_rsp_op;
   logic [BucketTables-1:0][MaintTagWidth-1:0] bucket_rsp_tag;
-  apl_acl_bucket_word_t [BucketTables-1:0] bucket_rsp_data;
+  apl_acl_slot_t [BucketTables-1:0] bucket_rsp_data;
   apl_ecc_e [BucketTables-1:0] bucket_rsp_ecc;
   apl_ecc_e [BucketTables-1:0][MaintLanes-1:0] bucket_rsp_lane_ecc;
   logic [BucketTables-1:0] bucket_staged;
@@ -70,6 +72,7 @@ module apl_acl_engine_ports
     assign bucket_maint[bank].req_valid = slot_req_valid && 32'(slot_req_bank) == bank;
     assign bucket_maint[bank].req_op = slot_req_op;
     assign bucket_maint[bank].req_addr = slot_req_addr[BucketWidth-1:0];
+    assign bucket_maint[bank].req_slice = slot_req_slice;
     assign bucket_maint[bank].req_data = slot_req_data;
     assign bucket_maint[bank].req_tag = slot_req_tag;
     assign bucket_ready[bank] = bucket_maint[bank].req_ready;
@@ -86,7 +89,8 @@ module apl_acl_engine_ports
   assign overflow_maint.req_valid = slot_req_valid && 32'(slot_req_bank) == OverflowBank;
   assign overflow_maint.req_op = slot_req_op;
   assign overflow_maint.req_addr = slot_req_addr[OverflowIndexWidth-1:0];
-  assign overflow_maint.req_data = slot_req_data[0];
+  assign overflow_maint.req_slice = '0;
+  assign overflow_maint.req_data = slot_req_data;
   assign overflow_maint.req_tag = slot_req_tag;
 
   always_comb begin
@@ -96,14 +100,14 @@ module apl_acl_engine_ports
     end
   end
 
-  // Merge the answers, since every bank answers a fixed time after its grant and at most one
-  // request is granted per cycle
+  // Merge the answers, since reads answer a fixed time after their grant, the engine sends nothing
+  // while a write is open, and at most one request is granted per cycle. The data is an AND-OR of
+  // the one answering bank, which maps to fewer cells than a priority chain.
   always_comb begin
     slot_rsp_valid = overflow_maint.rsp_valid;
     slot_rsp_op = overflow_maint.rsp_op;
     slot_rsp_tag = overflow_maint.rsp_tag;
-    slot_rsp_data = '0;
-    slot_rsp_data[0] = overflow_maint.rsp_data;
+    slot_rsp_data = overflow_maint.rsp_valid ? overflow_maint.rsp_data : '0;
     slot_rsp_ecc = overflow_maint.rsp_ecc;
     slot_rsp_lane_ecc = overflow_maint.rsp_lane_ecc;
     for (int bank = 0; bank < BucketTables; bank++) begin
@@ -111,10 +115,10 @@ module apl_acl_engine_ports
         slot_rsp_valid = 1'b1;
         slot_rsp_op = bucket_rsp_op[bank];
         slot_rsp_tag = bucket_rsp_tag[bank];
-        slot_rsp_data = bucket_rsp_data[bank];
         slot_rsp_ecc = bucket_rsp_ecc[bank];
         slot_rsp_lane_ecc = bucket_rsp_lane_ecc[bank];
       end
+      slot_rsp_data = slot_rsp_data | (bucket_rsp_valid[bank] ? bucket_rsp_data[bank] : '0);
     end
   end
 

@@ -7,54 +7,65 @@ module apl_acl_engine_probe
     input logic clk,
     input logic rst_n,
 
-    // Bucket read for the planner, and the word the sequencer registers from it
-    input logic                                   rsp_valid,
-    input logic                                   rsp_table,
-    input apl_ecc_e                               rsp_ecc,
-    input apl_acl_bucket_word_t                   word,
-    input logic                 [AclKeyWidth-1:0] pattern,
+    // Slot reads for the planner, and the slot the sequencer registers from each
+    input logic                            rsp_valid,
+    input logic                            rsp_table,
+    input logic          [  SlotWidth-1:0] rsp_slice,
+    input apl_ecc_e                        rsp_ecc,
+    // verilator lint_off UNUSEDSIGNAL
+    // The planner needs only the valid bit and the value of each rule.
+    input apl_acl_slot_t                   slot,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          [AclKeyWidth-1:0] pattern,
 
-    // Answer to the planner
+    // Answer to the planner once the last slot of a bucket is in
     output logic                                 probe_valid,
     output logic                                 probe_error,
     output logic [AclSlots-1:0]                  probe_used,
     output logic [AclSlots-1:0][BucketWidth-1:0] probe_home
 );
 
-  logic                                     probe_table;
-  apl_ecc_e                                 probe_ecc;
-  logic     [AclSlots-1:0][BucketWidth-1:0] slot_home0;
-  logic     [AclSlots-1:0][BucketWidth-1:0] slot_home1;
+  logic                       captured;
+  logic                       captured_table;
+  logic     [  SlotWidth-1:0] captured_slice;
+  apl_ecc_e                   captured_ecc;
+  logic     [BucketWidth-1:0] slot_home0;
+  logic     [BucketWidth-1:0] slot_home1;
 
-  // Answer in the cycle after the read, once the sequencer holds the word
+  // Note each answer in the cycle after the read, once the sequencer holds the slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      captured <= 1'b0;
       probe_valid <= 1'b0;
     end else begin
-      probe_valid <= rsp_valid;
+      captured <= rsp_valid;
+      probe_valid <= captured && captured_slice == SlotWidth'(AclSlots - 1);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
-      probe_table <= rsp_table;
-      probe_ecc   <= rsp_ecc;
+      captured_table <= rsp_table;
+      captured_slice <= rsp_slice;
+      captured_ecc   <= rsp_ecc;
     end
   end
 
-  assign probe_error = probe_ecc == EccUncorrectable;
+  // Hash the slot's rule into the other table
+  apl_acl_hash u_slot_hash (
+      .value  (slot.value),
+      .pattern(pattern),
+      .home0  (slot_home0),
+      .home1  (slot_home1)
+  );
 
-  // Hash each slot's rule into the other table
-  for (genvar slot = 0; slot < AclSlots; slot++) begin : gen_slot
-    apl_acl_hash u_slot_hash (
-        .value  (word[slot].value),
-        .pattern(pattern),
-        .home0  (slot_home0[slot]),
-        .home1  (slot_home1[slot])
-    );
-
-    assign probe_used[slot] = word[slot].valid;
-    assign probe_home[slot] = probe_table ? slot_home0[slot] : slot_home1[slot];
+  // Collect the bucket slot by slot, any uncorrectable answer marking the whole bucket
+  always_ff @(posedge clk) begin
+    if (captured) begin
+      probe_used[captured_slice] <= slot.valid;
+      probe_home[captured_slice] <= captured_table ? slot_home0 : slot_home1;
+      probe_error <= (captured_slice != '0 && probe_error) || captured_ecc == EccUncorrectable;
+    end
   end
 
 endmodule

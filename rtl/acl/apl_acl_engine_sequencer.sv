@@ -17,6 +17,7 @@ module apl_acl_engine_sequencer
     input apl_table_t                            range_table,
     input apl_table_t                            audit_table,
     input logic             [               4:0] audit_lane,
+    input logic             [     SlotWidth-1:0] audit_slice,
     // verilator lint_off UNUSEDSIGNAL
     // The address is range checked at decode, so its upper bits are zero.
     input logic             [TableAddrWidth-1:0] audit_addr,
@@ -59,18 +60,19 @@ module apl_acl_engine_sequencer
     input  logic [BucketWidth-1:0] plan_read_bucket,
 
     // Mover
-    input logic                                   mover_busy,
-    input logic                                   mover_error,
-    input logic                                   mover_req_valid,
-    input logic                                   mover_req_table,
-    input apl_maint_op_e                          mover_req_op,
-    input logic                 [BucketWidth-1:0] mover_req_bucket,
-    input apl_acl_bucket_word_t                   mover_req_data,
-    input logic                                   moved_valid,
-    input logic                 [RuleIdWidth-1:0] moved_rule_id,
-    input logic                                   moved_table,
-    input logic                 [BucketWidth-1:0] moved_bucket,
-    input logic                 [  SlotWidth-1:0] moved_slot,
+    input logic                            mover_busy,
+    input logic                            mover_error,
+    input logic                            mover_req_valid,
+    input logic                            mover_req_table,
+    input apl_maint_op_e                   mover_req_op,
+    input logic          [BucketWidth-1:0] mover_req_bucket,
+    input logic          [  SlotWidth-1:0] mover_req_slot,
+    input apl_acl_slot_t                   mover_req_data,
+    input logic                            moved_valid,
+    input logic          [RuleIdWidth-1:0] moved_rule_id,
+    input logic                            moved_table,
+    input logic          [BucketWidth-1:0] moved_bucket,
+    input logic          [  SlotWidth-1:0] moved_slot,
 
     // Rule table update queue
     output logic                               update_valid,
@@ -85,24 +87,24 @@ module apl_acl_engine_sequencer
     input  apl_rule_word_t                     update_req_data,
 
     // Audit lanes
-    input logic                 [127:0] bucket_lane,
-    input logic                 [127:0] overflow_lane,
-    input logic                 [127:0] rule_lane,
-    input apl_acl_bucket_word_t         bucket_merged,
-    input apl_rule_word_t               rule_merged,
+    input logic           [127:0] slot_lane,
+    input logic           [127:0] rule_lane,
+    input apl_acl_slot_t          slot_merged,
+    input apl_rule_word_t         rule_merged,
 
     // Bucket and overflow port
-    output logic                                      slot_req_valid,
-    input  logic                                      slot_req_ready,
-    output logic                 [BankIndexWidth-1:0] slot_req_bank,
-    output apl_maint_op_e                             slot_req_op,
-    output logic                 [ SlotAddrWidth-1:0] slot_req_addr,
-    output apl_acl_bucket_word_t                      slot_req_data,
-    output logic                 [ MaintTagWidth-1:0] slot_req_tag,
-    input  logic                                      slot_rsp_valid,
-    input  apl_acl_bucket_word_t                      slot_rsp_data,
-    input  apl_ecc_e                                  slot_rsp_ecc,
-    input  apl_ecc_e             [    MaintLanes-1:0] slot_rsp_lane_ecc,
+    output logic                               slot_req_valid,
+    input  logic                               slot_req_ready,
+    output logic          [BankIndexWidth-1:0] slot_req_bank,
+    output apl_maint_op_e                      slot_req_op,
+    output logic          [ SlotAddrWidth-1:0] slot_req_addr,
+    output logic          [     SlotWidth-1:0] slot_req_slice,
+    output apl_acl_slot_t                      slot_req_data,
+    output logic          [ MaintTagWidth-1:0] slot_req_tag,
+    input  logic                               slot_rsp_valid,
+    input  apl_acl_slot_t                      slot_rsp_data,
+    input  apl_ecc_e                           slot_rsp_ecc,
+    input  apl_ecc_e      [    MaintLanes-1:0] slot_rsp_lane_ecc,
 
     // Rule table port
     output logic                               rule_req_valid,
@@ -133,11 +135,7 @@ module apl_acl_engine_sequencer
   apl_rule_location_t                           placed_location;
   apl_rule_location_t                           overflow_location;
   apl_rule_location_t                           moved_location;
-  // verilator lint_off UNUSEDSIGNAL
-  // A delete compares only the valid bit and the rule ID of its slot.
-  apl_acl_slot_t                                read_slot;
-  // verilator lint_on UNUSEDSIGNAL
-  apl_acl_bucket_word_t                         cleared_word;
+  logic                                         audit_bucket;
   logic                                         audit_rule;
   logic                                         audit_overflow;
   logic                                         audit_range;
@@ -175,21 +173,11 @@ module apl_acl_engine_sequencer
     moved_location.slot = moved_slot;
   end
 
-  // Find the slot a delete names, and the word with it emptied
-  always_comb begin
-    read_slot = slot_rsp_data[now.location.slot];
-    cleared_word = slot_rsp_data;
-    cleared_word[now.location.slot] = '0;
-    if (now.location.overflow) begin
-      read_slot = slot_rsp_data[0];
-      cleared_word = '0;
-    end
-  end
-
   // Classify the audited table
   assign audit_rule = audit_table == TableRule;
   assign audit_overflow = audit_table == TableOverflow;
   assign audit_range = audit_table == TableSrcRange || audit_table == TableDstRange;
+  assign audit_bucket = !audit_rule && !audit_overflow;
 
   // Take the addressed lane's status, and find any other uncorrectable lane
   always_comb begin
@@ -226,6 +214,8 @@ module apl_acl_engine_sequencer
         next.overflow = 1'b0;
         next.slot_match = 1'b0;
         next.stage_open = 1'b0;
+        next.slice = '0;
+        next.zero_left = '0;
         next.state = StateCommit;
         path_next.reply_data = '0;
         for (int group = 0; group < AclGroups; group++) begin
@@ -298,7 +288,8 @@ module apl_acl_engine_sequencer
       end
 
       StatePlanWait: begin
-        if (slot_rsp_valid) path_next.word = slot_rsp_data;
+        if (slot_rsp_valid) path_next.slot = slot_rsp_data;
+        if (slot_req_valid && slot_req_ready) next.slice = now.slice + 1'b1;
         if (plan_done) begin
           next.location = placed_location;
           next.table_id = TableAclBucket0 + apl_table_t'({now.group, place_table});
@@ -347,8 +338,8 @@ module apl_acl_engine_sequencer
             next.location = overflow_location;
             next.table_id = TableOverflow;
             next.state = StateStage;
-            path_next.word = '0;
-            path_next.word[0] = rule_slot;
+            next.slice = '0;
+            path_next.slot = rule_slot;
             path_next.stage_bank = OverflowBank;
             path_next.stage_addr = SlotAddrWidth'(overflow_lowest);
           end else begin
@@ -363,6 +354,7 @@ module apl_acl_engine_sequencer
             BankIndexWidth'({now.location.group, now.location.table_sel});
         path_next.stage_addr = location_in_overflow ? SlotAddrWidth'(now.location[6:0]) :
             SlotAddrWidth'(now.location.bucket);
+        next.slice = location_in_overflow ? '0 : now.location.slot;
         if (!location_in_overflow && !(location_in_group &&
                                        32'(now.location.bucket) < AclBuckets)) begin
           next.state = StateDeleteRule;
@@ -373,13 +365,13 @@ module apl_acl_engine_sequencer
 
       StateSlotWait: begin
         if (slot_rsp_valid) begin
-          path_next.word = cleared_word;
-          next.slot_match = read_slot.valid && read_slot.rule_id == rule_id;
+          path_next.slot = '0;
+          next.slot_match = slot_rsp_data.valid && slot_rsp_data.rule_id == rule_id;
           next.state = StateDeleteRule;
           if (slot_rsp_ecc == EccUncorrectable) begin
             next.status = StatusEccError;
             next.state  = StateCommit;
-          end else if (read_slot.valid && read_slot.rule_id == rule_id) begin
+          end else if (slot_rsp_data.valid && slot_rsp_data.rule_id == rule_id) begin
             next.table_id = location_in_overflow ? TableOverflow :
                 TableAclBucket0 + apl_table_t'({now.location.group, now.location.table_sel});
           end
@@ -399,12 +391,13 @@ module apl_acl_engine_sequencer
         path_next.stage_bank = audit_overflow ? OverflowBank :
             BankIndexWidth'(audit_table - TableAclBucket0);
         path_next.stage_addr = SlotAddrWidth'(audit_addr);
+        next.slice = audit_slice;
         if (audit_rule ? rule_req_ready : slot_req_ready) next.state = StateAuditWait;
       end
 
       StateAuditWait: begin
         if (audit_rule ? rule_rsp_valid : slot_rsp_valid) begin
-          path_next.word = slot_rsp_data;
+          path_next.slot = slot_rsp_data;
           path_next.rule_word = rule_rsp_data;
           path_next.lane_ecc = audit_rule ? rule_rsp_lane_ecc : slot_rsp_lane_ecc;
           next.ecc = audit_rule ? rule_rsp_ecc : slot_rsp_ecc;
@@ -417,9 +410,7 @@ module apl_acl_engine_sequencer
         next.state = StateCommit;
         if (is_audit_read) begin
           next.ecc = lane_status;
-          if (audit_rule) path_next.reply_data = rule_lane;
-          else if (audit_overflow) path_next.reply_data = overflow_lane;
-          else path_next.reply_data = bucket_lane;
+          path_next.reply_data = audit_rule ? rule_lane : slot_lane;
         end else begin
           next.ecc = EccClean;
           if (is_audit_repair && now.ecc != EccUncorrectable) begin
@@ -429,7 +420,8 @@ module apl_acl_engine_sequencer
           end else begin
             next.table_id = audit_table;
             next.state = StateStage;
-            path_next.word = bucket_merged;
+            next.zero_left = zero_lanes && audit_bucket ? SlotWidth'(AclSlots - 1) : '0;
+            path_next.slot = slot_merged;
             path_next.rule_word = rule_merged;
           end
         end
@@ -442,12 +434,18 @@ module apl_acl_engine_sequencer
         end
       end
 
-      // Wait for the staged word and every rule table write
+      // Wait for the staged word and every rule table write. An audit write with ZERO_LANES then
+      // stages the bucket's other slots as zeros into the same staged word.
       StateSettle: begin
         if (now.stage_open && (slot_rsp_valid || (rule_rsp_valid && now.table_id == TableRule))) begin
           next.stage_open = 1'b0;
         end
-        if (!update_busy && !next.stage_open) begin
+        if (now.zero_left != '0 && !next.stage_open) begin
+          next.zero_left = now.zero_left - 1'b1;
+          next.slice = now.slice + 1'b1;
+          path_next.slot = '0;
+          next.state = StateStage;
+        end else if (!update_busy && !next.stage_open) begin
           next.state = now.unlinks && now.status == StatusOk ? StateFree : StateCommit;
         end
       end
@@ -495,7 +493,8 @@ module apl_acl_engine_sequencer
     slot_req_bank = path.stage_bank;
     slot_req_op = MaintRead;
     slot_req_addr = path.stage_addr;
-    slot_req_data = path.word;
+    slot_req_slice = now.slice;
+    slot_req_data = path.slot;
     slot_req_tag = '0;
     plan_read_ready = 1'b0;
     case (now.state)
@@ -503,14 +502,15 @@ module apl_acl_engine_sequencer
         slot_req_valid = plan_read_valid;
         slot_req_bank = group_bank | BankIndexWidth'(plan_read_table);
         slot_req_addr = SlotAddrWidth'(plan_read_bucket);
-        slot_req_tag = MaintTagWidth'(plan_read_table);
-        plan_read_ready = slot_req_ready;
+        slot_req_tag = MaintTagWidth'({now.slice, plan_read_table});
+        plan_read_ready = slot_req_ready && now.slice == SlotWidth'(AclSlots - 1);
       end
       StateMove: begin
         slot_req_valid = mover_req_valid;
         slot_req_bank = group_bank | BankIndexWidth'(mover_req_table);
         slot_req_op = mover_req_op;
         slot_req_addr = SlotAddrWidth'(mover_req_bucket);
+        slot_req_slice = mover_req_slot;
         slot_req_data = mover_req_data;
       end
       StateSlotRead: begin
@@ -518,11 +518,13 @@ module apl_acl_engine_sequencer
                                                   32'(now.location.bucket) < AclBuckets);
         slot_req_bank = path_next.stage_bank;
         slot_req_addr = path_next.stage_addr;
+        slot_req_slice = next.slice;
       end
       StateAuditRead: begin
         slot_req_valid = !audit_rule;
         slot_req_bank  = path_next.stage_bank;
         slot_req_addr  = path_next.stage_addr;
+        slot_req_slice = audit_slice;
       end
       StateStage: begin
         slot_req_valid = now.table_id != TableRule;

@@ -165,7 +165,8 @@ module apl_top
 
   apl_maint_if #(
       .ADDR_W(width_of(AclBuckets)),
-      .DATA_W($bits(apl_acl_bucket_word_t))
+      .DATA_W($bits(apl_acl_slot_t)),
+      .SLICES(AclSlots)
   ) acl_bucket_maint[2*AclGroups] ();
 
   apl_maint_if #(

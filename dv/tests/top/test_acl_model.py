@@ -163,8 +163,8 @@ def test_rule_word_layout():
     assert data >> 46 & 0xFFFF == bucket << 2
     lane, _, _ = acl_model.audit_expected(build, reference.tables(), acl_model.TABLE_BUCKET_FIRST, bucket, 5)
     low, width = acl_model.lane_span(acl_model.BUCKET_WORD_BITS, 5)
-    assert (low, width) == (640, 128)
-    assert lane & 0xFFFF == 5 and lane >> 16 & 0x1FFF == 4 and lane >> 29 & 1
+    assert (low, width) == (559, 111)
+    assert lane >> 81 & 0xFFFF == 5 and lane >> 97 & 0x1FFF == 4 and lane >> 110 & 1
     run(reference, stimulus.rule_delete(4))
     data, care, _ = acl_model.audit_expected(build, reference.tables(), acl_model.TABLE_RULE, 4, 0)
     assert not data >> 62 & 1 and data & 3 == 2 and care == model.mask(46) | 1 << 62

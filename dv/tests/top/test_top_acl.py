@@ -340,7 +340,7 @@ class AclActionTest(AclTest):
             range_swap(2),
             audit(model.OP_AUDIT_READ, acl_model.TABLE_BUCKET_FIRST + 2 * build.acl_groups, 0),
             audit(model.OP_AUDIT_READ, acl_model.TABLE_BUCKET_FIRST, placement.BUCKETS[build.name]),
-            audit(model.OP_AUDIT_READ, acl_model.TABLE_BUCKET_FIRST + 1, 0, lane=21),
+            audit(model.OP_AUDIT_READ, acl_model.TABLE_BUCKET_FIRST + 1, 0, lane=24),
             audit(model.OP_AUDIT_READ, acl_model.TABLE_RULE, 0, lane=1),
             audit(model.OP_AUDIT_WRITE, acl_model.TABLE_OVERFLOW, 0),
             audit(model.OP_AUDIT_WRITE, acl_model.TABLE_DST_RANGE, 0),
@@ -783,7 +783,9 @@ class AclMoverErrorTest(AclTest):
 
         # Insert the rule and break its home bucket once the first move has landed. That bucket is
         # the source of the second move and a home of the new rule, so the model expects ECC_ERROR.
-        self.buckets = AclBucketBackdoor(self.dut, self.build.acl_groups, acl_model.BUCKET_WORD_BITS)
+        self.buckets = AclBucketBackdoor(
+            self.dut, self.build.acl_groups, acl_model.BUCKET_WORD_BITS, placement.SLOTS
+        )
         ticket = self.runner.submit(self.command_for(last), strict=True)
         landed, changed = await self.break_after_first_move(ticket, free, home, middle)
         status = commands.status_name(ticket.status)

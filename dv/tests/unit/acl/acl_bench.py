@@ -42,6 +42,7 @@ class Request:
     address: int
     data: int
     tag: int
+    slice: int = 0
     response: object = None
 
 
@@ -143,8 +144,8 @@ class AclBench:
         for _ in range(cycles):
             self.stimulus.append(("idle",))
 
-    def maint(self, port, op, address, data=0):
-        request = Request(port, op, address, data, self.next_tag)
+    def maint(self, port, op, address, data=0, slice_index=0):
+        request = Request(port, op, address, data, self.next_tag, slice_index)
         self.next_tag = (self.next_tag + 1) % 256
         self.requests.append(request)
         return request
@@ -174,17 +175,27 @@ class AclBench:
     def home(self, group, table, value):
         return model.home_bucket(table, value, self.patterns[group], self.buckets)
 
+    def requests_of(self, port, op, address, data=0):
+        """One request, or one per slot on a bucket table, whose port takes a slot at a time"""
+        if port >= self.rule_port:
+            return [self.maint(port, op, address, data)]
+        mask = (1 << model.SLOT_BITS) - 1
+        return [
+            self.maint(port, op, address, data >> (model.SLOT_BITS * index) & mask, index)
+            for index in range(model.SLOTS)
+        ]
+
     async def write_word(self, port, address, data):
         """Plain write, for words no lookup can reach yet"""
-        request = self.maint(port, MAINT_WRITE, address, data)
-        while request.response is None:
-            await FallingEdge(self.dut.clk)
+        for request in self.requests_of(port, MAINT_WRITE, address, data):
+            while request.response is None:
+                await FallingEdge(self.dut.clk)
 
     async def commit_word(self, port, table_id, address, data, on_token=None):
         """Stage a word and send the token that writes it"""
-        request = self.maint(port, MAINT_STAGE, address, data)
-        while request.response is None:
-            await FallingEdge(self.dut.clk)
+        for request in self.requests_of(port, MAINT_STAGE, address, data):
+            while request.response is None:
+                await FallingEdge(self.dut.clk)
         assert int(self.dut.maint_staged.value) >> port & 1, "word not staged"
         self.token(table_id, on_token)
 
@@ -193,10 +204,14 @@ class AclBench:
             await FallingEdge(self.dut.clk)
 
     async def read_word(self, port, address):
-        request = self.maint(port, MAINT_READ, address)
-        while request.response is None:
-            await FallingEdge(self.dut.clk)
-        return request.response
+        data = 0
+        ecc = 0
+        for request in self.requests_of(port, MAINT_READ, address):
+            while request.response is None:
+                await FallingEdge(self.dut.clk)
+            data |= request.response[0] << (model.SLOT_BITS * request.slice)
+            ecc = max(ecc, request.response[1])
+        return data, ecc
 
     def bucket_port_table(self, group, table):
         return 2 * group + table
@@ -273,6 +288,7 @@ class AclBench:
             dut.maint_req_valid.value = 1
             dut.maint_req_op.value = request.op
             dut.maint_req_addr.value = request.address
+            dut.maint_req_slice.value = request.slice
             dut.maint_req_data.value = request.data
             dut.maint_req_tag.value = request.tag
         else:
@@ -280,6 +296,7 @@ class AclBench:
             dut.maint_req_valid.value = 0
             dut.maint_req_op.value = self.rng.randrange(3)
             dut.maint_req_addr.value = self.rng.getrandbits(16)
+            dut.maint_req_slice.value = self.rng.getrandbits(2)
             dut.maint_req_data.value = self.rng.getrandbits(model.BUCKET_WORD_BITS)
             dut.maint_req_tag.value = self.rng.getrandbits(8)
             if self.in_flight is not None:

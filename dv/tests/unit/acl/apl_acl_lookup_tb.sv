@@ -33,6 +33,7 @@ module apl_acl_lookup_tb
     output logic                       maint_req_ready,
     input  logic [                1:0] maint_req_op,
     input  logic [ MaintAddrWidth-1:0] maint_req_addr,
+    input  logic [                1:0] maint_req_slice,
     input  logic [BucketWordWidth-1:0] maint_req_data,
     input  logic [  MaintTagWidth-1:0] maint_req_tag,
     output logic [          Ports-1:0] maint_rsp_valid,
@@ -71,7 +72,8 @@ module apl_acl_lookup_tb
 
   apl_maint_if #(
       .ADDR_W(AclBucketAddrWidth),
-      .DATA_W(BucketWordWidth)
+      .DATA_W(SlotWidth),
+      .SLICES(AclSlots)
   ) bucket_maint[AclTables] ();
 
   apl_maint_if #(
@@ -95,13 +97,14 @@ module apl_acl_lookup_tb
     assign bucket_maint[port].req_valid = maint_req_valid && 32'(maint_select) == port;
     assign bucket_maint[port].req_op = apl_maint_op_e'(maint_req_op);
     assign bucket_maint[port].req_addr = maint_req_addr[AclBucketAddrWidth-1:0];
-    assign bucket_maint[port].req_data = maint_req_data;
+    assign bucket_maint[port].req_slice = maint_req_slice;
+    assign bucket_maint[port].req_data = maint_req_data[SlotWidth-1:0];
     assign bucket_maint[port].req_tag = maint_req_tag;
     assign req_ready[port] = bucket_maint[port].req_ready;
     assign maint_rsp_valid[port] = bucket_maint[port].rsp_valid;
     assign rsp_op[port] = bucket_maint[port].rsp_op;
     assign rsp_tag[port] = bucket_maint[port].rsp_tag;
-    assign rsp_data[port] = bucket_maint[port].rsp_data;
+    assign rsp_data[port] = BucketWordWidth'(bucket_maint[port].rsp_data);
     assign rsp_ecc[port] = bucket_maint[port].rsp_ecc;
     assign maint_staged[port] = bucket_maint[port].staged;
     assign maint_commit_done[port] = bucket_maint[port].commit_done;

@@ -264,7 +264,7 @@ async def acl_scrub_audit(dut):
 
     # Flip one bit in the last lane of a used bucket word
     (port, index), slots = next((k, v) for k, v in bench.buckets_image.items() if any(v))
-    await inject(bench, model.TABLE_BUCKET0 + port, index, 20, 1)
+    await inject(bench, model.TABLE_BUCKET0 + port, index, 23, 1)
     data, ecc = await bench.read_word(port, index)
     assert ecc == ECC_CORRECTED and data == model.bucket_word(slots)
 

@@ -256,23 +256,36 @@ class AclBench:
             self.visible[rule_id] = self.visible.get(rule_id, 0) + 1
         self.words[(bank, addr)] = word
 
+    def merge(self, bank, word, slices, part):
+        """Put one slot into a bucket word, as the bank's read-modify-write does"""
+        if bank in (0, self.overflow_bank):
+            return part
+        slot = slices >> (2 * bank) & 3
+        mask = ((1 << SLOT_BITS) - 1) << (SLOT_BITS * slot)
+        return word & ~mask | (part & ((1 << SLOT_BITS) - 1)) << (SLOT_BITS * slot)
+
     def bank_writes(self, grants, commits):
         dut = self.dut
         data = int(dut.tap_data.value) if grants else 0
         ops = int(dut.tap_op.value) if grants else 0
         addrs = int(dut.tap_addr.value) if grants else 0
+        slices = int(dut.tap_slice.value) if grants else 0
         width = len(dut.tap_data.value) // self.banks
         committed = None
         for bank in range(self.banks):
             if grants >> bank & 1:
                 op = ops >> (2 * bank) & 3
                 addr = addrs >> (20 * bank) & 0xFFFFF
-                word = data >> (width * bank) & ((1 << width) - 1)
+                part = data >> (width * bank) & ((1 << width) - 1)
                 if op == MAINT_WRITE:
-                    self.set_word(bank, addr, word)
+                    self.set_word(bank, addr, self.merge(bank, self.words.get((bank, addr), 0), slices, part))
                     self.move_writes += bank != 0
                 elif op == MAINT_STAGE:
-                    self.staged[bank] = (addr, word)
+                    # Further stages of the staged address go into the same word
+                    base = self.words.get((bank, addr), 0)
+                    if bank in self.staged and self.staged[bank][0] == addr:
+                        base = self.staged[bank][1]
+                    self.staged[bank] = (addr, self.merge(bank, base, slices, part))
             if commits >> bank & 1:
                 addr, word = self.staged.pop(bank)
                 before = set(self.slot_ids(bank, self.words.get((bank, addr), 0)))

@@ -7,6 +7,7 @@ module apl_acl_engine_tb
     localparam int unsigned Banks = BucketTables + 2,
     localparam int unsigned OverflowBank = BucketTables + 1,
     localparam int unsigned WordWidth = $bits(apl_acl_bucket_word_t),
+    localparam int unsigned SlotBits = $bits(apl_acl_slot_t),
     localparam int unsigned RangeIndexWidth = $clog2(RangeEntries)
 ) (
     input logic clk,
@@ -45,7 +46,8 @@ module apl_acl_engine_tb
     output logic          [Banks-1:0]                     tap_grant,
     output apl_maint_op_e [Banks-1:0]                     tap_op,
     output logic          [Banks-1:0][TableAddrWidth-1:0] tap_addr,
-    output logic          [Banks-1:0][     WordWidth-1:0] tap_data,
+    output logic          [Banks-1:0][               1:0] tap_slice,
+    output logic          [Banks-1:0][      SlotBits-1:0] tap_data,
     output logic          [Banks-1:0]                     tap_commit_done,
 
     output logic                   pattern_write_valid,
@@ -80,7 +82,8 @@ module apl_acl_engine_tb
 
   apl_maint_if #(
       .ADDR_W(width_of(AclBuckets)),
-      .DATA_W(WordWidth)
+      .DATA_W(SlotBits),
+      .SLICES(AclSlots)
   ) bucket_maint[BucketTables] ();
 
   apl_maint_if #(
@@ -155,7 +158,8 @@ module apl_acl_engine_tb
   assign tap_grant[0] = rule_maint.req_valid && rule_maint.req_ready;
   assign tap_op[0] = rule_maint.req_op;
   assign tap_addr[0] = TableAddrWidth'(rule_maint.req_addr);
-  assign tap_data[0] = WordWidth'(rule_maint.req_data);
+  assign tap_slice[0] = '0;
+  assign tap_data[0] = SlotBits'(rule_maint.req_data);
   assign tap_commit_done[0] = rule_maint.commit_done;
 
   // Bucket table banks
@@ -166,8 +170,10 @@ module apl_acl_engine_tb
 
     apl_table_bank #(
         .TABLE_ID(TableAclBucket0 + apl_table_t'(bank)),
-        .DEPTH   (AclBuckets),
-        .DATA_W  (WordWidth)
+        .DEPTH     (AclBuckets),
+        .DATA_W    (WordWidth),
+        .EARLY_SLOT(1'b1),
+        .SLICES    (AclSlots)
     ) u_bucket_bank (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -182,6 +188,7 @@ module apl_acl_engine_tb
     assign tap_grant[bank+1] = bucket_maint[bank].req_valid && bucket_maint[bank].req_ready;
     assign tap_op[bank+1] = bucket_maint[bank].req_op;
     assign tap_addr[bank+1] = TableAddrWidth'(bucket_maint[bank].req_addr);
+    assign tap_slice[bank+1] = bucket_maint[bank].req_slice;
     assign tap_data[bank+1] = bucket_maint[bank].req_data;
     assign tap_commit_done[bank+1] = bucket_maint[bank].commit_done;
   end
@@ -198,7 +205,8 @@ module apl_acl_engine_tb
   assign tap_grant[OverflowBank] = overflow_maint.req_valid && overflow_maint.req_ready;
   assign tap_op[OverflowBank] = overflow_maint.req_op;
   assign tap_addr[OverflowBank] = TableAddrWidth'(overflow_maint.req_addr);
-  assign tap_data[OverflowBank] = WordWidth'(overflow_maint.req_data);
+  assign tap_slice[OverflowBank] = '0;
+  assign tap_data[OverflowBank] = overflow_maint.req_data;
   assign tap_commit_done[OverflowBank] = overflow_maint.commit_done;
 
   assign init_done = &bank_init_done;

@@ -166,7 +166,7 @@ async def acl_bad_commands(dut):
         (audit_command(model.OP_AUDIT_READ, 22, 0), "table of another engine"),
         (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0 + 2 * bench.groups, 0), "absent bucket table"),
         (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, bench.placement.buckets), "bucket address"),
-        (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, 0, lane=21), "bucket lane"),
+        (audit_command(model.OP_AUDIT_READ, TABLE_BUCKET0, 0, lane=24), "bucket lane"),
         (audit_command(model.OP_AUDIT_READ, TABLE_RULE, 0, lane=1), "rule lane"),
         (audit_command(model.OP_AUDIT_READ, TABLE_OVERFLOW, 0, lane=6), "overflow lane"),
         (audit_command(model.OP_AUDIT_WRITE, TABLE_SRC_RANGE, 0), "audit write of a range table"),
