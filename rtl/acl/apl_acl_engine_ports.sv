@@ -89,7 +89,6 @@ module apl_acl_engine_ports
   assign overflow_maint.req_valid = slot_req_valid && 32'(slot_req_bank) == OverflowBank;
   assign overflow_maint.req_op = slot_req_op;
   assign overflow_maint.req_addr = slot_req_addr[OverflowIndexWidth-1:0];
-  assign overflow_maint.req_slice = '0;
   assign overflow_maint.req_data = slot_req_data;
   assign overflow_maint.req_tag = slot_req_tag;
 

@@ -18,11 +18,14 @@ interface apl_maint_if #(
   logic          [       DATA_W-1:0] req_data;
   logic          [MaintTagWidth-1:0] req_tag;
   // verilator lint_off UNUSEDSIGNAL
-  // verilator lint_off UNDRIVEN
-  // A bank of one slice ignores the slice index, and its engine leaves it undriven.
+  // A bank of one slice ignores the slice index.
   logic          [ SliceIdWidth-1:0] req_slice;
-  // verilator lint_on UNDRIVEN
   // verilator lint_on UNUSEDSIGNAL
+
+  // Tie the slice index of a one-slice port, whose engine never drives it
+  if (SLICES == 1) begin : gen_one_slice
+    assign req_slice = '0;
+  end
 
   // Response, in request order, for reads, writes and stages alike
   logic                              rsp_valid;

@@ -69,21 +69,25 @@ module apl_table_bank_harness
   apl_inject_if bank_inject[1] ();
 
   // Flatten the lookup slot
-  assign slot.read          = slot_read;
-  assign slot.commit        = slot_commit;
-  assign slot.addr          = slot_addr;
-  assign slot_data          = slot.data;
-  assign slot_single_error  = slot.single_error;
-  assign slot_double_error  = slot.double_error;
+  assign slot.read         = slot_read;
+  assign slot.commit       = slot_commit;
+  assign slot.addr         = slot_addr;
+  assign slot_data         = slot.data;
+  assign slot_single_error = slot.single_error;
+  assign slot_double_error = slot.double_error;
 
   // Flatten the maintenance port
+  // Drive the slice index only where the interface leaves it to the engine
+  if (SLICES > 1) begin : gen_slice
+    assign maint.req_slice = maint_req_slice;
+  end
+
   assign maint.req_valid    = maint_req_valid;
   assign maint_req_ready    = maint.req_ready;
   assign maint.req_op       = apl_maint_op_e'(maint_req_op);
   assign maint.req_addr     = maint_req_addr;
   assign maint.req_data     = maint_req_data;
   assign maint.req_tag      = maint_req_tag;
-  assign maint.req_slice    = maint_req_slice;
   assign maint_rsp_valid    = maint.rsp_valid;
   assign maint_rsp_op       = maint.rsp_op;
   assign maint_rsp_tag      = maint.rsp_tag;
