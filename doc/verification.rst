@@ -368,9 +368,10 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Yosys reads the RTL through its
 slang front end, and each property is an immediate assertion in a clocked block, because the proof
 flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
-missing tool, an elaboration error, a counterexample or an undecided proof fails it. It takes
-85 seconds of CPU time, 63 of them in the two visibility checks, and took 6.5 minutes on an
-8-core machine shared with other jobs. Run directories are written to ``build/formal``.
+missing tool, an elaboration error, a counterexample or an undecided proof fails it. The eight
+tasks run one after another and took 52 seconds (49 seconds of CPU time) on an 8-core machine
+shared with other jobs, 30 of them in the two visibility checks. Run directories are written to
+``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -477,7 +478,10 @@ bucket, two buckets per table and chains of up to two moves. The copying does no
 entry's contents, so the narrow entry loses nothing. The harness drives the mover from an
 abstract bank and watches one entry of the chain, chosen at the start, in its two homes: its slot
 at the start and the next position of the chain. The bank keeps the two watched slots and answers
-every other slot of a word with free data. These are free inputs:
+every other slot of a word with free data. With ``SLICED`` set, as the ACL engine builds the mover,
+every request carries one slot (``req_slot``), a read returns that slot only, and a write or stage
+changes only the addressed slot at its RAM access, which is how the bank merges a slot into the
+stored word. These are free inputs:
 
 * The start, the plan, the item, the watched position and the two watched entries.
 * The grant of a free slot to a request, with at most two requests open.
@@ -493,10 +497,11 @@ is held while the mover is busy. The watched entry is never zero, because the cl
 The checked assertion is that, on every cycle from the start of a chain to the next start, the
 watched entry is in one of its two homes. A lookup reads both homes in the same cycle, so this is
 what keeps the entry visible to every lookup. The run covers chains that finish and chains
-stopped by an uncorrectable read, with the clear of the stale copy. The mover is checked as the
-host table builds it and, with ``RELOCATE`` set, as the ACL engine builds it, where the
-relocations' done and error inputs are free as well, so the check also covers the clear after a
-relocation error. Both are bounded checks with abc bmc3:
+stopped by an uncorrectable read after a move, with the clear of the stale copy. The mover is
+checked as the host table builds it (``RELOCATE`` and ``SLICED`` clear) and as the ACL engine
+builds it (both set). In the ACL build the relocations' done and error inputs are free as well,
+so the check also covers the clear after a relocation error and after a slot write answered as
+uncorrectable. Both are bounded checks with abc bmc3:
 
 .. list-table::
    :header-rows: 1
@@ -505,23 +510,29 @@ relocation error. Both are bounded checks with abc bmc3:
      - Depth
      - Longest chain finished at
      - Stopped chain cleared at
-     - Planted fault found at
+     - Planted fault
+     - Found at
    * - ``prove`` (host)
      - 20
      - step 19
      - step 16
+     - The mover copies from the target word instead of the source word.
      - step 12
    * - ``acl_prove``
      - 21
      - step 20
-     - step 14
-     - step 13
+     - step 16
+     - The mover leaves the write wait in the cycle after a write's grant, without the
+       acknowledgement, and goes on to overwrite or clear the old copy.
+     - step 16
 
-The chain steps come from the cover tasks, so each depth covers a whole chain at this size. The
-planted fault, applied once to a copy, makes the mover copy from the target word instead of the
-source word. No unbounded proof was found. With four slots and four buckets per table, abc pdr
-had not closed after four minutes, and the SMT bounded run took over a minute a step beyond
-step 17.
+The chain steps come from the cover tasks (``cover`` and ``acl_cover``), so each depth covers a
+whole chain at this size. ``acl_cover`` also reaches, at step 13, the clear of a new copy whose
+slot write was answered as uncorrectable. Each fault was applied once to a copy of the mover. In
+the ACL build, the target-word fault of the host row and a slot index that picks the slot instead
+of the one slot on the port were also found, both at step 13. No unbounded proof was found. With
+four slots and four buckets per table, abc pdr had not closed after four minutes, and the SMT
+bounded run took over a minute a step beyond step 17.
 
 In simulation, ``apl_mover_visible_chk`` is bound to every mover instance and checks the same
 rule as concurrent SVA during the unit and top-level tests. It shadows each chain position from

@@ -16,7 +16,7 @@ cover_mode: smtbmc yices
 
 [script]
 host: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
-acl: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 -G RELOCATE=1 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
+acl: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 -G RELOCATE=1 -G SLICED=1 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
 prep -top apl_mover_formal
 
 [files]

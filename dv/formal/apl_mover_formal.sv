@@ -8,9 +8,11 @@ module apl_mover_formal
     parameter  int unsigned BUCKET_W   = 2,
     parameter  int unsigned MAX_MOVES  = 8,
     parameter  bit          RELOCATE   = 1'b0,
+    parameter  bit          SLICED     = 1'b0,
     localparam int unsigned IndexWidth = BUCKET_W,
     localparam int unsigned SlotWidth  = $clog2(SLOTS),
     localparam int unsigned MoveWidth  = $clog2(MAX_MOVES + 1),
+    localparam int unsigned UnitSlots  = SLICED ? 1 : SLOTS,
     localparam int unsigned QueueDepth = 2
 ) (
     input logic clk,
@@ -26,11 +28,11 @@ module apl_mover_formal
     input logic                                 relocation_error,
 
     // Bank: grant of a free slot, RAM access, answer
-    input logic                              grant,
-    input logic                              access,
-    input logic                              answer,
-    input logic     [SLOTS-1:0][ENTRY_W-1:0] answer_data,
-    input apl_ecc_e                          answer_ecc,
+    input logic                                  grant,
+    input logic                                  access,
+    input logic                                  answer,
+    input logic     [UnitSlots-1:0][ENTRY_W-1:0] answer_data,
+    input apl_ecc_e                              answer_ecc,
 
     // Entry under watch and the entry it displaces, chosen at the start
     input logic [MoveWidth-1:0] watch_position,
@@ -39,7 +41,7 @@ module apl_mover_formal
 );
 
   typedef logic [ENTRY_W-1:0] entry_t;
-  typedef entry_t [SLOTS-1:0] word_t;
+  typedef entry_t [UnitSlots-1:0] word_t;
 
   typedef struct packed {
     logic   write;
@@ -102,6 +104,10 @@ module apl_mover_formal
   logic                                                     new_word;
   logic                                                     answer_old_word;
   logic                                                     answer_new_word;
+  logic          [           SlotWidth-1:0]                 old_unit;
+  logic          [           SlotWidth-1:0]                 new_unit;
+  logic                                                     read_lost;
+  logic                                                     write_lost;
   request_t                                                 incoming;
 
   // Hold reset for the first cycle only
@@ -163,7 +169,8 @@ module apl_mover_formal
       .SLOTS    (SLOTS),
       .BUCKET_W (BUCKET_W),
       .MAX_MOVES(MAX_MOVES),
-      .RELOCATE (RELOCATE)
+      .RELOCATE (RELOCATE),
+      .SLICED   (SLICED)
   ) u_mover (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -198,8 +205,13 @@ module apl_mover_formal
   assign req_ready = grant && int'(queued) < QueueDepth;
   assign push = req_valid && req_ready;
 
-  assign old_word = req_way == old_location.table_sel && req_bucket == old_location.bucket;
-  assign new_word = req_way == new_location.table_sel && req_bucket == new_location.bucket;
+  // Match a watched slot by its word, and by its slot where the port carries one slot
+  assign old_word = req_way == old_location.table_sel && req_bucket == old_location.bucket
+      && (!SLICED || req_slot == old_location.slot);
+  assign new_word = req_way == new_location.table_sel && req_bucket == new_location.bucket
+      && (!SLICED || req_slot == new_location.slot);
+  assign old_unit = SLICED ? '0 : old_location.slot;
+  assign new_unit = SLICED ? '0 : new_location.slot;
 
   // Note what a write does to the watched locations, a stage counting as committed at once
   always_comb begin
@@ -207,8 +219,8 @@ module apl_mover_formal
     incoming.write = req_op != MaintRead;
     incoming.old_hit = old_word;
     incoming.new_hit = new_word;
-    incoming.old_entry = req_data[old_location.slot];
-    incoming.new_entry = req_data[new_location.slot];
+    incoming.old_entry = req_data[old_unit];
+    incoming.new_entry = req_data[new_unit];
   end
 
   // Perform the oldest request not yet performed at the RAM
@@ -224,8 +236,8 @@ module apl_mover_formal
 
   always_comb begin
     rsp_data = answer_data;
-    if (answer_old_word) rsp_data[old_location.slot] = first.old_entry;
-    if (answer_new_word) rsp_data[new_location.slot] = first.new_entry;
+    if (answer_old_word) rsp_data[old_unit] = first.old_entry;
+    if (answer_new_word) rsp_data[new_unit] = first.new_entry;
   end
 
   // Take a read's view of the watched locations at its RAM access
@@ -284,16 +296,33 @@ module apl_mover_formal
     if (past_valid && armed) assert (visible);
   end
 
-  // Reach a finished longest chain and a chain stopped after a move
+  // Reach a finished longest chain and a chain stopped by a read after a move
   always_ff @(posedge clk) begin
     busy_past  <= busy;
     moved_past <= u_mover.moved_any;
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || start && !busy) read_lost <= 1'b0;
+    else if (pop && !first.write && answer_ecc == EccUncorrectable) read_lost <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start && !busy) write_lost <= 1'b0;
+    else if (pop && first.write && answer_ecc == EccUncorrectable && !error) write_lost <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
     if (past_valid && armed && busy_past && !busy) begin
       cover (!error && int'(held_moves) == MAX_MOVES);
-      cover (error && moved_past);
+      cover (error && moved_past && read_lost);
+    end
+  end
+
+  // Reach the clear of a slot write answered as uncorrectable, which only a sliced bank reports
+  if (SLICED) begin : gen_write_lost_cover
+    always_ff @(posedge clk) begin
+      if (past_valid && armed && busy_past && !busy) cover (error && write_lost && !read_lost);
     end
   end
 
