@@ -100,7 +100,7 @@ def test_secded():
     prim_sim.run(
         toplevel="apl_secded_tb",
         sources=[
-            *prim_sim.rtl("apl_secded_enc", "apl_secded_dec"),
+            *prim_sim.rtl("apl_secded_enc", "apl_secded_fix", "apl_secded_dec"),
             prim_sim.TEST_DIR / "apl_secded_tb.sv",
         ],
         test_module="test_secded",

@@ -90,9 +90,10 @@ The test command is `make ci`, which `.ci/run` calls after installing the pinned
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the five builds, and a Verible format check |
-| `make formal` | SymbiYosys proofs at small sizes: reclamation safety of the epoch unit and deferred free, and a member remove rewriting only that member's ECMP buckets |
+| `make formal` | SymbiYosys at small sizes: reclamation safety of the epoch unit and deferred free (abc pdr), ECMP member remove, add and swap rewriting only the buckets they hand on (k-induction), and make-before-break visibility of the shared cuckoo mover as the host table and the ACL engine build it (bounded, abc bmc3 at depths 20 and 21) |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it |
+| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it, and the models are built with line and cover-statement coverage |
+| `make coverage` | merges the coverage files of the `make test` runs and reports line and branch coverage of `rtl/` with the exclusions of `doc/coverage_waivers.txt`, and every cover point of the test plan as hit or missed; a run without a coverage file or an unparsed line fails it |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, and a kill counts only where that passes |
 
 These run outside `make ci`:
@@ -100,8 +101,9 @@ These run outside `make ci`:
 | Target | What it does | Why it is outside CI |
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
-| `make synth-units` | each unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about 1.5 hours with three units at a time |
-| `make synth` | the same flow on the whole 1/16-scale and default builds | it has not finished; see the known issues |
+| `make synth-units` | each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about an hour with three units at a time |
+| `make coverage-check` | fails when line or branch coverage is below 90% and lists the files that pull it down | the target is not met yet; see the known issues |
+| `make synth` | the whole 1/16-scale and default builds, one Yosys run per kept module, linked and timed in OpenSTA | about an hour for the 1/16-scale build; see the known issues |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
 | `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
