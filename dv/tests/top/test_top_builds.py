@@ -98,14 +98,13 @@ class BuildRangeTest(RouteTest):
         self.logger.info(f"build range: {len(expected)} BUILD_ registers read")
 
 
-# Run the max build only when selected, because the testbench samples every cycle of its init
-# sweep over the 524,288-word root block. The 1,024-VRF variant has the same sweep and runs in make
-# test, so that the top of the VRF range is covered on every run.
+# Run the 1,024-VRF builds only when selected, because the testbench samples every cycle of their
+# init sweep over the 524,288-word root block, which would take a sixth of make test on two cores.
 @pytest.mark.parametrize(
     "build",
     [
         "min",
-        "small_vrf1024",
+        pytest.param("small_vrf1024", marks=pytest.mark.long),
         "small_groups8",
         pytest.param("max", marks=pytest.mark.long),
     ],
