@@ -281,9 +281,9 @@ with override defines, passed by ``dv/tests/top/build_variants.py``.
 ``small_vrf1024`` sets ``APL_VRF_COUNT=1024`` and ``APL_NODE_DEPTH_14=131072``, and
 ``small_groups8`` sets ``APL_ACL_GROUPS=8`` and ``APL_ECMP_MAX_BUCKETS=256``. A 1,024-VRF build
 sweeps 524,288 root words after reset, and the testbench samples every cycle of it (521 seconds
-of simulation for the whole ``max`` run on a lightly loaded machine), so ``make test`` starts that
-run first. The ``max`` build combines both variants and runs only with
-``pytest -m long dv/tests/top/test_top_builds.py``.
+of simulation for the whole ``max`` run on a lightly loaded machine). Both 1,024-VRF builds
+(``small_vrf1024`` and ``max``, which combines both variants) therefore run only with
+``pytest -m long dv/tests/top/test_top_builds.py``, outside ``make test``.
 
 Coverage
 --------
