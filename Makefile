@@ -24,7 +24,7 @@ phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time 
 ci:
 	@$(call phase,lint elab and formal,$(MAKE) -j $(NPROC) --output-sync=target lint elab formal)
 	@$(call phase,test,$(MAKE) test)
-	@$(call phase,coverage,$(MAKE) coverage)
+	@$(call phase,coverage,$(MAKE) coverage coverage-check)
 	@$(call phase,mutants,$(MAKE) mutants)
 
 lint: $(BUILDS:%=lint-%) lint-format
