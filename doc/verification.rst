@@ -9,7 +9,8 @@ runs on fixed seeds, starts from random initial state (``--x-initial unique`` an
 reference model or from an independent Python implementation, never from the design. You run the
 whole suite with ``make test`` and everything that CI runs with ``make ci``.
 
-``make ci`` runs lint and elaboration in parallel, then ``make test``, then ``make mutants``, and
+``make ci`` runs lint, elaboration and the proofs in parallel, then ``make test``, then ``make
+coverage`` and ``make coverage-check``, then ``make mutants``, and
 prints the wall and CPU time of each phase. Tests that build the same toplevel with the same build,
 sources and parameters share one Verilator model under ``build/sim/models``, built once under a
 lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
@@ -302,8 +303,7 @@ merged file.
 Exclusions are listed in ``doc/coverage_waivers.txt``, one a line with the file, an optional line
 range and the reason, and the report drops their points and names any waiver that matches none.
 ``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
-that lose the most points. ``make ci`` runs ``make coverage`` after the tests and before the
-mutants, because the baseline runs of the mutants add coverage files of their own.
+that lose the most points. ``make ci`` runs both after the tests and before the mutants, because the baseline runs of the mutants add coverage files of their own.
 
 The primitive tests under ``dv/tests/unit/common`` use the stock runner and add no coverage.
 
