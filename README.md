@@ -242,7 +242,7 @@ Targets are the requirements' figures.
 | The same with 1,200 ACL rule commands (1,066 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 52,529, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`) |
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.6 per 1,800 cycles; one at a time, push to completion mean 80, max 112 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
-| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | measured before the change to one rule slot per bucket access, which this tree's run of the test meets but whose figure was not recorded: 229 per 18,000 cycles (300 changes in 23,542 cycles); push to completion mean 492, max 681 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
+| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 changes in 29,342 cycles); push to completion mean 617, max 901 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
 | ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 74, max 192 cycles (160 changes, one rule slot per bucket access) | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
 | 400 random /128 inserts, replaces and deletes mixed with route changes, 83% offered load, output backpressure | 0 lost | 0 lost of 29,774, 0 mismatches; chains of up to 4 moves, stash peak 3 | `dv/tests/top/test_top_host.py` (`test_top_host_churn_small`) |
 | 48 /128 replaces, inserts and deletes back to back under traffic | none stated | push to completion mean 669, max 949 cycles | `dv/tests/top/test_top_host.py` (`test_top_host_small`, precedence) |
