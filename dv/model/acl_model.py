@@ -154,6 +154,11 @@ def rule_insert(build, fields, tables):
     writes = work.place(item)
     if writes is None:
         return model.STATUS_TABLE_FULL, None
+
+    # Take ECC_ERROR as well when a bucket on the chain is broken, because the plan reads each one
+    chain = [bucket_word_id(*location[1:4]) for location, _ in writes if location[0] == "bucket"]
+    if any(word in tables.broken for word in chain):
+        return model.STATUS_ECC_ERROR, None
     work.apply(writes)
     locations = dict(state.locations)
     for location, entry in writes:

@@ -372,6 +372,7 @@ class BankBackdoor:
 
     def __init__(self, bank, width):
         self.width = width
+        self.bank = bank
         ram = bank.u_ram
         if hasattr(ram, "gen_flop"):
             self.rows = [[ram.gen_flop.mem]]
@@ -391,6 +392,31 @@ class BankBackdoor:
         for column, memory in enumerate(self.rows[row]):
             tile = (code >> (column * self.tile_width)) & ((1 << self.tile_width) - 1)
             memory[offset].value = tile
+
+    def read(self, address):
+        """Stored code word, check bits included"""
+        row, offset = divmod(address, self.tile_depth)
+        code = 0
+        for column, memory in enumerate(self.rows[row]):
+            code |= int(memory[offset].value) << (column * self.tile_width)
+        return code
+
+    def read_data(self, address):
+        """Data of one single-lane word as (data, status), status as secded.decode gives it"""
+        return secded.decode(self.read(address), self.width)
+
+    def flip(self, address, bits):
+        """Invert stored bits, leaving the rest of the word as it is; returns the new code word.
+
+        Each tile is written once, because a value written through a handle reads back only after
+        the current time step."""
+        code = self.read(address)
+        for bit in bits:
+            code ^= 1 << bit
+        row, offset = divmod(address, self.tile_depth)
+        for column, memory in enumerate(self.rows[row]):
+            memory[offset].value = (code >> (column * self.tile_width)) & ((1 << self.tile_width) - 1)
+        return code
 
 
 def _macro_memory(column):

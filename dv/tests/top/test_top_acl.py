@@ -19,6 +19,7 @@ import acl_rule_set  # noqa: E402
 import acl_stimulus as stimulus  # noqa: E402
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
+import host_stimulus as host  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus  # noqa: E402
 import secded  # noqa: E402
@@ -39,10 +40,14 @@ from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, AclAction  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 from route_commands import fence, insert  # noqa: E402
+from test_top_host import error_counts_clear  # noqa: E402
 
 SEED = 7321
 RULE_CHANGE_BUDGET = 18000
 PLACEMENT_TARGET = 0.9
+
+# Seeds tried for a rule set whose last insert needs a long chain
+CHAIN_SEARCH = 3000
 
 # Routes that the ACL flows land on: a next hop, a group, an invalid next hop, an absent group
 NETWORK_ROUTES = (
@@ -893,6 +898,147 @@ class AclStoppedPlacementTest(AclMoverErrorTest):
         await self.cycles(400)
 
 
+@pyuvm.test()
+class AclFreeEndErrorTest(AclMoverErrorTest):
+    """The free end of a chain broken after the plan and before the first move, for chains of 0, 1 and 6 moves"""
+
+    seed_offset = 100
+    chain_moves = (0, 1, 6)
+
+    async def scenario(self):
+        self.buckets = AclBucketBackdoor(
+            self.dut, self.build.acl_groups, acl_model.BUCKET_WORD_BITS, placement.SLOTS
+        )
+        self.plan = self.dut.u_acl_engine.u_plan
+        await error_counts_clear(self.env.registers)
+        for moves in self.chain_moves:
+            await self.free_end_case(moves)
+            rules = sorted(self.model.tables().rules)
+            await self.runner.run_all([rule_delete(rule_id) for rule_id in rules], strict=True)
+            await self.runner.run(fence(), strict=True)
+            self.traffic.live = []
+            self.traffic.hot = []
+
+    def chain_for(self, moves):
+        """Rules in insert order and the planned writes of the last insert"""
+        setup = stimulus.chain_setup(SEED + 3000 + moves, self.build, PATTERN_PROTOCOL, max(moves, 1), CHAIN_SEARCH)
+        if setup is None or moves:
+            return setup
+        items = setup[0][:1]
+        work = placement.Placement(
+            (PATTERN_PROTOCOL,) + (PATTERN_UNUSED,) * (self.build.acl_groups - 1),
+            placement.BUCKETS[self.build.name],
+            self.build.acl_overflow,
+        )
+        return items, work.place(items[0])
+
+    async def free_end_case(self, moves):
+        setup = self.chain_for(moves)
+        if setup is None:
+            self.runner.fail(f"search for a chain of {moves} moves", "a rule set that needs one", "none found")
+            return
+        items, writes = setup
+        last = items[-1]
+        free = writes[0][0][1:4]
+        free_slot = writes[0][0][4]
+        group, table, bucket = free
+        table_id = acl_model.TABLE_BUCKET_FIRST + 2 * group + table
+        lane = free_slot * len(secded.lane_widths(acl_model.SLOT_BITS))
+        chain = sorted({location[1:4] for location, _ in writes})
+        self.logger.info(
+            f"free end: {len(items) - 1} rules, then rule {last.rule_id} with {moves} moves, free end slot {free_slot} "
+            f"of bucket {free} (table {table_id}), chain buckets {chain}"
+        )
+
+        # Place the earlier rules and aim lookups at every rule of the chain
+        for item in items:
+            self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
+        self.traffic.hot = [entry.rule_id for _, entry in writes]
+        self.traffic.hot_share = 0.9
+        await self.cycles(400)
+
+        # Break the free end's slot in the cycle the plan reports a chain, before any move is written
+        before = {location: self.buckets.read(*location) for location in chain}
+        ticket = self.runner.submit(self.command_for(last), strict=True)
+        broken_at, written = await self.break_free_end(ticket, free, lane, before)
+        status = commands.status_name(ticket.status)
+        self.logger.info(
+            f"free end: insert of rule {last.rule_id} gave {status} {ticket.latency} cycles after its push, "
+            f"free end broken in cycle {broken_at}, chain buckets written afterwards: {written or 'none'}"
+        )
+        if broken_at is None:
+            self.runner.fail(
+                f"insert of rule {last.rule_id} with {moves} moves",
+                "plan_found before the completion, with the free end's bucket not yet written",
+                "no such cycle",
+            )
+            return
+        if written:
+            self.runner.fail(
+                f"insert of rule {last.rule_id} with its free end {free} slot {free_slot} broken after the plan",
+                "nothing written to any bucket of the chain (the mover reads the free end first)",
+                f"buckets written in cycles {written}",
+            )
+
+        # Check the error log, then the placement by audit reads of the rule table
+        entries = await host.error_log(self.env.registers)
+        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        self.logger.info(f"free end: error log {text}")
+        if (table_id, bucket, 1) not in entries:
+            self.runner.fail(
+                f"insert of rule {last.rule_id} with its free end broken, then the error log",
+                f"an entry table {table_id} address {bucket} source maintenance",
+                text,
+            )
+        await self.read_locations([entry.rule_id for _, entry in writes[:-1]])
+        await self.cycles(400)
+
+        # Repair the lane from the model's word and insert the rule again
+        word, _ = acl_model.word(self.build, self.model.tables(), table_id, bucket)
+        low, bits = acl_model.lane_span(acl_model.BUCKET_WORD_BITS, lane)
+        data = word >> low & model.mask(bits)
+        await self.runner.run(audit(model.OP_AUDIT_REPAIR, table_id, bucket, lane=lane, data=data), strict=True)
+        await host.error_log(self.env.registers)
+        await self.runner.run(self.command_for(last), strict=True)
+        self.traffic.live.append(last.rule_id)
+        await self.read_locations([entry.rule_id for _, entry in writes])
+        await self.cycles(600)
+
+    @staticmethod
+    def lane_bits(lane):
+        """Code bits that a two-bit injection inverts in a bucket word, data bits 0 and 1 of the lane"""
+        widths = secded.lane_widths(acl_model.SLOT_BITS) * placement.SLOTS
+        low = sum(width + secded.check_bits(width) for width in widths[:lane])
+        return 0b11 << low
+
+    async def break_free_end(self, ticket, free, lane, before):
+        """Flip two bits of the free end's lane once the plan is done; returns that cycle and the later writes"""
+        broken_at = None
+        flipped = None
+        written = []
+        group, table, bucket = free
+        table_id = acl_model.TABLE_BUCKET_FIRST + 2 * group + table
+        while not ticket.done.is_set():
+            await RisingEdge(self.dut.clk)
+            current = {location: self.buckets.read(*location) for location in before}
+            if broken_at is None:
+                if any(current[location] != before[location] for location in before):
+                    return None, []
+                if int(self.plan.done.value) and int(self.plan.plan_found.value):
+                    broken_at = self.cycle
+                    number = self.scoreboard.command_pushed(broken_at)
+                    self.model.publish(acl_model.inject(self.build, self.model.tables(), table_id, bucket, lane))
+                    self.buckets.flip_two(group, table, bucket, lane)
+                    self.scoreboard.command_completed(number, broken_at)
+                    flipped = dict(current)
+                    flipped[free] = current[free] ^ self.lane_bits(lane)
+                continue
+            written += [self.cycle for location in before if current[location] != flipped[location]]
+            flipped = current
+        return broken_at, sorted(set(written))
+
+
 SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRateTest"]
 
 
@@ -921,6 +1067,10 @@ def test_top_acl_mover_error_small():
 
 def test_top_acl_stopped_placement_small():
     run("small", ["AclStoppedPlacementTest"], "top_acl_stopped_placement_small")
+
+
+def test_top_acl_free_end_small():
+    run("small", ["AclFreeEndErrorTest"], "top_acl_free_end_small")
 
 
 @pytest.mark.scale16
