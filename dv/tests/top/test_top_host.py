@@ -17,6 +17,9 @@ import host_stimulus as host  # noqa: E402
 import host_table  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
+import secded  # noqa: E402
+import trie_image as trie  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_OK  # noqa: E402
 from route_commands import delete, fence, insert, replace  # noqa: E402
 from test_top_routes import RouteTest  # noqa: E402
@@ -667,6 +670,148 @@ class HostAliasTest(HostTest):
         self.traffic.aliases = []
 
 
+@pyuvm.test()
+class HostFreeEndErrorTest(HostTest):
+    """The free end of a /128 chain broken after the plan and before the first move, for chains of 1 and 3 moves.
+
+    A /128 that needs no move stages its word at once, and an injection waits for a staged word's
+    commit, so that insert has no window to break."""
+
+    seed_offset = 160
+    window = 8
+    chain_moves = (1, 3)
+
+    async def scenario(self):
+        self.ways = [trie.BankBackdoor(getattr(self.dut.u_host_table, f"u_way{way}_bank"), host_table.BUCKET_BITS) for way in range(host_table.WAYS)]
+        self.plan = self.dut.u_route_engine.u_host.u_plan
+        await error_counts_clear(self.env.registers)
+        for moves in self.chain_moves:
+            await self.free_end_case(moves)
+            routes = [route for route in self.model.present()]
+            await self.runner.run_all([delete(*route) for route in routes], strict=True)
+            await self.runner.run(fence(), strict=True)
+
+    async def fill_until_chain(self, moves):
+        """Insert host routes until a fresh one needs exactly this many moves; returns that route"""
+        placement = self.model.placement
+        placed = []
+        for _ in range(60):
+            batch = []
+            for route in self.fresh_hosts(32):
+                plan = placement.plan(route[0], route[2])
+                if plan.slot is None:
+                    continue
+                if len(plan.chain) == moves:
+                    return route, placed
+                if len(plan.chain) < moves and len(batch) < self.window:
+                    batch.append(route)
+            await self.insert_hosts(batch)
+            placed += batch
+        return None, placed
+
+    async def free_end_case(self, moves):
+        placement = self.model.placement
+        target, placed = await self.fill_until_chain(moves)
+        if target is None:
+            self.runner.fail(f"host inserts until a /128 needs {moves} moves", "such a route", "none found")
+            return
+        vrf, address = target[0], target[2]
+        plan = placement.plan(vrf, address)
+        way, bucket, slot = plan.free if plan.chain else plan.slot
+        table = host_table.TABLE_WAYS[way]
+        lane = self.lane_of(slot)
+        watched = sorted(set(plan.reads))
+        self.logger.info(
+            f"free end: {len(placed)} host routes in, then {host.host_text(target)} with {moves} moves, free end "
+            f"way {way} bucket {bucket} slot {slot} (lane {lane}), buckets read {watched}"
+        )
+        self.traffic.heat(placed[-16:] + [target])
+        await self.cycles(300)
+
+        # Break the free end's lane in the cycle the plan reports a placement, before any move is written
+        before = {location: self.ways[location[0]].read(location[1]) for location in watched}
+        ticket = self.runner.submit(insert(*target, stimulus.FORWARD_HOPS[0]), strict=True)
+        broken_at, written = await self.break_free_end(ticket, (way, bucket), lane, before)
+        self.logger.info(
+            f"free end: insert gave {commands.status_name(ticket.status)} {ticket.latency} cycles after its push, "
+            f"free end broken in cycle {broken_at}, buckets written afterwards: {written or 'none'}"
+        )
+        if broken_at is None:
+            self.runner.fail(
+                f"insert of {host.host_text(target)} with {moves} moves",
+                "plan_found before the completion, with no bucket of the search written yet",
+                "no such cycle",
+            )
+            return
+        if written:
+            self.runner.fail(
+                f"insert of {host.host_text(target)} with its free end way {way} bucket {bucket} broken after the plan",
+                "nothing written to any bucket the search read (the mover reads the free end first)",
+                f"written in cycles {written}",
+            )
+
+        # Check the log and every lane against the placement, which the refused insert left alone
+        entries = await host.error_log(self.env.registers)
+        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        self.logger.info(f"free end: error log {text}")
+        if (table, bucket, 1) not in entries:
+            self.runner.fail(
+                f"insert of {host.host_text(target)} with its free end broken, then the error log",
+                f"an entry table {table} address {bucket} source maintenance",
+                text,
+            )
+        await self.audit_host_table(f"after the refused insert with {moves} moves")
+        await self.host_lookups(placed[-16:] + [target], each=2)
+
+        # Repair the lane from the placement and insert the route again
+        value, _ = placement.lane(table, bucket, lane)
+        word = model.word_host(way, bucket)
+        await self.runner.run(host.audit(model.OP_AUDIT_REPAIR, table, bucket, lane, value, repairs=word))
+        await host.error_log(self.env.registers)
+        await self.runner.run(insert(*target, stimulus.FORWARD_HOPS[0]), strict=True)
+        await self.audit_host_table(f"after the repair and the insert with {moves} moves")
+        await self.host_lookups(placed[-16:] + [target], each=2)
+
+    @staticmethod
+    def lane_of(slot):
+        """SECDED lane of a bucket word that holds the first bit of the slot"""
+        first = slot * host_table.ENTRY_BITS
+        for lane in range(len(host_table.BUCKET_LANES)):
+            if first < sum(host_table.BUCKET_LANES[: lane + 1]):
+                return lane
+        raise AssertionError(f"slot {slot} past the last lane")
+
+    def flip_two(self, way, bucket, lane):
+        """Invert data bits 0 and 1 of one lane, as a two-bit ECC_INJECT does; returns the new code word"""
+        widths = host_table.BUCKET_LANES
+        low = sum(width + secded.check_bits(width) for width in widths[:lane])
+        return self.ways[way].flip(bucket, (low, low + 1))
+
+    async def break_free_end(self, ticket, free, lane, before):
+        """Flip the free end's lane once the plan is done; returns that cycle and the cycles of later writes"""
+        broken_at = None
+        flipped = None
+        written = []
+        way, bucket = free
+        while not ticket.done.is_set():
+            await RisingEdge(self.dut.clk)
+            current = {location: self.ways[location[0]].read(location[1]) for location in before}
+            if broken_at is None:
+                if current != before:
+                    return None, []
+                if int(self.plan.done.value) and int(self.plan.plan_found.value):
+                    broken_at = self.cycle
+                    number = self.scoreboard.command_pushed(broken_at)
+                    self.model.publish(self.model.tables().with_broken(model.word_host(way, bucket)))
+                    flipped = dict(current)
+                    flipped[free] = self.flip_two(way, bucket, lane)
+                    self.scoreboard.command_completed(number, broken_at)
+                continue
+            written += [self.cycle for location in before if current[location] != flipped[location]]
+            flipped = current
+        return broken_at, sorted(set(written))
+
+
 async def error_counts_clear(registers):
     for name in ("ECC_SINGLE_COUNT", "ECC_DOUBLE_COUNT", "ERRLOG_STATUS"):
         await registers.write(name, 0)
@@ -695,6 +840,10 @@ def test_top_host_churn_small():
 
 def test_top_host_alias_small():
     run(["HostAliasTest"], "top_host_alias_small")
+
+
+def test_top_host_free_end_small():
+    run(["HostFreeEndErrorTest"], "top_host_free_end_small")
 
 
 def test_host_placement_on_model():
