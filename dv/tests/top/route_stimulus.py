@@ -144,6 +144,7 @@ class RouteTraffic:
         self.targets = []
         self.known = set()
         self.hot = []
+        self.hot_share = 0.45
         self.bad_vrf = bad_vrf
         self.families = (IPV4, IPV6)
 
@@ -166,7 +167,7 @@ class RouteTraffic:
             vrf = rng.randrange(self.build.vrf_count, VRF_FIELD_VALUES)
             family = rng.choice(self.families)
             return request(rng, vrf, family, rng.getrandbits(model.ADDRESS_BITS[family]))
-        if self.hot and draw < 0.45:
+        if self.hot and draw < self.hot_share:
             vrf, family, prefix, length = rng.choice(self.hot)
             return request(rng, vrf, family, inside(rng, family, prefix, length))
         if self.targets and draw < 0.85:
