@@ -129,7 +129,9 @@ advances far rarer than the pipeline drain.
        reserve), ``top/test_top_corner.py`` (six deletes in a row at a full small build, each
        needing the reserve, then a class-4 block free in every node bank after a fence),
        ``top/test_top_routes.py`` (a delete at the full table, then the reserve whole again and a
-       refill, four times). The ECMP member remove restores it (``unit/ecmp/test_ecmp_groups.py``).
+       refill, four times). The ECMP member remove restores it (``unit/ecmp/test_ecmp_groups.py``,
+       and ``top/test_top_ecmp.py`` at the top level with lookups aimed at the group, with the
+       scrubber off and at interval 1).
    * - 11
      - A corrupted ACL bucket was cleared by an audit write. A new rule later took one of its
        slots, and the delete of a rule lost in the cleared bucket invalidated the new live rule.
@@ -281,8 +283,12 @@ advances far rarer than the pipeline drain.
        slot, the victim stays at its old slot, the move is not reported to the rule table, and the
        insert completes with ECC_ERROR.
      - ``unit/acl_engine/test_acl_engine.py`` (uncorrectable source after the plan, before and
-       after moves). Planned: the free end broken between the plan and the first move, for chains
-       of 0, 1 and 8 moves
+       after moves), ``top/test_top_acl.py`` (``test_top_acl_free_end_small``: the free end's slot
+       broken in the cycle the plan reports its chain, for chains of 0, 1 and 6 moves, with
+       ECC_ERROR, no bucket written, the maintenance log entry, then a repair and the insert
+       again), ``top/test_top_host.py`` (``test_top_host_free_end_small``: the same for /128
+       chains of 1 and 3 moves). Planned: a chain of 8 moves, which the rule search of the small
+       build does not find
    * - 25
      - A moved rule's rule table entry read back uncorrectable, and the slot-granular plan did not
        say whether the item was staged.

@@ -198,7 +198,15 @@ Top-level tests
        of the second move is broken by backdoor in the cycle the first move's write lands. The
        insert must give ECC_ERROR, the new rule must never match, the other rules must keep
        matching, and after an audit write clears the bucket and every rule is deleted, lookups
-       aimed at the moved rules must find no match
+       aimed at the moved rules must find no match. In the free-end case an insert needs a chain
+       of 0, 1 or 6 moves, and two data bits of the free end's slot are inverted by backdoor in the
+       cycle the cuckoo plan reports ``plan_found``, while no bucket of the chain has been written.
+       The insert must give ECC_ERROR, no bucket of the chain may change until the completion, the
+       error log must hold the bucket with source maintenance, the rule table entries of the chain
+       must read back unchanged, and lookups aimed at the chain's rules must trap only where they
+       read the broken bucket. An audit repair of the lane then lets the same insert succeed. A
+       chain of 8 moves is not run, because the rule search finds none in the small build's one
+       eligible group
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
@@ -243,7 +251,10 @@ Top-level tests
        /128) that never hit the host table, and free counts, ``ACL_RULES_USED`` and
        ``ACL_OVERFLOW_USED`` at their reset values after everything is deleted and a FENCE.
        ``test_host_churn_on_model`` runs the /128 churn on the model alone and checks that it
-       reaches every status, a cuckoo chain and the stash
+       reaches every status, a cuckoo chain and the stash. The free-end case breaks the free end
+       of a /128 chain of 1 or 3 moves in the same way and with the same checks as the ACL one,
+       then audits every lane of both ways and the stash. A /128 that needs no move is not run,
+       because its word is staged at once and an injection waits for a staged word's commit
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
        logged address, ECC_ERROR for every change that reads the node and OK for the others, an
@@ -252,6 +263,24 @@ Top-level tests
        six deletes in a row at a full small build that each need the allocator reserve, and resets
        with commands and lookups in flight followed by a descriptor push and a register read
        accepted in cycle 0
+   * - ``top/test_top_ecmp.py``
+     - ECMP member removes that take the bucket pool's reserve and restore it, with lookups aimed
+       at the group on about 80% of cycles. The pool always keeps eight spare class-5 blocks, so the
+       test brings it to its reserve through the allocator error rules. Before each of 19 member
+       swaps, every class-3 and class-4 bitmap word that holds a free block is broken by
+       ``ECC_INJECT``, so the swap's allocation drops those blocks and splits a new class-5 block.
+       Each group's bucket base is compared with the buddy rules after every swap, and each lost
+       word must be logged with source allocator. A group create must then be refused with
+       TABLE_FULL. Each remove is watched every cycle by backdoor: the descriptor must point at the
+       reserve block and then back at the old block, the old block must first change at least 2
+       cycles after the first commit (a lookup reads the pool 2 cycles after the descriptor) and
+       before the second, and lookups of the group must have entered in at least 4 of the 13
+       cycles whose descriptor read meets the first commit. Six removes run with the scrubber off.
+       Further removes run with ``SCRUB_INTERVAL`` 1 and a single-bit error kept in every word of
+       the old block, pushed when the scrubber's sweep will reach the old block at the first
+       commit, until the sweep has been inside the old block between the two commits in 3 removes.
+       The pool words of every group removed from are audit-read against the model, and the free
+       counts of every allocator but the pool's must be back at their reset values at the end
 
 Build ranges
 ~~~~~~~~~~~~

@@ -248,6 +248,8 @@ Targets are the requirements' figures.
 | 48 /128 replaces, inserts and deletes back to back under traffic | none stated | push to completion mean 669, max 949 cycles | `dv/tests/top/test_top_host.py` (`test_top_host_small`, precedence) |
 | /128 fill of the small build's host table | a failed chain changes nothing, then the stash, then TABLE_FULL changing nothing | 129 routes in (chains of 0 to 7 moves, stash full), 4 TABLE_FULL inserts with every way and stash lane unchanged | `dv/tests/top/test_top_host.py` (`test_top_host_small`, chain) |
 | ECMP member add, random mix of 64- and 256-bucket groups, 17% free cycles, 1/16 scale | none stated; each member command is checked against its bound in the interface specification | command to completion mean 1,246, max 2,347 cycles (36 adds) | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
+| ECMP member remove at the pool reserve, 83% load, lookups aimed at the group | the old block rewritten at least 2 cycles after the first descriptor commit | first rewrite 4 to 13 cycles after it in 10 removes (6 with the scrubber off, 4 with `SCRUB_INTERVAL` 1, the sweep inside the old block during 3 of them), 0 mismatches, every pool word audited equal to the model | `dv/tests/top/test_top_ecmp.py` |
+| Double-bit error in a cuckoo chain's free end between the plan and the first move | ECC_ERROR, nothing written, logged | ACL chains of 0, 1 and 6 moves and /128 chains of 1 and 3 moves: ECC_ERROR, no bucket written, the maintenance log entry, 0 mismatches, the insert OK after a repair | `dv/tests/top/test_top_acl.py` (`test_top_acl_free_end_small`), `dv/tests/top/test_top_host.py` (`test_top_host_free_end_small`) |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
 | Mutants killed | 30 rows or more, at most two waived | 47 rows: 46 killed, 1 waived (13 minutes on 8 cores shared with other runs, 81 CPU-minutes) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes) |
@@ -293,18 +295,15 @@ a review, with its reason.
   pdr run did not close in about 4 minutes. The abstract bank does not make a lookup trap on a
   word with a double-bit error, so a mover that ignored an uncorrectable answer to a slot write
   is reached only by a cover.
-- The ECMP reserve restore frees its block without advancing the epoch. The old block is
-  rewritten no earlier than 3 cycles after the descriptor write, while a lookup reads the pool 2
-  cycles after the descriptor, which was argued from the RTL and is not shown by a test or a
-  proof. A scrub write-back racing the rewrite has not been examined.
 - An ECMP member command on a 256-bucket group now takes up to about 2,200 cycles (bounds in the
   interface specification) and holds the commit order meanwhile, so route and ACL commands queued
   behind it commit that much later. The requirements set no rate for member commands. The ECMP
   element and member register files are per-command scratch without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- No test yet injects a double-bit error into the free end of a cuckoo chain between the plan and
-  the first move (design review finding 24).
+- The free-end error test of design review finding 24 runs ACL chains of 0, 1 and 6 moves. A chain
+  of 8 moves is not run, because the rule search (3,000 seeds) finds none in the small build's one
+  eligible group.
 - `make ci` time is not measured on a quiet machine. The last run shared its 8 cores with
   synthesis and layout runs and took 27 minutes for `make test` and 13 for the mutants, 271
   CPU-minutes in all, which would be over two hours on two cores. The coverage build of every
