@@ -682,7 +682,8 @@ class HostFreeEndErrorTest(HostTest):
     chain_moves = (1, 3)
 
     async def scenario(self):
-        self.ways = [trie.BankBackdoor(getattr(self.dut.u_host_table, f"u_way{way}_bank"), host_table.BUCKET_BITS) for way in range(host_table.WAYS)]
+        banks = (self.dut.u_host_table.u_way0_bank, self.dut.u_host_table.u_way1_bank)
+        self.ways = [trie.BankBackdoor(bank, host_table.BUCKET_BITS) for bank in banks]
         self.plan = self.dut.u_route_engine.u_host.u_plan
         await error_counts_clear(self.env.registers)
         for moves in self.chain_moves:
