@@ -133,8 +133,16 @@ def group_delete(group):
     return model.Command(model.OP_GROUP_DELETE, {"group": group})
 
 
+def member_add(group, member):
+    return model.Command(model.OP_MEMBER_ADD, {"group": group, "member": member})
+
+
 def member_remove(group, member):
     return model.Command(model.OP_MEMBER_REMOVE, {"group": group, "member": member})
+
+
+def member_swap(group, old, new):
+    return model.Command(model.OP_MEMBER_SWAP, {"group": group, "old_member": old, "new_member": new})
 
 
 def fence():
