@@ -18,7 +18,8 @@ tests and the tests on the larger builds first, so that on two cores no long run
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
-compile and the three tests about 5 minutes to run.
+compile, the route, ACL placement and lookup tests about 5 minutes to run, and the mixed command
+rate test about 75 seconds more, because it shares their model.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate
@@ -211,6 +212,18 @@ Top-level tests
        mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
        and a replay of the mix in the capacity test's order through the buddy allocator and host
        table models, which must place every prefix at the 1/16-scale depths
+   * - ``top/test_top_mixed.py``
+     - the route and rule change rates with ECMP member commands in the same queue, at 83%
+       offered load on the 1/16-scale build. Two 256-bucket groups are created, and blocks of 20
+       IPv4 route changes, 5 ACL rule changes and one member add, swap or remove on a 256-bucket
+       group are queued together with up to 16 commands open. Some of the routes point at the
+       groups, and half of the lookups are aimed at the routes. Eight blocks run with the output
+       ready on 70% of cycles and eight with it held ready. Each run must reach one route change
+       per 1,800 cycles and one rule change per 18,000 cycles, counted from the first push to the
+       last completion, and while the output is held ready the request port must never be low.
+       Every result must match the model within its version window, results from the 256-bucket
+       groups must be seen, and the free counts must be back at their reset values after
+       everything is deleted
    * - ``top/test_top_builds.py``
      - the builds at the ends of the parameter ranges (see the table below): the ``BUILD_``
        registers, routes of both families in the first and last VRF down to node bank 14, a group

@@ -82,7 +82,7 @@ class MixedRateTest(AclTest):
 
     seed_offset = 80
     window = 16
-    blocks = 5
+    blocks = 8
     watchdog_cycles = 600000
 
     def build_phase(self):
@@ -124,9 +124,11 @@ class MixedRateTest(AclTest):
             f"in cycle {self.cycle}"
         )
 
+        # Run the mix with output backpressure, then with the output held ready
         await self.mixed_run("output backpressure", self.ready)
         await self.mixed_run("output ready", 1)
 
+        # Report both runs and the lookups that the 256-bucket groups decided
         for line in self.summary:
             self.logger.info(f"targets: {line}")
         members = sorted(self.wide_hits.members)
@@ -141,6 +143,7 @@ class MixedRateTest(AclTest):
             await self.drain_backlog()
         low_before = figures.tready_low_while_ready
         violations_before = figures.ready_rule_violations
+        accepted_before = figures.accepted_cycles
 
         # Queue every block at once, so commands wait behind each member command
         start = self.cycle
@@ -175,7 +178,7 @@ class MixedRateTest(AclTest):
         violations = figures.ready_rule_violations - violations_before
         route_wait = longest_wait(start, routes) if routes else cycles
         rule_wait = longest_wait(start, rules) if rules else cycles
-        accepted = 100 * figures.accepted_cycles / max(1, figures.active_cycles)
+        accepted = 100 * (figures.accepted_cycles - accepted_before) / cycles
         self.summary += [
             f"{name}: {len(routes)} IPv4 route changes in {cycles} cycles, {route_rate:.2f} per "
             f"{ROUTE_CHANGE_BUDGET} cycles, longest wait for the next completion {route_wait} cycles",
@@ -184,13 +187,17 @@ class MixedRateTest(AclTest):
             f"{name}: command to completion (count, mean, max) route {self.latency_text(latencies['route'])}, "
             f"rule {self.latency_text(latencies['rule'])}, member {self.latency_text(latencies['member'])}",
             f"{name}: s_axis_req_tready low while m_axis_res_tready high in {low} cycles, "
-            f"{violations} ready rule violations, requests accepted in {accepted:.1f}% of cycles so far",
+            f"{violations} ready rule violations, requests accepted in {accepted:.1f}% of cycles",
         ]
         for line in self.summary[-4:]:
             self.logger.info(line)
 
         # Check the targets of this run
-        stimulus = f"{self.blocks} blocks of 20 route, 5 rule and 1 member commands, {name}"
+        rules_per_block = ROUTE_CHANGES_PER_BLOCK // ROUTE_CHANGES_PER_RULE_CHANGE
+        stimulus = (
+            f"{self.blocks} blocks of {ROUTE_CHANGES_PER_BLOCK} route, {rules_per_block} rule and one member "
+            f"command at 83% offered load, {name}"
+        )
         if route_rate < 1:
             budget = f"at least one route change per {ROUTE_CHANGE_BUDGET} cycles"
             self.runner.fail(stimulus, budget, f"{route_rate:.2f} per {ROUTE_CHANGE_BUDGET} cycles")
@@ -245,7 +252,7 @@ class MixedRateTest(AclTest):
         """A host rule insert or delete that succeeds"""
         rng = self.rng
         present = sorted(self.rules_present)
-        if present and (rng.random() < 0.45 or len(present) >= RULES_LIVE):
+        if present and (rng.random() < 0.35 or len(present) >= RULES_LIVE):
             rule_id = rng.choice(present)
             self.rules_present.discard(rule_id)
             return rule_delete(rule_id)

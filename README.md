@@ -243,6 +243,7 @@ Targets are the requirements' figures.
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.6 per 1,800 cycles; one at a time, push to completion mean 80, max 112 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate) |
 | ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 changes in 29,342 cycles); push to completion mean 617, max 901 cycles with up to 8 queued; 0 cycles of `s_axis_req_tready` low while the output is ready | `dv/tests/top/test_top_acl.py` (`test_top_acl_small`, rate) |
+| Route and rule changes at 83% load with ECMP member commands in the same queue, 1/16 scale (blocks of 20 IPv4 route changes, 5 rule changes and one member add, swap or remove on a 256-bucket group, up to 16 queued, 8 blocks per run) | at least 1 route change per 1,800 cycles and 1 rule change per 18,000 cycles, 0 lost, 0 cycles of `s_axis_req_tready` low while the output is ready | Output ready 70% of cycles: 12.52 route changes per 1,800 cycles and 31.3 rule changes per 18,000 cycles (160 and 40 in 23,000 cycles). Output held ready: 11.99 and 30.0 (160 and 40 in 24,028 cycles) with `s_axis_req_tready` never low. Command to completion at most 2,621 cycles for a route change and 2,673 for a member command, and at most 1,721 cycles between two route change completions. 0 lost of 41,185 results, all within their version window, 3,733 of them from the 256-bucket groups | `dv/tests/top/test_top_mixed.py` (`test_top_mixed_scale16`) |
 | ACL rule change, command to completion, 83% lookup load, one at a time | none stated | mean 74, max 192 cycles (160 changes, one rule slot per bucket access) | `dv/tests/unit/acl_engine/test_acl_engine.py` (`acl_change_rate`) |
 | 400 random /128 inserts, replaces and deletes mixed with route changes, 83% offered load, output backpressure | 0 lost | 0 lost of 29,774, 0 mismatches; chains of up to 4 moves, stash peak 3 | `dv/tests/top/test_top_host.py` (`test_top_host_churn_small`) |
 | 48 /128 replaces, inserts and deletes back to back under traffic | none stated | push to completion mean 669, max 949 cycles | `dv/tests/top/test_top_host.py` (`test_top_host_small`, precedence) |
@@ -299,8 +300,10 @@ a review, with its reason.
   proof. A scrub write-back racing the rewrite has not been examined.
 - An ECMP member command on a 256-bucket group now takes up to about 2,200 cycles (bounds in the
   interface specification) and holds the commit order meanwhile, so route and ACL commands queued
-  behind it commit that much later. The requirements set no rate for member commands. The ECMP
-  element and member register files are per-command scratch without SECDED.
+  behind it commit that much later. The requirements set no rate for member commands. With one
+  member command per 20 route changes in the queue, the route and rule change targets are still
+  met (see Measured results). The ECMP element and member register files are per-command scratch
+  without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
 - No test yet injects a double-bit error into the free end of a cuckoo chain between the plan and
