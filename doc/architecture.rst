@@ -851,7 +851,8 @@ slot and overwrites the old copy. Each read is issued only after the previous wr
 acknowledged, and the bank merges each slot into the word as it is at that time, so a bucket that
 appears twice in a chain keeps both writes. Each move is reported to the rule table update queue
 when its write is acknowledged. The queue reads each moved rule's entry and writes it back with
-the new location while the moves continue. After the last move the mover waits until the queue is
+the new location while the moves continue. It has nine entries, one more than a chain can report,
+and never fills. After the last move the mover waits until the queue is
 empty, and then the item goes into position 0 with ``MaintStage``. That word is the commit, and
 the new rule's entry is written after it. The engine requests the commit only when the staged
 word and every rule table write have been acknowledged. An insert into the overflow array writes
@@ -1089,6 +1090,13 @@ grants commits in command queue order. A command that commits nothing (a failure
 nop, a fence) still takes its turn and posts its completion at its turn without a token. An
 engine may prepare its next command while an earlier command of another engine has not yet
 committed, but it starts its next command only after its commit has been written.
+
+The dispatcher hands each command to its engine in queue order and records the engine and the
+sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
+commands that the dispatcher completes itself (NOP, FENCE and refused commands) wait for their
+turn in a 4-entry queue of their own. A command stays at the head of the command queue while the
+order queue or, for its own commands, the dispatcher's queue is full, and the sequencer grants a
+turn only while the completion queue has room. No entry is ever offered to a full queue.
 
 The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
 the intake register in a cycle in which it accepts no request, so tokens never lower

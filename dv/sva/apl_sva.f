@@ -1,5 +1,6 @@
 apl_epoch_counter_chk.sv
 apl_fifo_chk.sv
+apl_queue_fill_chk.sv
 apl_handshake_chk.sv
 apl_intake_chk.sv
 apl_range_matcher_chk.sv
@@ -40,3 +41,4 @@ apl_cuckoo_binds.sv
 apl_acl_engine_binds.sv
 apl_host_binds.sv
 apl_mover_visible_binds.sv
+apl_queue_binds.sv

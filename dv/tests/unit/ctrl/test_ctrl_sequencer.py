@@ -5,6 +5,7 @@ import pytest
 
 import apl_sim
 from ctrl_bench import (
+    COMMAND_QUEUE_DEPTH,
     COMPLETION_QUEUE_DEPTH,
     ENGINE_ACL,
     ENGINE_ECMP,
@@ -24,6 +25,9 @@ NEXT_HOP_WRITE = descriptor(OPCODES["NEXT_HOP_WRITE"])
 NOP = descriptor(OPCODES["NOP"])
 FENCE = descriptor(OPCODES["FENCE"])
 EPOCH_HOLD = 1 << 24
+ORDER_DEPTH = 16
+OWN_DEPTH = 4
+HELD = 1 << 30
 TABLE_ROOT = 0
 TABLE_RULE_SLOT = 24
 TABLE_NEXT_HOP = 22
@@ -170,6 +174,58 @@ async def test_completion_queue_full(dut):
     records += await drain(bench, COMPLETION_QUEUE_DEPTH + 1)
     assert [r["seq"] for r in records] == list(range(COMPLETION_QUEUE_DEPTH + 2))
     bench.log.info("the route commit waited at a full completion queue and completed in order")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_dispatch_queues_full(dut):
+    """The order and own queues fill behind a held commit, and nothing is lost or reordered"""
+    bench = await started(dut, 35)
+    route, ecmp, acl = bench.engines
+    for engine in bench.engines:
+        engine.capacity = ORDER_DEPTH
+    route.delay = lambda seq: HELD if seq == 0 else 0
+
+    # Fill the order queue behind a held route commit
+    bench.log.info(f"fill the {ORDER_DEPTH}-entry order queue behind a held route commit")
+    pushed = [ROUTE_DELETE] + [NEXT_HOP_WRITE] * 7 + [RULE_DELETE] * 7 + [NOP] * 2
+    for data in pushed:
+        await bench.push(data)
+    await bench.until(lambda: len(acl.received) == 7, what="ACL commands dispatched")
+    await bench.run(50)
+    space = await bench.reg_read(HEADER["APL_CMD_SPACE"])
+    assert space == COMMAND_QUEUE_DEPTH - 1, f"CMD_SPACE {space}: the command behind a full order queue left"
+    assert (len(route.received), len(ecmp.received)) == (1, 7)
+    assert not bench.posts, "a completion passed the held route commit"
+
+    # Release the route commit
+    bench.log.info("release the route commit and check the order of every completion")
+    route.jobs[0]["ready_at"] = bench.cycle
+    records = await drain(bench, len(pushed))
+    assert [r["seq"] for r in records] == list(range(len(pushed))), "completions out of order"
+    assert [r["opcode"] for r in records] == [data[0] for data in pushed]
+    assert all(r["status"] == STATUS_OK for r in records)
+    assert [seq for seq, _ in route.received + ecmp.received + acl.received] == list(range(15))
+
+    # Fill the completion queue, then the own queue behind it
+    bench.log.info(f"fill the completion queue, then the {OWN_DEPTH}-entry own queue behind it")
+    first = len(pushed)
+    for _ in range(COMPLETION_QUEUE_DEPTH):
+        await bench.push(NOP)
+    await bench.until(lambda: bench.completion_count() == COMPLETION_QUEUE_DEPTH, what="full completion queue")
+    for _ in range(OWN_DEPTH + 2):
+        await bench.push(NOP)
+    await bench.run(50)
+    space = await bench.reg_read(HEADER["APL_CMD_SPACE"])
+    assert space == COMMAND_QUEUE_DEPTH - 2, f"CMD_SPACE {space}: a NOP passed a full own queue"
+    assert bench.completion_count() == COMPLETION_QUEUE_DEPTH
+
+    # Read every record back
+    bench.log.info("read every record back in order")
+    total = COMPLETION_QUEUE_DEPTH + OWN_DEPTH + 2
+    records = await drain(bench, total)
+    assert [r["seq"] for r in records] == list(range(first, first + total)), "completions lost or out of order"
+    assert all(r["status"] == STATUS_OK and r["opcode"] == OPCODES["NOP"] for r in records)
+    bench.log.info(f"{len(pushed) + total} commands through full order, own and completion queues, all in order")
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
