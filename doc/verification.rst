@@ -96,8 +96,9 @@ Unit tests
        of each table, backpressure and reset
    * - ``unit/ctrl/test_ctrl_*.py``
      - command and completion windows, queue full, dispatch checks, absent engines, commit order
-       across engines, holds on a full completion queue and on the epoch, fence, registers,
-       interrupts, error log, an access in the first cycle after reset
+       across engines, holds on a full completion queue and on the epoch, full order and
+       dispatcher queues behind a held commit, fence, registers, interrupts, error log, an access
+       in the first cycle after reset
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
        words, epoch unit release rule with an empty epoch, full deferred-free queue, an allocation
@@ -149,21 +150,22 @@ Unit tests
        read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim
        slot, the bound, the search from h1 after h0, uncorrectable buckets, and 300 random tables
    * - ``unit/acl_engine/test_acl_engine.py``
-     - the ACL engine's own testbench: real table banks for the rule and bucket tables, a flop
-       model of the overflow array, lookups on a random 83% of every bank's cycles, and the commit
-       sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move
-       chain with the new copy's bank held busy, chains that fail at their bound, overflow and
-       TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
-       bucket followed by reuse of its slot and the delete of the lost rule, patterns, range
-       tables, use counts back at zero, and the rule change rate. Inserts whose chain meets an
-       uncorrectable word are run with the error before any move, after one move, after two moves
-       (at the read that also gives the staged word), in a chain that passes one bucket twice, and
-       in a moved rule's rule table entry. The reference applies the moves written and empties
-       the slot that the last one left, and the last moved rule is then deleted from its one slot.
-       After every command the bank contents and rule table locations must equal the placement
-       reference, and a checker fails the test in any cycle in which a committed rule is in no
-       slot. The bound checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule
-       still held in the slot it left
+     - the ACL engine's own testbench: real table banks for the rule and bucket tables, a flop model
+       of the overflow array, lookups on a random 83% of every bank's cycles, and the commit
+       sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move chain
+       with the new copy's bank held busy, chains that fail at their bound, overflow and TABLE_FULL
+       changing nothing, delete and re-insert of one rule ID, audit write of a broken bucket
+       followed by reuse of its slot and the delete of the lost rule, patterns, range tables, use
+       counts back at zero, and the rule change rate. Inserts whose chain meets an uncorrectable
+       word are run with the error before any move, after one move, after two moves (at the read
+       that also gives the staged word), in a chain that passes one bucket twice, and in a moved
+       rule's rule table entry. The reference applies the moves written and empties the slot that
+       the last one left, and the last moved rule is then deleted from its one slot. After every
+       command the bank contents and rule table locations must equal the placement reference, and a
+       checker fails the test in any cycle in which a committed rule is in no slot. The bound
+       checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule still held in the
+       slot it left. An insert with a chain of eight moves runs with the rule table held busy, so
+       that every relocation waits in the update queue
 
 Top-level tests
 ---------------
@@ -244,6 +246,12 @@ Top-level tests
        ``ACL_OVERFLOW_USED`` at their reset values after everything is deleted and a FENCE.
        ``test_host_churn_on_model`` runs the /128 churn on the model alone and checks that it
        reaches every status, a cuckoo chain and the stash
+   * - ``top/test_top_queues.py``
+     - completion reads stopped under traffic until the completion queue holds 64 records, a
+       route, a next-hop and a rule command wait in their engines, the dispatcher's own queue
+       holds four NOPs with a fifth waiting, and the command queue is full with a push waiting.
+       The queues are held full for 600 cycles, then every completion is read back in sequence
+       order with the model's status
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
        logged address, ECC_ERROR for every change that reads the node and OK for the others, an
@@ -302,6 +310,16 @@ merged file.
 
 Exclusions are listed in ``doc/coverage_waivers.txt``, one a line with the file, an optional line
 range and the reason, and the report drops their points and names any waiver that matches none.
+A line that begins with ``cover`` excludes a per-instance cover point instead. It names the
+checker and statement, an instance pattern (``fnmatch``) and the reason. The report prints the
+point as excluded with its reason, and fails when an excluded point was hit.
+
+Verilator puts line points into the body of a constant function, which runs only while the model
+is built, and it puts none on a continuous assignment. The report therefore drops a point that
+lies in a function body when no built model under ``build/sim/models`` has code that counts it,
+and it prints how many were dropped. A file left with no point (``apl_crc`` and
+``apl_secded_enc``, whose logic is continuous assignments) is listed by name. Their function is
+checked by the primitive tests below.
 ``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
 that lose the most points. ``make ci`` runs both after the tests and before the mutants, because the baseline runs of the mutants add coverage files of their own.
 
@@ -329,6 +347,11 @@ instance and build, and ``make coverage`` prints each one as hit or missed.
    * - A FIFO or queue is full with input waiting (reported for each instance)
      - ``apl_fifo_chk``
      - ``cover_full``
+   * - A queue whose producer holds its entry while the queue is full (the dispatcher's order and
+       own queues, the completion queue) is full with an entry waiting (reported for each
+       instance)
+     - ``apl_queue_fill_chk``
+     - ``cover_full_waiting``
    * - A cuckoo chain is found at its bound, or fails
      - ``apl_cuckoo_plan_chk``
      - ``cover_chain_at_bound``, ``cover_chain_failed``

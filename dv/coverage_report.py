@@ -1,6 +1,8 @@
 """Coverage report"""
 
 import argparse
+import fnmatch
+import functools
 import json
 import re
 import subprocess
@@ -10,6 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 COVERAGE = ROOT / "build" / "coverage"
+MODELS = ROOT / "build" / "sim" / "models"
 WAIVERS = ROOT / "doc" / "coverage_waivers.txt"
 TARGET = 90.0
 
@@ -42,11 +45,23 @@ COVER_POINTS = [
     )
 ]
 
-# Cover statements reported for each instance, with the instance path after the name
-PER_INSTANCE = [("A FIFO or queue full with input waiting", "apl_fifo_chk", "cover_full")]
+# Cover statements reported for each instance, with the instance path after the name. The path is
+# the statement's hierarchy less the given number of trailing names.
+PER_INSTANCE = [
+    ("A FIFO or queue full with input waiting", "apl_fifo_chk", "cover_full", 2),
+    ("A queue full with an entry waiting", "apl_queue_fill_chk", "cover_full_waiting", 1),
+]
 
 INFO_LINE = re.compile(r"^(TN:.*|SF:.+|DA:\d+,\d+|BRDA:\d+,\d+,[^,]+,(\d+|-)|BRF:\d+|BRH:\d+|LF:\d+|LH:\d+|end_of_record)$")
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+COVER_INSERT = re.compile(
+    r'__vlCoverInsert\((vlSelf|vlSymsp)->__Vcoverage \+ (\d+), first, (?:true|false), "([^"]*)", (\d+), (\d+), '
+    r'"([^"]*)", "([^"]*)", "([^"]*)"'
+)
+COVER_COUNT = re.compile(r"(vlSelf|vlSymsp)->__Vcoverage\[(\d+)\]")
+MODEL_CLASS = re.compile(r"^(.*?)(?:__\d+)?(?:__Slow)?\.cpp$")
+FUNCTION_START = re.compile(r"^\s*function\b")
+FUNCTION_END = re.compile(r"^\s*endfunction\b")
 
 
 def fail(text):
@@ -54,12 +69,22 @@ def fail(text):
 
 
 def read_waivers():
-    """Waived lines by file, each waiver with its reason"""
+    """Waived lines by file and excluded cover points by instance, each with its reason"""
     if not WAIVERS.exists():
         fail(f"{WAIVERS.relative_to(ROOT)} is missing")
     waivers = []
+    exclusions = []
     for number, line in enumerate(WAIVERS.read_text().splitlines(), start=1):
         if not line.strip() or line.startswith("#"):
+            continue
+        if line.startswith("cover "):
+            match = re.match(r"^cover\s+(\w+)\.(\w+)\s+(\S+)\s+(\S.*)$", line)
+            if not match:
+                fail(f"{WAIVERS.name} line {number} has no reason or cannot be parsed: {line}")
+            checker, label, instance, reason = match.groups()
+            exclusions.append(
+                {"checker": checker, "label": label, "instance": instance, "reason": reason, "used": 0}
+            )
             continue
         match = re.match(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", line)
         if not match:
@@ -68,7 +93,7 @@ def read_waivers():
         first = int(first) if first else 1
         last = int(last) if last else (first if match.group(2) else 1 << 30)
         waivers.append({"path": path, "first": first, "last": last, "reason": reason, "used": 0})
-    return waivers
+    return waivers, exclusions
 
 
 def merge():
@@ -85,8 +110,86 @@ def merge():
     merged = COVERAGE / "merged.dat"
     info = COVERAGE / "merged.info"
     subprocess.run(["verilator_coverage", "--write", str(merged), *files], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
-    return merged, info
+    runtime, dropped = drop_elaboration_points(merged)
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(runtime)], check=True)
+    return merged, info, dropped
+
+
+@functools.cache
+def function_lines(source):
+    """Lines inside the function bodies of one RTL file"""
+    lines = set()
+    start = None
+    for number, line in enumerate((ROOT / source).read_text().splitlines(), start=1):
+        if start is None and FUNCTION_START.match(line):
+            start = number
+        elif start is not None and FUNCTION_END.match(line):
+            lines.update(range(start, number + 1))
+            start = None
+    return lines
+
+
+def model_points():
+    """Line and branch points of every built model, split into those with code and those without.
+
+    A point is keyed by file, line, column and kind. It has code when the model's C++ counts its
+    counter anywhere, through the class's own array or the global one."""
+    declared = set()
+    counted = set()
+    models = sorted(path for path in MODELS.glob("*") if path.is_dir()) if MODELS.exists() else []
+    for model in models:
+        inserts = []
+        increments = set()
+        for cpp in model.glob("*.cpp"):
+            owner = MODEL_CLASS.match(cpp.name).group(1)
+            text = cpp.read_text(errors="replace")
+            if "__Vcoverage" not in text:
+                continue
+            for match in COVER_INSERT.finditer(text):
+                scope, index, file, line, column, _, page, comment = match.groups()
+                if page.startswith(("v_line/", "v_branch/")):
+                    inserts.append((owner if scope == "vlSelf" else "", int(index), (file, int(line), int(column), comment)))
+            for match in COVER_COUNT.finditer(text):
+                scope, index = match.groups()
+                increments.add((owner if scope == "vlSelf" else "", int(index)))
+        for owner, index, key in inserts:
+            source = rtl_path(key[0])
+            if source is None:
+                continue
+            key = (source, *key[1:])
+            declared.add(key)
+            if (owner, index) in increments:
+                counted.add(key)
+    return declared, counted
+
+
+def drop_elaboration_points(merged):
+    """Write a copy of the merged file without the points of functions that only elaboration runs.
+
+    Verilator instruments the body of a constant function although the function runs only while
+    the model is built, so its points can never count. A point is dropped only where it lies in a
+    function body and no model has code for it."""
+    declared, counted = model_points()
+    if not declared:
+        fail(f"no built model with coverage under {MODELS.relative_to(ROOT)}: run make test first")
+    dropped = defaultdict(int)
+    kept = []
+    for line in merged.read_text().splitlines():
+        match = POINT_LINE.match(line)
+        if match:
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            source = rtl_path(fields.get("f", ""))
+            if source is not None and fields.get("page", "").startswith(("v_line/", "v_branch/")):
+                key = (source, int(fields["l"]), int(fields["n"]), fields.get("o", ""))
+                if key in declared and key not in counted and key[1] in function_lines(source):
+                    dropped[source] += 1
+                    continue
+        kept.append(line)
+    runtime = COVERAGE / "runtime.dat"
+    runtime.write_text("\n".join(kept) + "\n")
+    total = sum(dropped.values())
+    print(f"coverage: dropped {total} points of functions that run only at elaboration, in {len(dropped)} files")
+    return runtime, dict(dropped)
 
 
 def rtl_path(source):
@@ -150,7 +253,7 @@ def read_cover_points(merged):
     return counts
 
 
-def cover_results(counts):
+def cover_results(counts, exclusions):
     results = []
     for name, items in COVER_POINTS:
         hits = []
@@ -164,14 +267,29 @@ def cover_results(counts):
                 fail(f"cover point '{name}' has no {checker}.{label} in the coverage files")
             hits.append(sum(found))
         results.append({"name": name, "hits": min(hits)})
-    for name, checker, label in PER_INSTANCE:
+    for name, checker, label, trailing in PER_INSTANCE:
         found = defaultdict(int)
         for (point_checker, point_label, hierarchy), count in counts.items():
             if point_checker.split("__")[0] == checker and point_label == label:
-                found[hierarchy.rsplit(".", 2)[0]] += count
+                found[hierarchy.rsplit(".", trailing)[0]] += count
         if not found:
             fail(f"cover point '{name}' has no {checker}.{label} in the coverage files")
-        results += [{"name": f"{name} ({where})", "hits": hits} for where, hits in sorted(found.items())]
+        for where, hits in sorted(found.items()):
+            result = {"name": f"{name} ({where})", "hits": hits}
+            exclusion = next(
+                (
+                    item
+                    for item in exclusions
+                    if (item["checker"], item["label"]) == (checker, label) and fnmatch.fnmatchcase(where, item["instance"])
+                ),
+                None,
+            )
+            if exclusion is not None:
+                exclusion["used"] += 1
+                result["excluded"] = exclusion["reason"]
+                if hits:
+                    fail(f"excluded cover point '{result['name']}' was hit {hits} times, so its reason is wrong")
+            results.append(result)
     return results
 
 
@@ -180,8 +298,8 @@ def percent(hit, total):
 
 
 def report():
-    waivers = read_waivers()
-    merged, info = merge()
+    waivers, exclusions = read_waivers()
+    merged, info, dropped = merge()
     lines, branches = read_info(info, waivers)
     if not lines:
         fail("no line of rtl/ in the merged coverage")
@@ -208,8 +326,11 @@ def report():
         "branch_percent": percent(totals["branches_hit"], totals["branches"]),
         **totals,
         "files": files,
-        "cover_points": cover_results(read_cover_points(merged)),
-        "unused_waivers": [f"{waiver['path']}:{waiver['first']}" for waiver in waivers if not waiver["used"]],
+        "cover_points": cover_results(read_cover_points(merged), exclusions),
+        "unused_waivers": [f"{waiver['path']}:{waiver['first']}" for waiver in waivers if not waiver["used"]]
+        + [f"cover {item['checker']}.{item['label']} {item['instance']}" for item in exclusions if not item["used"]],
+        "elaboration_points": dropped,
+        "no_runtime_points": sorted(set(dropped) - set(lines) - set(branches)),
     }
     (COVERAGE / "summary.json").write_text(json.dumps(summary, indent=1))
 
@@ -221,7 +342,12 @@ def report():
     )
     for point in summary["cover_points"]:
         state = "hit" if point["hits"] else "MISSED"
-        print(f"coverage: cover point {state:6} {point['hits']:8}  {point['name']}")
+        if "excluded" in point:
+            print(f"coverage: cover point excluded     {point['name']}: {point['excluded']}")
+        else:
+            print(f"coverage: cover point {state:6} {point['hits']:8}  {point['name']}")
+    for source in summary["no_runtime_points"]:
+        print(f"coverage: {source} has no line or branch point that runs in simulation (continuous assignments only)")
     for waiver in summary["unused_waivers"]:
         print(f"coverage: waiver {waiver} matches no point")
     print_worst(summary)
