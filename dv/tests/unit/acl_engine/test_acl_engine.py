@@ -28,6 +28,8 @@ AclAction = model.AclAction
 ZERO_LANES = 1
 CHANGE_TARGET_CYCLES = 18000
 UNUSED_KEY_BIT = 1 << 319
+MAX_MOVES = 8
+RULE_BANK = 0
 
 
 def rule(rule_id, value=0, mask=0, priority=100, action=None):
@@ -472,6 +474,37 @@ async def acl_chain_bound(dut):
     assert bound_failures, "no chain failed at its bound"
     await check_counts(bench)
     bench.log(f"{bound_failures} inserts failed a chain at its bound and kept every placement intact")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_relocations_queued(dut):
+    bench = await start(dut, seed=16)
+    rng = random.Random(5)
+    placement = bench.placement
+    chain_rule, positions, victims, moves = await fill_until_chain(
+        bench, rng, lambda positions: MAX_MOVES if len(positions) - 1 == MAX_MOVES else None
+    )
+
+    # Hold the rule table so that every relocation of the chain queues up
+    bench.log(f"{moves}-move chain {positions}, rule table held while the moves are written")
+    seq = bench.submit(insert_command(chain_rule))
+    await chain_planned(dut)
+    bench.force_busy(RULE_BANK, 3000)
+    writes = bench.move_writes
+    while bench.move_writes - writes < moves:
+        await FallingEdge(dut.clk)
+        assert bench.forced_busy[RULE_BANK] > bench.cycle, "the moves outlasted the held rule table"
+    bench.log(f"all {moves} moves written in cycle {bench.cycle} while the rule table was held")
+
+    # Release the rule table and check every placement and entry
+    bench.forced_busy[RULE_BANK] = bench.cycle
+    completion, _ = await bench.wait(seq)
+    expected = placement.insert(chain_rule)
+    assert completion.status == expected, f"status {completion.status}, expected {expected}"
+    await bench.settle()
+    bench.check_tables()
+    bench.log(f"rule {chain_rule.rule_id} placed after {moves} queued relocations, every entry as expected")
     await delete_all(bench)
 
 
