@@ -315,11 +315,12 @@ checker and statement, an instance pattern (``fnmatch``) and the reason. The rep
 point as excluded with its reason, and fails when an excluded point was hit.
 
 Verilator puts line points into the body of a constant function, which runs only while the model
-is built, and it puts none on a continuous assignment. The report therefore drops a point that
-lies in a function body when no built model under ``build/sim/models`` has code that counts it,
-and it prints how many were dropped. A file left with no point (``apl_crc`` and
-``apl_secded_enc``, whose logic is continuous assignments) is listed by name. Their function is
-checked by the primitive tests below.
+is built, and it puts none on a continuous assignment. The report therefore drops the points of a
+function when no built model under ``build/sim/models`` has code that counts any of them, and it
+prints how many were dropped. A file left with no point is listed by name. These are ``apl_crc``,
+``apl_secded_enc`` and ``apl_popcount``, whose logic is continuous assignments and is checked by
+the primitive tests below, and packages that hold only constant functions.
+
 ``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
 that lose the most points. ``make ci`` runs both after the tests and before the mutants, because the baseline runs of the mutants add coverage files of their own.
 
@@ -330,6 +331,9 @@ Cover points
 
 Each cover point of the test plan is a ``cover property`` in a bound checker, counted over every
 instance and build, and ``make coverage`` prints each one as hit or missed.
+Verilator sums a cover statement over every instance of one parameter set, so a checker that is
+reported for each instance must differ in its parameters. ``apl_fifo_chk`` therefore takes the
+entry width besides the depth, and each ``apl_queue_fill_chk`` has its own depth or mode.
 
 .. list-table::
    :header-rows: 1

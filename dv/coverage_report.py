@@ -116,17 +116,21 @@ def merge():
 
 
 @functools.cache
-def function_lines(source):
-    """Lines inside the function bodies of one RTL file"""
-    lines = set()
+def function_ranges(source):
+    """First and last line of every function in one RTL file"""
+    ranges = []
     start = None
     for number, line in enumerate((ROOT / source).read_text().splitlines(), start=1):
         if start is None and FUNCTION_START.match(line):
             start = number
         elif start is not None and FUNCTION_END.match(line):
-            lines.update(range(start, number + 1))
+            ranges.append((start, number))
             start = None
-    return lines
+    return tuple(ranges)
+
+
+def function_of(source, line):
+    return next((span for span in function_ranges(source) if span[0] <= line <= span[1]), None)
 
 
 def model_points():
@@ -167,21 +171,23 @@ def drop_elaboration_points(merged):
     """Write a copy of the merged file without the points of functions that only elaboration runs.
 
     Verilator instruments the body of a constant function although the function runs only while
-    the model is built, so its points can never count. A point is dropped only where it lies in a
-    function body and no model has code for it."""
+    the model is built, so its points can never count. A point is dropped only where no model has
+    code for any point of its function and the point never counted."""
     declared, counted = model_points()
     if not declared:
         fail(f"no built model with coverage under {MODELS.relative_to(ROOT)}: run make test first")
+    runtime_functions = {(key[0], function_of(key[0], key[1])) for key in counted}
     dropped = defaultdict(int)
     kept = []
     for line in merged.read_text().splitlines():
         match = POINT_LINE.match(line)
-        if match:
+        if match and match.group(2) == "0":
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             source = rtl_path(fields.get("f", ""))
             if source is not None and fields.get("page", "").startswith(("v_line/", "v_branch/")):
                 key = (source, int(fields["l"]), int(fields["n"]), fields.get("o", ""))
-                if key in declared and key not in counted and key[1] in function_lines(source):
+                function = function_of(source, key[1])
+                if key in declared and function is not None and (source, function) not in runtime_functions:
                     dropped[source] += 1
                     continue
         kept.append(line)
@@ -347,7 +353,7 @@ def report():
         else:
             print(f"coverage: cover point {state:6} {point['hits']:8}  {point['name']}")
     for source in summary["no_runtime_points"]:
-        print(f"coverage: {source} has no line or branch point that runs in simulation (continuous assignments only)")
+        print(f"coverage: {source} has no line or branch point that runs in simulation")
     for waiver in summary["unused_waivers"]:
         print(f"coverage: waiver {waiver} matches no point")
     print_worst(summary)

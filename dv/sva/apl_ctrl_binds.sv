@@ -68,7 +68,8 @@ bind apl_ram_queue apl_handshake_chk #(
 
 bind apl_ram_queue apl_fifo_chk #(
     .DEPTH(DEPTH),
-    .COUNT_WIDTH(CountWidth)
+    .COUNT_WIDTH(CountWidth),
+    .WIDTH(WIDTH)
 ) u_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),

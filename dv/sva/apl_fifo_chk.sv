@@ -2,7 +2,12 @@
 
 module apl_fifo_chk #(
     parameter int DEPTH = 4,
-    parameter int COUNT_WIDTH = $clog2(DEPTH + 1)
+    parameter int COUNT_WIDTH = $clog2(DEPTH + 1),
+    // The simulator sums a cover point over every instance of one parameter set, so WIDTH only
+    // gives queues of one depth but different entries a point of their own
+    // verilator lint_off UNUSEDPARAM
+    parameter int WIDTH = 1
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic                   clk,
     input logic                   rst_n,

@@ -97,7 +97,7 @@ The test command is `make ci`, which `.ci/run` calls after installing the pinned
 | `make formal` | SymbiYosys at small sizes: reclamation safety of the epoch unit and deferred free (abc pdr), ECMP member remove, add and swap rewriting only the buckets they hand on (k-induction), and make-before-break visibility of the shared cuckoo mover as the host table and the ACL engine build it (bounded, abc bmc3 at depths 20 and 21) |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it, and the models are built with line and cover-statement coverage |
-| `make coverage` | merges the coverage files of the `make test` runs and reports line and branch coverage of `rtl/` with the exclusions of `doc/coverage_waivers.txt`, and every cover point of the test plan as hit or missed; a run without a coverage file or an unparsed line fails it. `make coverage-check` then fails below 90% of lines or of branches |
+| `make coverage` | merges the coverage files of the `make test` runs and reports line and branch coverage of `rtl/` with the exclusions of `doc/coverage_waivers.txt`, less the points of functions that run only at elaboration, and every cover point of the test plan as hit, missed or excluded with its reason; a run without a coverage file, an unparsed line or a hit excluded point fails it. `make coverage-check` then fails below 90% of lines or of branches |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, and a kill counts only where that passes |
 
 These run outside `make ci`:
@@ -254,7 +254,7 @@ Targets are the requirements' figures.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
-| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded, measured before the report dropped the points of elaboration-only functions and not rerun since; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
 | `make ci` on a clean clone, empty HOME | about half an hour | lint, elaboration and formal 201 s (17 CPU-minutes), tests 1,605 s (173 CPU-minutes), mutants 13 minutes (81 CPU-minutes), coverage report seconds, on 8 cores shared with synthesis and layout runs | `.ci/run`, which prints the time of each phase |
 
 ## Known issues
@@ -282,12 +282,20 @@ a review, with its reason.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
-- The test plan's full-queue cover point is missed for the ACL rule-update queue, the completion
-  queue, the dispatcher's order and owner queues, and every queue at the top level. The result
-  stage's output FIFO can never fill with input waiting, because the front end's credits stop
-  intake first. `apl_crc` and `apl_secded_enc` report no covered line although every ACL and
-  host lookup runs them, which looks like a counting fault of the coverage build and has not been
-  examined.
+- The deferred-free queue's full-queue point is missed at the top level in the runs of
+  `test_ctrl_sequencer.py`, `test_ctrl_command.py`, `test_acl_engine.py` and `test_top_queues.py`,
+  and no test aims to fill it there. The whole suite has not been run since the report changed, so
+  whether another top-level test fills it is not known. The full-queue points of the ACL rule
+  table update queue, the output FIFO and the top-level order queue are excluded in
+  `doc/coverage_waivers.txt` because those queues cannot fill, and a bound checker asserts each.
+  The dispatcher's order and own queues and the completion queue offer no push while full, so
+  their full-queue points are the covers of `apl_queue_fill_chk`, which are hit in the control
+  unit test and, except for the order queue, at the top level.
+- `apl_crc`, `apl_secded_enc` and `apl_popcount` have no line or branch point, because their logic
+  is continuous assignments, which Verilator's line coverage does not count. Their only points
+  were in constant functions that run while the model is built, and the report now drops those.
+  Their logic is checked by the primitive tests under `dv/tests/unit/common`, which add no
+  coverage.
 - Make-before-break visibility is a bounded check (abc bmc3, depth 20 for the host build of the
   mover and 21 for the ACL build, at two slots per bucket and chains of two moves). An unbounded
   pdr run did not close in about 4 minutes. The abstract bank does not make a lookup trap on a
