@@ -7,9 +7,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
-sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 
-import cocotb  # noqa: E402
 import pyuvm  # noqa: E402
 from cocotb.triggers import Event  # noqa: E402
 

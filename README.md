@@ -283,8 +283,8 @@ a review, with its reason.
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
 - The deferred-free queue's full-queue point is missed at the top level in the runs of
-  `test_ctrl_sequencer.py`, `test_ctrl_command.py`, `test_acl_engine.py` and `test_top_queues.py`,
-  and no test aims to fill it there. The whole suite has not been run since the report changed, so
+  `test_top_queues.py`, `test_top_routes_small` and `test_top_acl_churn_small`, and no test aims
+  to fill it there. The whole suite has not been run since the report changed, so
   whether another top-level test fills it is not known. The full-queue points of the ACL rule
   table update queue, the output FIFO and the top-level order queue are excluded in
   `doc/coverage_waivers.txt` because those queues cannot fill, and a bound checker asserts each.
