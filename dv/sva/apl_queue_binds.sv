@@ -79,3 +79,19 @@ bind apl_top apl_queue_fill_chk #(
     .push_valid(u_control.u_dispatcher.fire),
     .waiting   (u_control.u_dispatcher.head_valid && u_control.u_dispatcher.init_done)
 );
+
+// Deferred-free queue at the top level
+// Frees wait under at most three epochs, because a freeing commit enters only when the epoch after
+// the current one has none. One commit files at most 15 blocks (a route command), so the queue
+// never holds more than 45 of its 64 entries.
+bind apl_top apl_queue_fill_chk #(
+    .DEPTH   (apl_pkg::DeferredFreeDepth),
+    .CAN_FILL(1'b0),
+    .LIMIT   ((apl_pkg::Epochs - 1) * 15)
+) u_deferred_top_fill_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .count     (u_alloc_set.u_epoch_unit.deferred_level),
+    .push_valid(u_alloc_set.u_epoch_unit.free_valid),
+    .waiting   (u_alloc_set.u_epoch_unit.free_valid)
+);

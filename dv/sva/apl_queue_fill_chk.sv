@@ -3,7 +3,8 @@
 module apl_queue_fill_chk #(
     parameter int DEPTH = 4,
     parameter int COUNT_WIDTH = $clog2(DEPTH + 1),
-    parameter bit CAN_FILL = 1'b1
+    parameter bit CAN_FILL = 1'b1,
+    parameter int LIMIT = DEPTH
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -34,6 +35,12 @@ module apl_queue_fill_chk #(
     // Never fill while an entry waits
     assert property (!(full && waiting))
     else $error("queue full with an entry waiting");
+  end
+
+  // Stay within the producers' bound
+  if (LIMIT < DEPTH) begin : gen_limit
+    assert property (count <= COUNT_WIDTH'(LIMIT))
+    else $error("queue holds %0d entries, above its bound of %0d", count, LIMIT);
   end
 
 endmodule

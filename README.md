@@ -285,12 +285,15 @@ a review, with its reason.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
-- The deferred-free queue's full-queue point is missed at the top level in the runs of
-  `test_top_queues.py`, `test_top_routes_small` and `test_top_acl_churn_small`, and no test aims
-  to fill it there. The whole suite has not been run since the report changed, so
-  whether another top-level test fills it is not known. The full-queue points of the ACL rule
-  table update queue, the output FIFO and the top-level order queue are excluded in
-  `doc/coverage_waivers.txt` because those queues cannot fill, and a bound checker asserts each.
+- The deferred-free queue cannot fill at the top level. By the epoch rule it holds at most 45
+  of its 64 entries, so its full-queue point there is excluded in `doc/coverage_waivers.txt`, and
+  `u_deferred_top_fill_chk` asserts the bound. The heaviest filing the engines produce reaches 17
+  entries (`DeferredFreeTest` in `test_top_queues.py`: one route delete's 15 frees, a rule delete
+  and a group delete), so the assertion runs well below its bound at the top level. Only the
+  epoch unit test fills the queue.
+- The full-queue points of the ACL rule table update queue, the output FIFO and the top-level
+  order queue are excluded in `doc/coverage_waivers.txt` because those queues cannot fill, and a
+  bound checker asserts each.
   The dispatcher's order and own queues and the completion queue offer no push while full, so
   their full-queue points are the covers of `apl_queue_fill_chk`, which are hit in the control
   unit test and, except for the order queue, at the top level.
