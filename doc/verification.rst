@@ -279,9 +279,9 @@ Top-level tests
        engines can. Each of four rounds builds six IPv6 /64 routes with a root word each (so a
        delete unlinks 15 blocks), six overflow rules and six groups, aims lookups at the routes and
        queues every delete at once, either in turn by engine or with the route deletes first.
-       ``EPOCH`` is read back to back during each burst, and its level must stay within 45. After
-       every delete and a FENCE, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` must read zero and
-       the free counts must be back at their reset values
+       ``EPOCH`` is read back to back during each burst, and the peak level must lie between 15
+       and 45. After every delete and a FENCE, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` must
+       read zero and the free counts must be back at their reset values
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
        logged address, ECC_ERROR for every change that reads the node and OK for the others, an
