@@ -280,7 +280,7 @@ Top-level tests
        delete unlinks 15 blocks), six overflow rules and six groups, aims lookups at the routes and
        queues every delete at once, either in turn by engine or with the route deletes first.
        ``EPOCH`` is read back to back during each burst, and the peak level must lie between 15
-       and 45. After every delete and a FENCE, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` must
+       and 60. After every delete and a FENCE, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` must
        read zero and the free counts must be back at their reset values
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
@@ -427,9 +427,10 @@ entry width besides the depth, and each ``apl_queue_fill_chk`` has its own depth
 
 The deferred-free queue cannot fill at the top level, so its full point there is excluded. A
 freeing commit enters only when the epoch after the current one has no lookups and no pending
-frees, so frees wait under at most three epochs, and each of those holds the frees of one commit.
-A route command files at most 15 blocks, and the other engines file one per commit, so the queue
-holds at most 45 of its 64 entries. ``u_deferred_top_fill_chk`` (``apl_queue_fill_chk`` bound in
+frees. The sequencer files a commit's frees before the commit waits, so frees wait under at most
+four epochs, and each of those holds the frees of one commit. A route command files at most 15
+blocks, and the other engines file one per commit, so the queue holds at most 60 of its 64
+entries. ``u_deferred_top_fill_chk`` (``apl_queue_fill_chk`` bound in
 ``apl_top``) asserts that level and that no free is offered to a full queue. The epoch unit test
 fills the queue by holding back an allocator, which covers ``cover_deferred_full`` and
 ``cover_free_stalled``.
@@ -439,7 +440,7 @@ and a group delete, 17 entries in all, and the deferred-free case of ``test_top_
 reaches it. The route engine starts its next command only after its commit is written, and in that
 case no second route delete committed before the first one's frees had left the queue (the rounds
 with route deletes back to back peaked at 16). The top-level bound is therefore exercised at 17,
-well short of 45.
+well short of 60.
 
 Mutants
 -------

@@ -81,13 +81,14 @@ bind apl_top apl_queue_fill_chk #(
 );
 
 // Deferred-free queue at the top level
-// Frees wait under at most three epochs, because a freeing commit enters only when the epoch after
-// the current one has none. One commit files at most 15 blocks (a route command), so the queue
-// never holds more than 45 of its 64 entries.
+// Frees wait under at most four epochs, one freeing commit each. The sequencer files a commit's
+// frees before the commit waits for the next epoch to empty, so the commit that waits adds a
+// fourth epoch to the three already pending. One commit files at most 15 blocks (a route
+// command), so the queue never holds more than 60 of its 64 entries.
 bind apl_top apl_queue_fill_chk #(
     .DEPTH   (apl_pkg::DeferredFreeDepth),
     .CAN_FILL(1'b0),
-    .LIMIT   ((apl_pkg::Epochs - 1) * 15)
+    .LIMIT   (apl_pkg::Epochs * 15)
 ) u_deferred_top_fill_chk (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -28,11 +28,11 @@ OWN_QUEUE_DEPTH = 4
 ABSENT_RULE = 5
 HOLD_CYCLES = 600
 
-# A route command unlinks at most 15 blocks and frees wait under at most three epochs, so the
-# deferred-free queue holds at most 45 of its 64 entries
+# A route command unlinks at most 15 blocks and frees wait under at most four epochs, so the
+# deferred-free queue holds at most 60 of its 64 entries
 DEFERRED_DEPTH = 64
 ROUTE_COMMIT_FREES = 15
-DEFERRED_BOUND = 3 * ROUTE_COMMIT_FREES
+DEFERRED_BOUND = 4 * ROUTE_COMMIT_FREES
 DEEP_LENGTH = 64
 DEEP_PATHS = 6
 DEEP_ROUNDS = 4

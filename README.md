@@ -285,7 +285,7 @@ a review, with its reason.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
-- The deferred-free queue cannot fill at the top level. By the epoch rule it holds at most 45
+- The deferred-free queue cannot fill at the top level. By the epoch rule it holds at most 60
   of its 64 entries, so its full-queue point there is excluded in `doc/coverage_waivers.txt`, and
   `u_deferred_top_fill_chk` asserts the bound. The heaviest filing the engines produce reaches 17
   entries (`DeferredFreeTest` in `test_top_queues.py`: one route delete's 15 frees, a rule delete
