@@ -4,7 +4,9 @@ import fcntl
 import hashlib
 import json
 import os
+import resource
 import shutil
+import time
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results
@@ -70,6 +72,32 @@ def coverage_path(name, testcase):
     return folder / f"{name.replace('/', '.')}.{digest}.dat"
 
 
+class Timer:
+    """Wall time and the CPU time of the child processes, which is where builds and runs spend it"""
+
+    def __enter__(self):
+        self.wall = time.monotonic()
+        self.cpu = self.children_cpu()
+        return self
+
+    def __exit__(self, *error):
+        self.wall = time.monotonic() - self.wall
+        self.cpu = self.children_cpu() - self.cpu
+
+    @staticmethod
+    def children_cpu():
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        return usage.ru_utime + usage.ru_stime
+
+    def __str__(self):
+        return f"{self.wall:.0f} s, {self.cpu:.0f} s CPU"
+
+    def log(self, kind, name):
+        """Append a line to build/sim/times.tsv, which make test sums up at its end"""
+        with open(ROOT / "build" / "sim" / "times.tsv", "a") as times:
+            times.write(f"{kind}\t{name}\t{self.wall:.1f}\t{self.cpu:.1f}\n")
+
+
 def build_model(runner, build_dir, **options):
     """Build one model under a lock, so that parallel workers never build it twice"""
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -81,7 +109,10 @@ def build_model(runner, build_dir, **options):
             fcntl.flock(lock, fcntl.LOCK_EX)
 
         # Verilator skips the model when its inputs are unchanged and make then has nothing to do
-        runner.build(build_dir=build_dir, **options)
+        with Timer() as timer:
+            runner.build(build_dir=build_dir, **options)
+        print(f"apl_sim: model {build_dir.name} ready in {timer}", flush=True)
+        timer.log("build", build_dir.name)
 
 
 def run(
@@ -132,6 +163,10 @@ def run(
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
 
+    # A run on a coverage model can leave its counts out of make coverage, so that a later partial
+    # run of the same node never replaces the counts of the full one
+    record = coverage and not os.environ.get("APL_COVERAGE_DISCARD")
+
     # Build the model, or reuse the one another test built
     build_dir = model_dir(toplevel, build, sources, parameters, defines, build_args + OPTIMIZE + PUBLIC)
     design = f"netlist {netlist}" if netlist else f"{build} build"
@@ -152,7 +187,7 @@ def run(
         return
 
     # List the run before it starts, so that a run that leaves no coverage file is noticed
-    if coverage:
+    if record:
         coverage_file = coverage_path(name, testcase)
         (test_dir / "coverage.dat").unlink(missing_ok=True)
         with open(COVERAGE / "runs.txt", "a") as runs:
@@ -160,21 +195,22 @@ def run(
 
     # Run from random initial state
     print(f"apl_sim: running {test_module} with seed {seed} in {test_dir}", flush=True)
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        build_dir=build_dir,
-        test_dir=test_dir,
-        results_xml=str(test_dir / "results.xml"),
-        waves=False,
-    )
+    with Timer() as timer:
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            build_dir=build_dir,
+            test_dir=test_dir,
+            results_xml=str(test_dir / "results.xml"),
+            waves=False,
+        )
 
     # Keep the coverage of this run under its own name, because some runs share a folder
-    if coverage:
+    if record:
         written = test_dir / "coverage.dat"
         if not written.exists():
             raise AssertionError(f"{name}: the run wrote no coverage file")
@@ -183,6 +219,7 @@ def run(
 
     # Check the results file
     total, failed = get_results(results)
-    print(f"apl_sim: {name} ran {total} tests, {failed} failed")
+    print(f"apl_sim: {name} ran {total} tests in {timer}, {failed} failed")
+    timer.log("run", name)
     if total == 0 or failed:
         raise AssertionError(f"{name}: {failed} of {total} cocotb tests failed")
