@@ -13,7 +13,9 @@ whole suite with ``make test`` and everything that CI runs with ``make ci``.
 coverage`` and ``make coverage-check``, then ``make mutants``, and
 prints the wall and CPU time of each phase. Tests that build the same toplevel with the same build,
 sources and parameters share one Verilator model under ``build/sim/models``, built once under a
-lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
+lock, and ccache keeps the compiled C++ when it is installed. Every model build and every run
+adds its wall and CPU time to ``build/sim/times.tsv``, and ``make test`` ends by printing the
+costliest of them and the CPU time of all builds and all runs. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
@@ -303,7 +305,9 @@ merged file.
 Exclusions are listed in ``doc/coverage_waivers.txt``, one a line with the file, an optional line
 range and the reason, and the report drops their points and names any waiver that matches none.
 ``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
-that lose the most points. ``make ci`` runs both after the tests and before the mutants, because the baseline runs of the mutants add coverage files of their own.
+that lose the most points. ``make ci`` runs both after the tests. The baseline runs of ``make
+mutants`` use the coverage models of ``make test`` but leave their counts out
+(``APL_COVERAGE_DISCARD``), so a later ``make coverage`` still reports the runs of ``make test``.
 
 The primitive tests under ``dv/tests/unit/common`` use the stock runner and add no coverage.
 
@@ -358,7 +362,12 @@ first and more as each new unit's own tests passed, each a deliberate test bug p
 copy under ``build/mutants``. Each row names the narrowest test that kills it: a pytest node,
 optionally followed by one cocotb test of that node. ``make mutants`` builds every mutant and
 runs only that test, stopping at its first failure, and in the same pool runs each named test once
-on the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
+on the unchanged design. A kill counts only where that baseline passes.
+
+A mutant is built without coverage, because it never reports any. The baselines run on the models
+that ``make test`` built in place, so they compile nothing when the tests ran first. One mutant of
+each pytest node starts before the others, so that the later mutants of that node find most of their
+C++ objects in ccache and compile only the files that their fault changes. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
 target. Two rows are waived, with their reasons in the table.
 

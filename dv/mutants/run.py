@@ -57,12 +57,19 @@ def plant(copy, row):
     return True
 
 
-def pytest(tree, node, testcases, log, build_only=False, timeout=None):
+def pytest(tree, node, testcases, log, build_only=False, timeout=None, coverage=False):
     env = dict(os.environ)
     env.pop("APL_SIM_BUILD_ONLY", None)
     env.pop("COCOTB_TEST_FILTER", None)
     if build_only:
         env["APL_SIM_BUILD_ONLY"] = "1"
+
+    # Build a mutant without coverage, which it never reports. The baseline keeps the coverage
+    # setting of make test, so that it finds that model already built, and leaves its counts out.
+    if coverage:
+        env["APL_COVERAGE_DISCARD"] = "1"
+    else:
+        env["APL_COVERAGE"] = ""
 
     # Stop the cocotb run at its first failure, because one failure already kills the mutant
     env["COCOTB_MAX_FAILURES"] = "1"
@@ -90,7 +97,7 @@ def baseline(node, testcases):
     log = WORK / f"base_{node.replace('/', '_').replace('::', '.')}.log"
     log.unlink(missing_ok=True)
     start = time.monotonic()
-    code = pytest(ROOT, node, testcases, log, timeout=TIMEOUT_SECONDS)
+    code = pytest(ROOT, node, testcases, log, timeout=TIMEOUT_SECONDS, coverage=True)
     seconds = time.monotonic() - start
     names = ", ".join(testcases) or "every test"
     verdict = "passed" if code == 0 else "FAILED"
@@ -140,13 +147,20 @@ def main():
         nodes.setdefault(node, set()).add(testcase)
     print(f"mutants: {len(rows)} rows, {len(nodes)} baseline runs, {workers} workers", flush=True)
 
+    # Start one mutant of each node before the others. Its C++ objects then sit in ccache by the
+    # time the other mutants of that node compile, and only the files that a fault changes miss.
+    leaders = {}
+    for row in rows:
+        leaders.setdefault(split_test(row["test"])[0], row["id"])
+    order = sorted(rows, key=lambda row: row["id"] not in leaders.values())
+
     # Run the baselines and the mutants in one pool
     with ThreadPoolExecutor(workers) as pool:
         bases = {
             node: pool.submit(baseline, node, [] if "" in names else sorted(names))
             for node, names in nodes.items()
         }
-        jobs = {row["id"]: pool.submit(mutant, row) for row in rows}
+        jobs = {row["id"]: pool.submit(mutant, row) for row in order}
         passed = {node: job.result() for node, job in bases.items()}
         results = {key: job.result() for key, job in jobs.items()}
 
