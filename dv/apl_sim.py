@@ -19,8 +19,10 @@ COVERAGE = ROOT / "build" / "coverage"
 for flag in ("CFLAGS", "CXXFLAGS"):
     os.environ.pop(flag, None)
 
-# Compile the run-once code at -O0 and the evaluation code at -O1. The runner calls make without
-# variables, so they go in through MAKEFLAGS.
+# Compile the run-once code at -O0 and the evaluation code at -O1. On the route engine test with
+# coverage, -O0 saved 14 s of the 94 s compile and cost 83 s of run time, and -O2 cost 32 s of
+# compile to save 5 s of run time. The runner calls make without variables, so they go in through
+# MAKEFLAGS.
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 os.environ["MAKEFLAGS"] = " ".join([os.environ.get("MAKEFLAGS", ""), *OPTIMIZE]).strip()
 
