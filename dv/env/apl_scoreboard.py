@@ -1,5 +1,6 @@
 """Lookup scoreboard"""
 
+from bisect import bisect_right
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -14,42 +15,64 @@ REPORTED_ERRORS = 40
 class Timeline:
     """Numbered changes, each visible between an earliest and a latest cycle"""
 
+    # The queries are asked every cycle over every change since reset, so each one keeps what it
+    # learned: the settled prefix that lower() counted, whether the earliest cycles are in order
+    # for a binary search in upper(), and the changes still unsettled for known().
+
     def __init__(self, strict):
         self.strict = strict
         self.earliest = []
         self.latest = []
+        self.ordered = True
+        self.unsettled = set()
+        self.prefix = None
 
     def add(self, earliest, latest=None):
+        if self.earliest and earliest < self.earliest[-1]:
+            self.ordered = False
         self.earliest.append(earliest)
         self.latest.append(latest)
+        if latest is None:
+            self.unsettled.add(len(self.latest) - 1)
         return len(self.earliest)
 
     def settle(self, number, latest):
         self.latest[number - 1] = latest
+        if latest is None:
+            self.unsettled.add(number - 1)
+        else:
+            self.unsettled.discard(number - 1)
+        if self.prefix is not None and number <= self.prefix[1]:
+            self.prefix = None
 
     def lower(self, cycle):
         """Changes every lookup accepted in this cycle must see"""
         count = 0
-        for latest in self.latest:
+        if self.prefix is not None and cycle >= self.prefix[0]:
+            count = self.prefix[1]
+        while count < len(self.latest):
+            latest = self.latest[count]
             if latest is None or (latest >= cycle if self.strict else latest > cycle):
                 break
             count += 1
+        self.prefix = (cycle, count)
         return count
 
     def upper(self, cycle):
         """Changes a result leaving in this cycle may have seen"""
+        if self.ordered:
+            return bisect_right(self.earliest, cycle)
         return sum(1 for earliest in self.earliest if earliest <= cycle)
 
     def known(self, cycle):
-        return all(
-            latest is not None
-            for earliest, latest in zip(self.earliest, self.latest)
-            if earliest <= cycle
-        )
+        return all(self.earliest[index] > cycle for index in self.unsettled)
 
     def clear(self):
         self.earliest.clear()
         self.latest.clear()
+        self.ordered = True
+        self.unsettled.clear()
+        self.prefix = None
 
 
 @dataclass
