@@ -20,7 +20,8 @@ tests and the tests on the larger builds first, so that on two cores no long run
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
-compile and the three tests about 5 minutes to run.
+compile and the three tests about 4 minutes to run, as ``build/sim/times.tsv`` recorded them in
+``make test`` on four cores of a loaded 8-core machine.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate

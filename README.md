@@ -96,9 +96,9 @@ The test command is `make ci`, which `.ci/run` calls after installing the pinned
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the five builds, and a Verible format check |
 | `make formal` | SymbiYosys at small sizes: reclamation safety of the epoch unit and deferred free (abc pdr), ECMP member remove, add and swap rewriting only the buckets they hand on (k-induction), and make-before-break visibility of the shared cuckoo mover as the host table and the ACL engine build it (bounded, abc bmc3 at depths 20 and 21) |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it, and the models are built with line and cover-statement coverage |
+| `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, longest first, the 1/16-scale top-level tests included (`make test-scale16` runs those alone); tests that build the same model share it, and the models are built with line and cover-statement coverage; it ends by listing the costliest builds and runs from `build/sim/times.tsv` |
 | `make coverage` | merges the coverage files of the `make test` runs and reports line and branch coverage of `rtl/` with the exclusions of `doc/coverage_waivers.txt`, and every cover point of the test plan as hit or missed; a run without a coverage file or an unparsed line fails it. `make coverage-check` then fails below 90% of lines or of branches |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, and a kill counts only where that passes |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs only the pytest node and cocotb test its row names; each named test also runs once on the unchanged design, on the model that `make test` built, and a kill counts only where that passes; mutants are built without coverage |
 
 These run outside `make ci`:
 
@@ -249,13 +249,13 @@ Targets are the requirements' figures.
 | /128 fill of the small build's host table | a failed chain changes nothing, then the stash, then TABLE_FULL changing nothing | 129 routes in (chains of 0 to 7 moves, stash full), 4 TABLE_FULL inserts with every way and stash lane unchanged | `dv/tests/top/test_top_host.py` (`test_top_host_small`, chain) |
 | ECMP member add, random mix of 64- and 256-bucket groups, 17% free cycles, 1/16 scale | none stated; each member command is checked against its bound in the interface specification | command to completion mean 1,246, max 2,347 cycles (36 adds) | `dv/tests/unit/ecmp/test_ecmp_groups.py` |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
-| Mutants killed | 30 rows or more, at most two waived | 47 rows: 46 killed, 1 waived (13 minutes on 8 cores shared with other runs, 81 CPU-minutes) | `make mutants` |
+| Mutants killed | 30 rows or more, at most two waived | 47 rows: 46 killed, 1 waived (8 minutes on cores 0 to 3 of a shared 8-core machine, 29 CPU-minutes) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
-| `make ci` on a clean clone, empty HOME | about half an hour | lint, elaboration and formal 201 s (17 CPU-minutes), tests 1,605 s (173 CPU-minutes), mutants 13 minutes (81 CPU-minutes), coverage report seconds, on 8 cores shared with synthesis and layout runs | `.ci/run`, which prints the time of each phase |
+| `make ci` on a clean clone, empty HOME | about half an hour | about 141 CPU-minutes: `make test` 95 (model builds 67, simulation runs 26), mutants 29 (8 minutes), coverage report 2 s, on cores 0 to 3 of an 8-core machine shared with layout runs, and lint, elaboration and formal 17 from the previous run; not yet timed on two cores (see the known issues) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
@@ -305,11 +305,14 @@ a review, with its reason.
   engine's commit.
 - No test yet injects a double-bit error into the free end of a cuckoo chain between the plan and
   the first move (design review finding 24).
-- `make ci` time is not measured on a quiet machine. The last run shared its 8 cores with
-  synthesis and layout runs and took 27 minutes for `make test` and 13 for the mutants, 271
-  CPU-minutes in all, which would be over two hours on two cores. The coverage build of every
-  model (mutants included) and the new 8-group and range-end tests added most of it. It has not
-  been run on two cores.
+- `make ci` has not been timed on two cores. On cores 0 to 3 of an 8-core machine shared with
+  layout runs, the parts of this tree add up to about 141 CPU-minutes (`make test` 95, mutants 29,
+  and lint, elaboration and formal 17 from the previous run). That is about 71 minutes on two
+  cores if both stay busy, but more than 130 CPU-minutes, which would leave room for more
+  top-level tests. The `make test` figure adds the model builds of an earlier run with the same
+  models (32 CPU-minutes), which the measured run reused.
+  Model builds are now the largest part (67 CPU-minutes, 40 of them for the four top-level
+  models), and CPU times on this machine varied by up to half between runs of one test.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP, route and allocator
   unit tests, lint and elaboration. The build overrides other than VRF count, node depth, ACL
