@@ -44,7 +44,8 @@ lint-format: sv-files
 # Sum the build and run times that dv/apl_sim.py logged, and list the costliest
 test:
 	rm -rf build/coverage build/sim/times.tsv
-	$(PYTHON) -m pytest -n $(NPROC) --dist load --maxschedchunk 1 --durations=0 dv/tests; status=$$?; \
+	@echo "test: pytest on $(NPROC) workers"
+	@$(PYTHON) -m pytest -n $(NPROC) --dist load --maxschedchunk 1 --durations=0 dv/tests; status=$$?; \
 	  test -f build/sim/times.tsv && sort -k 4 -g -r build/sim/times.tsv | awk -F '\t' \
 	  '{ cpu[$$1] += $$4; count[$$1]++ } NR <= 15 { printf "test: %s %s %.0f s CPU\n", $$1, $$2, $$4 } \
 	  END { for (kind in cpu) printf "test: %d %s steps, %.1f CPU-minutes\n", count[kind], kind, cpu[kind] / 60 }'; \
