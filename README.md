@@ -255,7 +255,7 @@ Targets are the requirements' figures.
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
-| `make ci` on a clean clone, empty HOME | about half an hour | about 141 CPU-minutes: `make test` 95 (model builds 67, simulation runs 26), mutants 29 (8 minutes), coverage report 2 s, on cores 0 to 3 of an 8-core machine shared with layout runs, and lint, elaboration and formal 17 from the previous run; not yet timed on two cores (see the known issues) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| `make ci` on a clean clone, empty HOME | about half an hour | about 133 CPU-minutes: `make test` 95 (model builds 67, simulation runs 26), mutants 29 (8 minutes) and coverage report 2 s on cores 0 to 3 of an 8-core machine shared with layout runs, and lint, elaboration and formal 9 (284 s) on cores 0 and 1 of the same machine; the whole run not yet timed on two cores (see the known issues) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
@@ -305,9 +305,9 @@ a review, with its reason.
   engine's commit.
 - No test yet injects a double-bit error into the free end of a cuckoo chain between the plan and
   the first move (design review finding 24).
-- `make ci` has not been timed on two cores. On cores 0 to 3 of an 8-core machine shared with
-  layout runs, the parts of this tree add up to about 141 CPU-minutes (`make test` 95, mutants 29,
-  and lint, elaboration and formal 17 from the previous run). That is about 71 minutes on two
+- `make ci` has not been timed to the end on two cores. On an 8-core machine shared with layout
+  runs, the parts of this tree add up to about 133 CPU-minutes (`make test` 95 and mutants 29 on
+  cores 0 to 3, lint, elaboration and formal 9 on cores 0 and 1). That is about 67 minutes on two
   cores if both stay busy, but more than 130 CPU-minutes, which would leave room for more
   top-level tests. The `make test` figure adds the model builds of an earlier run with the same
   models (32 CPU-minutes), which the measured run reused.
