@@ -13,13 +13,16 @@ whole suite with ``make test`` and everything that CI runs with ``make ci``.
 coverage`` and ``make coverage-check``, then ``make mutants``, and
 prints the wall and CPU time of each phase. Tests that build the same toplevel with the same build,
 sources and parameters share one Verilator model under ``build/sim/models``, built once under a
-lock, and ccache keeps the compiled C++ when it is installed. ``make test`` starts the top-level
+lock, and ccache keeps the compiled C++ when it is installed. Every model build and every run
+adds its wall and CPU time to ``build/sim/times.tsv``, and ``make test`` ends by printing the
+costliest of them and the CPU time of all builds and all runs. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
-compile, the route, ACL placement and lookup tests about 5 minutes to run, and the mixed command
-rate test about 75 seconds more, because it shares their model.
+compile, the route, ACL placement and lookup tests about 4 minutes to run, as
+``build/sim/times.tsv`` recorded them in ``make test`` on four cores of a loaded 8-core machine,
+and the mixed command rate test about 75 seconds more, because it shares their model.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate
@@ -370,7 +373,9 @@ prints how many were dropped. A file left with no point is listed by name. These
 the primitive tests below, and packages that hold only constant functions.
 
 ``make coverage-check`` fails when lines or branches are below 90% and lists the files and lines
-that lose the most points. ``make ci`` runs both after the tests and before the mutants, because the baseline runs of the mutants add coverage files of their own.
+that lose the most points. ``make ci`` runs both after the tests. The baseline runs of ``make
+mutants`` use the coverage models of ``make test`` but leave their counts out
+(``APL_COVERAGE_DISCARD``), so a later ``make coverage`` still reports the runs of ``make test``.
 
 The primitive tests under ``dv/tests/unit/common`` use the stock runner and add no coverage.
 
@@ -450,7 +455,12 @@ first and more as each new unit's own tests passed, each a deliberate test bug p
 copy under ``build/mutants``. Each row names the narrowest test that kills it: a pytest node,
 optionally followed by one cocotb test of that node. ``make mutants`` builds every mutant and
 runs only that test, stopping at its first failure, and in the same pool runs each named test once
-on the unchanged design. A kill counts only where that baseline passes. Only a failing test or the
+on the unchanged design. A kill counts only where that baseline passes.
+
+A mutant is built without coverage, because it never reports any. The baselines run on the models
+that ``make test`` built in place, so they compile nothing when the tests ran first. One mutant of
+each pytest node starts before the others, so that the later mutants of that node find most of their
+C++ objects in ccache and compile only the files that their fault changes. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
 target. Two rows are waived, with their reasons in the table.
 
