@@ -16,6 +16,7 @@ export APL_COVERAGE ?= 1
 
 .PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
+.PHONY: synth-small synth-sta-small
 
 # Time a phase of make ci and keep its exit status
 phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time $(2)
@@ -83,26 +84,28 @@ export APL_SYNTH_DIR = build/synth
 
 synth: $(SYNTH_BUILDS:%=synth-%)
 
-SYNTH_JOBS ?= 4
+# Set SYNTH_JOBS to nothing to share the job slots of make -j between builds
+SYNTH_JOBS ?= 3
 SYNTH_TIMEOUT ?= 60m
+export SYNTH_TIMEOUT
 
-# Synthesize each kept module once, four at a time, then link and time the chip
+# Synthesize and buffer each kept module once, children first, then link and time the chip
 # Fail on a failed or timed-out run, a missing netlist, an unparsed report line and a negative slack
-$(SYNTH_BUILDS:%=synth-%): synth-%: $(APL_SYNTH_DIR)/%.il
+$(SYNTH_BUILDS:%=synth-%) synth-small: synth-%: $(APL_SYNTH_DIR)/%.il
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@for lib in $(APL_CELL_LIBS) $(APL_MACRO_LIBS); do \
 	  test -f $$lib || { echo "synth: $$lib is missing" >&2; exit 1; }; done
 	@rm -rf $(APL_SYNTH_DIR)/$* && mkdir -p $(APL_SYNTH_DIR)/$*
-	@echo "synth: yosys $* build, $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) modules, $(SYNTH_JOBS) at a time"
-	@xargs -a $(APL_SYNTH_DIR)/$*.modules -d '\n' -P $(SYNTH_JOBS) -I '{}' env APL_BUILD=$* \
-	  APL_ENTRY='{}' timeout $(SYNTH_TIMEOUT) nice yosys -q -c syn/synth.tcl || \
+	@tclsh syn/modules.tcl $(APL_SYNTH_DIR)/$*.modules $(APL_SYNTH_DIR)/$* > $(APL_SYNTH_DIR)/$*.deps
+	@echo "synth: $* build, $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) modules, $(SYNTH_JOBS) at a time"
+	@$(MAKE) -f syn/modules.mk $(SYNTH_JOBS:%=-j %) -k APL_BUILD=$* || \
 	  { echo "synth: a module run of the $* build failed or timed out" >&2; exit 1; }
-	@test $$(ls $(APL_SYNTH_DIR)/$*/*.v | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
+	@test $$(ls $(APL_SYNTH_DIR)/$*/*.done | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
 	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
 	@$(MAKE) synth-sta-$*
 
 # Link and time one build from its module netlists
-$(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
+$(SYNTH_BUILDS:%=synth-sta-%) synth-sta-small: synth-sta-%:
 	@echo "synth: opensta $* build"
 	@APL_BUILD=$* timeout $(SYNTH_TIMEOUT) nice sta -no_splash -exit syn/sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { tail -40 $(APL_SYNTH_DIR)/$*.sta; \
@@ -112,6 +115,7 @@ $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
 	  table == 1 { if (!/^[^ ]+ +[^ ]+ +[0-9]+ +[0-9]+$$/) bad = bad "\n" $$0; rows++; print; next } \
 	  /^unit +instance +cells +flops$$/ { table = 1; print; next } \
 	  table == 2 && /^unit +worst slack$$/ { table = 3; print; next } \
+	  table == 2 && /^write data into macros/ { macros = $$(NF - 3); print; next } \
 	  table == 2 { if (!/^ *-?[0-9.]+ +[0-9]+ +(crosses|inside) |^ +(from|to) /) bad = bad "\n" $$0; \
 	    paths++; print; next } \
 	  /^ +slack +levels +ports/ { table = 2; print; next } \
@@ -119,7 +123,7 @@ $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
 	  table == 3 { if (!/^[^ ]+ +(-?[0-9.]+|INF)$$/) bad = bad "\n" $$0; slacks++; print; next } \
 	  /^worst setup slack/ { slack = $$(NF - 1); print } \
 	  END { if (bad != "") { print "synth: unparsed report lines" bad; exit 1 } \
-	    if (rows < 2 || paths < 30 || slacks < 1 || failing == "" || slack == "") { \
+	    if (rows < 2 || paths < 30 || macros == "" || slacks < 1 || failing == "" || slack == "") { \
 	      print "synth: the " build " report is missing a section"; exit 1 } \
 	    if (slack + 0 < 0) { print "synth: the " build " build misses 360 MHz"; exit 1 } \
 	    print "synth: the " build " build meets 360 MHz" }' $(APL_SYNTH_DIR)/$*.sta

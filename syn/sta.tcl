@@ -1,28 +1,33 @@
 # Slow-corner timing of the whole chip
 source syn/units.tcl
+source syn/modules.tcl
 set build $::env(APL_BUILD)
 set out $::env(APL_SYNTH_DIR)
 set units [read_units syn/units.txt]
+set tree [read_modules $out/$build.modules]
 
-# Link the module netlists
+# Link the buffered module netlists
 foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
   read_liberty $lib
 }
-foreach netlist [lsort [glob $out/$build/*.v]] {
-  read_verilog $netlist
+dict for {name fields} $tree {
+  read_verilog $out/$build/$name.v
 }
-link_design apl_top
+link_design -no_black_boxes apl_top
 read_sdc syn/constraints.sdc
 
-# Time data pins only
-# The reset net has no buffer tree before placement, so its fanout delay means nothing yet.
-set_false_path -from [get_ports rst_n]
+# Write the linked netlist for the gate-level checks
+set netlist [open $out/$build.v w]
+dict for {name fields} $tree {
+  set file [open $out/$build/$name.v]
+  fcopy $file $netlist
+  close $file
+}
+close $netlist
 
-# Leave high-fanout nets unbuffered
-# OpenROAD flattens the chip into its database, and its repair_design on the 1/16-scale chip ran
-# out of the memory a shared machine allows. OpenSTA times the hierarchical netlist instead, so
-# paths through wide fanouts (macro address and enable nets) are pessimistic here. The unit runs
-# buffer those nets.
+# Time data pins only
+# Placement builds the reset tree, so the reset delay before placement means nothing yet.
+set_false_path -from [get_ports rst_n]
 
 # Name the unit that holds an instance
 # Flat names use / between kept modules and . inside flattened ones, and units.txt uses . only.
@@ -53,40 +58,43 @@ dict for {unit fields} $units {
 }
 
 # Count cells and flops of a module and the modules below it
-# The counts come from the Yosys report of every kept module, before OpenROAD adds buffers.
-proc count_module {module} {
+# The counts come from the buffered netlist of every kept module.
+proc count_module {name} {
   global out build counts
-  if {![info exists counts($module)]} {
-    set name [regsub -all {[^A-Za-z0-9_]+} [regsub {\$apl_top\.} $module _] _]
-    set file [open $out/$build/$name.stat]
+  if {![info exists counts($name)]} {
+    set file [open $out/$build/$name.count]
     set cells 0
     set flops 0
-    foreach line [split [read $file] \n] {
-      if {![regexp {^\s+(\d+)\s+(\S+)$} $line -> count type]} {
-        continue
-      }
-      if {[string match {*$apl_top*} $type]} {
-        lassign [count_module $type] child_cells child_flops
-        incr cells [expr {$count * $child_cells}]
-        incr flops [expr {$count * $child_flops}]
-      } elseif {[regexp {_ASAP7_|^fake} $type]} {
-        incr cells $count
-        if {[regexp {^(ASYNC_)?DFF} $type]} {
-          incr flops $count
+    foreach line [split [string trim [read $file]] \n] {
+      lassign $line key value
+      switch -- $key {
+        child {
+          lassign [count_module $value] child_cells child_flops
+          incr cells $child_cells
+          incr flops $child_flops
+        }
+        cells {
+          incr cells $value
+        }
+        flops {
+          incr flops $value
+        }
+        default {
+          error "unparsed line in $name.count: $line"
         }
       }
     }
     close $file
-    set counts($module) [list $cells $flops]
+    set counts($name) [list $cells $flops]
   }
-  return $counts($module)
+  return $counts($name)
 }
 
 # Count cells and flops per unit
 puts "synth: counting cells of the $build build"
 dict for {unit fields} $units {
-  set module "[dict get $fields module]\$apl_top.[dict get $fields instance]"
-  if {[catch {count_module $module} result]} {
+  set name [module_name "[dict get $fields module]\$apl_top.[dict get $fields instance]"]
+  if {[catch {count_module $name} result]} {
     puts "synth: unit $unit is not a kept module of the $build build ($result)"
     exit 1
   }
@@ -101,10 +109,9 @@ puts [format "%-18s %-36s %9d %8d" chip apl_top $total_cells $total_flops]
 
 # List the worst paths, one per endpoint
 # A path crosses unit ports when its cells belong to more than one unit or to the glue between them.
-proc list_paths {count} {
+proc list_paths {path_ends} {
   set rows {}
-  foreach path_end [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
-      -sort_by_slack] {
+  foreach path_end $path_ends {
     set start_pin [get_property $path_end startpoint]
     set end_pin [get_property $path_end endpoint]
     set start_name [get_full_name $start_pin]
@@ -134,19 +141,42 @@ proc list_paths {count} {
 }
 
 # Report the worst paths and every failing endpoint
+proc print_paths {rows} {
+  foreach row $rows {
+    lassign $row slack levels crossing owners start end
+    puts [format "%9.1f %6d %-8s %s" $slack $levels $crossing $owners]
+    puts [format "%25s from %s" "" $start]
+    puts [format "%25s to   %s" "" $end]
+  }
+}
+
 puts "synth: timing the $build build"
-report_checks -path_delay max -fields {fanout cap slew}
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew}
 set worst [worst_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0]]
 set count [expr {max(10, min($failing, 200))}]
 puts [format "%9s %6s %-8s %s" slack levels ports "units, start and end"]
-foreach row [list_paths $count] {
-  lassign $row slack levels crossing owners start end
-  puts [format "%9.1f %6d %-8s %s" $slack $levels $crossing $owners]
-  puts [format "%25s from %s" "" $start]
-  puts [format "%25s to   %s" "" $end]
+print_paths [list_paths [find_timing_paths -path_delay max -group_path_count $count \
+  -endpoint_path_count 1 -sort_by_slack]]
+
+# Report the worst write-data path into each macro
+# A one-slice bank encodes a maintenance write in its grant cycle, so the path from the engine
+# through the SECDED encoder to the macro crosses a unit port.
+set macro_rows {}
+foreach instance [get_cells -hierarchical *] {
+  set master [get_property [get_property $instance liberty_cell] name]
+  if {![string match fake* $master]} {
+    continue
+  }
+  set pins [get_pins -quiet [get_full_name $instance]/wd_in*]
+  if {[llength $pins]} {
+    lappend macro_rows {*}[list_paths [find_timing_paths -path_delay max -to $pins \
+      -group_path_count 1 -endpoint_path_count 1]]
+  }
 }
+puts "write data into macros ($build): [llength $macro_rows] macros, worst 10"
+print_paths [lrange [lsort -real -index 0 $macro_rows] 0 9]
 
 # Report the worst endpoint slack of every unit
 # Register data pins and top outputs are the endpoints; macro pins are left to the paths above.

@@ -1,11 +1,13 @@
 # ASAP7 synthesis of one module
+source syn/modules.tcl
 set build $::env(APL_BUILD)
 set out $::env(APL_SYNTH_DIR)
 set cell_libs $::env(APL_CELL_LIBS)
 set seq_lib $::env(APL_SEQ_LIB)
 set period_ps $::env(APL_PERIOD_PS)
-set module [lindex $::env(APL_ENTRY) 0]
-set name [regsub -all {[^A-Za-z0-9_]+} [regsub {\$apl_top\.} $module _] _]
+set name $::env(APL_MODULE)
+set tree [read_modules $out/$build.modules]
+set module [dict get $tree $name module]
 set log $out/$build/$name.log
 set start [clock seconds]
 
@@ -25,14 +27,12 @@ set file [open $out/$build/$name.present]
 set present [split [string trim [read $file]] \n]
 close $file
 file delete $out/$build/$name.present
-set file [open $out/$build.modules]
-foreach entry [split [string trim [read $file]] \n] {
-  set other [lindex $entry 0]
+dict for {other_name fields} $tree {
+  set other [dict get $fields module]
   if {$other ne $module && $other in $present} {
     step blackbox [string map {[ \\[ ] \\]} $other]
   }
 }
-close $file
 step synth -top $module -flatten -noabc
 step opt_clean -purge
 
@@ -49,7 +49,13 @@ step abc -script "+strash;dretime;map,-D,$period_ps" {*}$liberty_args {*}$dont_u
 step setundef -zero
 step opt_clean -purge
 
+# Name the module and its kept children as the netlists do
+foreach child [dict get $tree $name children] {
+  step chtype -map [dict get $tree $child module] $child
+}
+step rename -top $name
+
 # Write the netlist and cell counts
-yosys tee -q -o $out/$build/$name.stat stat -top $module
-step write_verilog -noattr -noexpr $out/$build/$name.v
+yosys tee -q -o $out/$build/$name.stat stat -top $name
+step write_verilog -noattr -noexpr $out/$build/$name.mapped.v
 puts "synth: $module done in [expr {[clock seconds] - $start}] s"

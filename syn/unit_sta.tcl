@@ -1,5 +1,6 @@
 # Slow-corner timing of one unit
 source syn/units.tcl
+source syn/budget.tcl
 set unit $::env(APL_UNIT)
 set fields [dict get [read_units syn/units.txt] $unit]
 set out $::env(APL_SYNTH_DIR)
@@ -15,37 +16,7 @@ read_verilog $out/$unit.v
 link_design apl_unit_$unit
 
 # Clock and port budget
-# Each unit is timed alone, so a port gets 30% of the period on the far side. An input that the
-# neighbouring unit drives straight from a flop gets 10%, its clock-to-output delay and wire.
-set clock_port [get_ports clk]
-create_clock -name clk -period $period_ps $clock_port
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
-set late_inputs {}
-set registered_inputs {}
-foreach port $data_inputs {
-  set name [get_full_name $port]
-  set registered 0
-  foreach prefix [dict get $fields registered] {
-    if {[string first $prefix $name] == 0} {
-      set registered 1
-    }
-  }
-  if {$registered} {
-    lappend registered_inputs $port
-  } else {
-    lappend late_inputs $port
-  }
-}
-set budget [expr {0.3 * $period_ps}]
-set_input_delay -clock clk -max $budget $late_inputs
-if {[llength $registered_inputs]} {
-  set_input_delay -clock clk -max [expr {0.1 * $period_ps}] $registered_inputs
-}
-set_input_delay -clock clk -min 0 $data_inputs
-set_output_delay -clock clk -max $budget [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2.0 [all_outputs]
+set_port_budget $period_ps [dict get $fields registered]
 
 # Buffer high-fanout nets before timing
 # Yosys leaves the nets that fan out to many macro pins unbuffered, and placement would buffer them.

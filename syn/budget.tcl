@@ -1,0 +1,48 @@
+# Port budget of a module timed alone
+# A port gets 30% of the period on the far side. An input that the neighbouring unit drives
+# straight from a flop gets 10%, its clock-to-output delay and wire.
+proc set_port_budget {period_ps registered} {
+  set clock_port [get_ports -quiet clk]
+  if {[llength $clock_port]} {
+    create_clock -name clk -period $period_ps $clock_port
+  } else {
+    create_clock -name clk -period $period_ps
+  }
+
+  # Sort the inputs by their driver
+  set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+  set late_inputs {}
+  set registered_inputs {}
+  foreach port $data_inputs {
+    set name [get_full_name $port]
+    set is_registered 0
+    foreach prefix $registered {
+      if {[string first $prefix $name] == 0} {
+        set is_registered 1
+      }
+    }
+    if {$is_registered} {
+      lappend registered_inputs $port
+    } else {
+      lappend late_inputs $port
+    }
+  }
+
+  # Apply the delays
+  set budget [expr {0.3 * $period_ps}]
+  if {[llength $late_inputs]} {
+    set_input_delay -clock clk -max $budget $late_inputs
+  }
+  if {[llength $registered_inputs]} {
+    set_input_delay -clock clk -max [expr {0.1 * $period_ps}] $registered_inputs
+  }
+  if {[llength $data_inputs]} {
+    set_input_delay -clock clk -min 0 $data_inputs
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+  }
+  if {[llength [all_outputs]]} {
+    set_output_delay -clock clk -max $budget [all_outputs]
+    set_output_delay -clock clk -min 0 [all_outputs]
+    set_load 2.0 [all_outputs]
+  }
+}

@@ -1,0 +1,92 @@
+# Buffering and sizing of one module
+source syn/units.tcl
+source syn/budget.tcl
+source syn/modules.tcl
+set build $::env(APL_BUILD)
+set out $::env(APL_SYNTH_DIR)
+set period_ps $::env(APL_PERIOD_PS)
+set name $::env(APL_MODULE)
+set directory $out/$build
+set tree [read_modules $out/$build.modules]
+set module [dict get $tree $name module]
+set children [dict get $tree $name children]
+set start [clock seconds]
+
+# Load cells, macros and the timing models of the kept children
+foreach lef $::env(APL_LEFS) {
+  read_lef $lef
+}
+foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
+  read_liberty $lib
+}
+foreach child $children {
+  read_liberty $directory/$child.lib
+  read_lef $directory/$child.lef
+}
+read_verilog $directory/$name.mapped.v
+link_design $name
+
+# Constrain the top as the chip and every other module by its port budget
+# A module that holds a layout unit takes that unit's registered inputs.
+if {$name eq "apl_top"} {
+  read_sdc syn/constraints.sdc
+} else {
+  set registered {}
+  dict for {unit fields} [read_units syn/units.txt] {
+    if {"[dict get $fields module]\$apl_top.[dict get $fields instance]" eq $module} {
+      set registered [dict get $fields registered]
+    }
+  }
+  set_port_budget $period_ps $registered
+}
+set_false_path -from [get_ports -quiet rst_n]
+source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
+
+# Buffer high-fanout nets, then size and buffer failing paths
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_max_fanout 16 [current_design]
+repair_design -pre_placement
+set before [worst_slack -max]
+repair_timing -setup -repair_tns 0 -skip_last_gasp
+puts [format "repair: %s worst setup slack %.1f ps before sizing, %.1f ps after" $name $before \
+  [worst_slack -max]]
+report_checks -path_delay max -fields {fanout cap slew}
+
+# Count own cells and flops, leaving the children to their own counts
+set cells 0
+set flops 0
+set file [open $directory/$name.count w]
+foreach instance [get_cells *] {
+  set master [get_property [get_property $instance liberty_cell] name]
+  if {$master in $children} {
+    puts $file "child $master"
+    continue
+  }
+  incr cells
+  if {[regexp {^(ASYNC_)?DFF} $master]} {
+    incr flops
+  }
+}
+puts $file "cells $cells\nflops $flops"
+close $file
+
+# Write the netlist and the child views for the parent
+write_verilog $directory/$name.v
+if {$name ne "apl_top"} {
+  write_timing_model -library_name $name $directory/$name.lib
+
+  # The parent links the module as a block with pins and no geometry, because OpenROAD wants a
+  # LEF master for every Liberty cell and nothing here is placed.
+  set file [open $directory/$name.lef w]
+  puts $file "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\n"
+  puts $file "MACRO $name\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE 1 BY 1 ;"
+  foreach port [get_ports *] {
+    set pin [get_full_name $port]
+    set direction [string toupper [get_property $port direction]]
+    puts $file "  PIN $pin\n    DIRECTION $direction ;\n    USE SIGNAL ;\n    PORT\n      LAYER M4 ;"
+    puts $file "        RECT 0 0 0.024 0.024 ;\n    END\n  END $pin"
+  }
+  puts $file "END $name\n\nEND LIBRARY"
+  close $file
+}
+puts "repair: $name ($cells cells, $flops flops) done in [expr {[clock seconds] - $start}] s"
