@@ -89,6 +89,10 @@ SYNTH_JOBS ?= 3
 SYNTH_TIMEOUT ?= 60m
 export SYNTH_TIMEOUT
 
+# Set SYNTH_STA_VIEW to models to time the chip from the top netlist and its children's models
+SYNTH_STA_VIEW ?= netlists
+export APL_STA_VIEW = $(SYNTH_STA_VIEW)
+
 # Synthesize and buffer each kept module once, children first, then link and time the chip
 # Fail on a failed or timed-out run, a missing netlist, an unparsed report line and a negative slack
 $(SYNTH_BUILDS:%=synth-%) synth-small: synth-%: $(APL_SYNTH_DIR)/%.il
@@ -227,7 +231,7 @@ netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).flat.v
 	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
 
 netlist-reset:
-	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth first" >&2; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth-$(NETLIST_BUILD) first" >&2; exit 1; }
 	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
 	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
 
@@ -239,7 +243,7 @@ $(NETLIST_DIR)/%.flat.v: $(APL_SYNTH_DIR)/%.v
 	  flatten; opt_clean; write_verilog -noattr $@"
 
 $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v:
-	@echo "netlist: $@ is missing, run make synth first" >&2
+	@echo "netlist: $@ is missing, run make synth-$(NETLIST_BUILD) first" >&2
 	@exit 1
 
 ifneq ($(wildcard dv/murphi/Makefile.inc),)

@@ -604,28 +604,38 @@ A row of ``syn/units.txt`` gives the unit name, its build, its module and its in
 
 Any other key, or a field that is given twice, stops the run.
 
-``make synth`` synthesizes and times the whole 1/16-scale build and then the default build. Every
-instance has a module of its own in the checkpoint, so each module is synthesized once. The
+``make synth`` synthesizes and times the whole 1/16-scale build and then the default build, and
+``make synth-small`` does the same for the small build, whose netlist the gate-level checks use.
+Every instance has a module of its own in the checkpoint, so each module is synthesized once. The
 modules down to the second level below ``apl_top`` (``u_walk``, ``u_walk.gen_stage[3].u_stage``)
 and the module of every unit in ``syn/units.txt`` keep their boundaries, and the modules below
-them are flattened into them. Yosys runs once per kept module, with the other kept modules as
-black boxes, four runs at a time under ``nice`` (``SYNTH_JOBS``), each stopped after 60 minutes
-(``SYNTH_TIMEOUT``). ABC maps with its plain delay-driven mapper and no buffering.
+them are flattened into them. ABC maps each kept module with its plain delay-driven mapper and no
+buffering, with the other kept modules as black boxes.
 
-OpenSTA links the module netlists into the whole chip with the ASAP7 slow-corner and fakeram
-Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps (20%)
-outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
-High-fanout nets are not buffered, because OpenROAD's ``repair_design`` ran out of memory on the
-flattened 1/16-scale chip, so paths through wide fanouts such as macro address nets are
-pessimistic here. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
+OpenROAD then buffers and sizes each kept module before the chip is linked. It reads the module
+netlist with the timing model and a pin-only LEF view of each kept child, constrains the ports
+with the same shares as the unit runs (``apl_top`` takes ``syn/constraints.sdc``), buffers every
+net with a fanout over 16 (``repair_design``) and sizes or buffers the paths that miss
+(``repair_timing -setup``) with the platform's wire RC. It writes the buffered netlist, the
+module's own timing model (``write_timing_model``) and its pin view for the parent. A module
+therefore starts only when its kept children are done. Three module runs go at once under
+``nice`` (``SYNTH_JOBS``), each tool run stopped after 60 minutes (``SYNTH_TIMEOUT``).
 
-The target prints the cells and flops of every unit and of the chip, the number of failing
-endpoints, the worst paths, one per endpoint (at least 10, up to 200 while paths fail), and the
-worst endpoint slack of every unit. Each path is listed with its slack, its logic levels, and
-whether it stays inside one unit or crosses unit ports, with the units it passes through. The
-crossing paths are the ones that the unit runs check only against the port shares. The target
-fails when a module run fails or times out, a netlist or report section is missing, a report
-line cannot be parsed, or the worst slack is negative.
+OpenSTA links the buffered module netlists into the whole chip with the ASAP7 slow-corner and
+fakeram Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps
+(20%) outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
+A path that crosses a unit port is timed here as a whole, from flop to flop. The linked netlist is
+written to ``build/synth/<build>.v``. With ``SYNTH_STA_VIEW=models`` the chip is timed from the
+top netlist and the timing models of its children instead, for a build whose linked netlist does
+not fit in memory. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
+
+The target prints the cells and flops of every unit and of the chip after buffering, the number
+of failing endpoints, the worst paths, one per endpoint (at least 10, up to 200 while paths
+fail), the worst write-data path into each fakeram macro, and the worst endpoint slack of every
+unit. Each path is listed with its slack, its logic levels, whether it stays inside one unit or
+crosses unit ports, and the units it passes through from start to end. The target fails when a
+module run fails or times out, a netlist or report section is missing, a report line cannot be
+parsed, or the worst slack is negative.
 
 Planned tests
 -------------

@@ -6,12 +6,23 @@ set out $::env(APL_SYNTH_DIR)
 set units [read_units syn/units.txt]
 set tree [read_modules $out/$build.modules]
 
-# Link the buffered module netlists
+# Link the buffered module netlists, or the top netlist over the timing models of its children
+# The models view keeps a chip that does not fit in memory timeable. Paths inside a child are
+# then timed only against its port budget, in the child's own repair run.
 foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
   read_liberty $lib
 }
-dict for {name fields} $tree {
-  read_verilog $out/$build/$name.v
+set view $::env(APL_STA_VIEW)
+puts "synth: linking the $build build from $view"
+if {$view eq "models"} {
+  foreach child [dict get $tree apl_top children] {
+    read_liberty $out/$build/$child.lib
+  }
+  read_verilog $out/$build/apl_top.v
+} else {
+  dict for {name fields} $tree {
+    read_verilog $out/$build/$name.v
+  }
 }
 link_design -no_black_boxes apl_top
 read_sdc syn/constraints.sdc
