@@ -175,12 +175,13 @@ print_paths [list_paths [find_timing_paths -path_delay max -group_path_count $co
 # A one-slice bank encodes a maintenance write in its grant cycle, so the path from the engine
 # through the SECDED encoder to the macro crosses a unit port.
 set macro_rows {}
-foreach instance [get_cells -hierarchical *] {
-  set master [get_property [get_property $instance liberty_cell] name]
-  if {![string match fake* $master]} {
-    continue
+foreach instance [get_cells -hierarchical * -filter "ref_name =~ fake*"] {
+  set pins {}
+  foreach pin [get_pins -of_objects $instance] {
+    if {[string match wd_in* [get_property $pin lib_pin_name]]} {
+      lappend pins $pin
+    }
   }
-  set pins [get_pins -quiet [get_full_name $instance]/wd_in*]
   if {[llength $pins]} {
     lappend macro_rows {*}[list_paths [find_timing_paths -path_delay max -to $pins \
       -group_path_count 1 -endpoint_path_count 1]]
