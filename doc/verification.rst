@@ -613,21 +613,22 @@ them are flattened into them. ABC maps each kept module with its plain delay-dri
 buffering, with the other kept modules as black boxes.
 
 OpenROAD then buffers and sizes each kept module before the chip is linked. It reads the module
-netlist with the timing model and a pin-only LEF view of each kept child, constrains the ports
-with the same shares as the unit runs (``apl_top`` takes ``syn/constraints.sdc``), buffers every
-net with a fanout over 16 (``repair_design``) and sizes or buffers the paths that miss
-(``repair_timing -setup``) with the platform's wire RC. It writes the buffered netlist, the
-module's own timing model (``write_timing_model``) and its pin view for the parent. A module
-therefore starts only when its kept children are done. Three module runs go at once under
-``nice`` (``SYNTH_JOBS``), each tool run stopped after 60 minutes (``SYNTH_TIMEOUT``).
+netlist with a pin-only Liberty and LEF view of each kept child, constrains the ports with the
+same shares as the unit runs (``apl_top`` takes ``syn/constraints.sdc``), buffers every net with
+a fanout over 16 (``repair_design``) and sizes or buffers the paths that miss their share
+(``repair_timing -setup``) with the platform's wire RC. Paths into and out of a child are left
+to the linked chip, because the child view has no timing arcs. The run writes the buffered
+netlist and the module's own pin view for its parent, so a module starts only when its kept
+children are done. Three module runs go at once under ``nice`` (``SYNTH_JOBS``), each tool run
+stopped after 60 minutes (``SYNTH_TIMEOUT``).
 
 OpenSTA links the buffered module netlists into the whole chip with the ASAP7 slow-corner and
 fakeram Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps
 (20%) outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
 A path that crosses a unit port is timed here as a whole, from flop to flop. The linked netlist is
-written to ``build/synth/<build>.v``. With ``SYNTH_STA_VIEW=models`` the chip is timed from the
-top netlist and the timing models of its children instead, for a build whose linked netlist does
-not fit in memory. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
+written to ``build/synth/<build>.v``. With ``SYNTH_STA_VIEW=models`` every module run also writes
+its timing model (``write_timing_model``), and the chip is timed from the top netlist over the
+models of its children, for a build whose linked netlist does not fit in memory. ``make synth-sta-scale16`` repeats the timing alone from the module netlists.
 
 The target prints the cells and flops of every unit and of the chip after buffering, the number
 of failing endpoints, the worst paths, one per endpoint (at least 10, up to 200 while paths

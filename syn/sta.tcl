@@ -16,7 +16,7 @@ set view $::env(APL_STA_VIEW)
 puts "synth: linking the $build build from $view"
 if {$view eq "models"} {
   foreach child [dict get $tree apl_top children] {
-    read_liberty $out/$build/$child.lib
+    read_liberty $out/$build/$child.model.lib
   }
   read_verilog $out/$build/apl_top.v
 } else {
