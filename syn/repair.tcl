@@ -144,7 +144,7 @@ if {$name ne "apl_top"} {
   close $file
 
   # Timing model for a chip timed from the models view
-  if {$::env(APL_STA_VIEW) eq "models"} {
+  if {[info exists ::env(APL_STA_VIEW)] && $::env(APL_STA_VIEW) eq "models"} {
     write_timing_model -library_name ${name}_model -cell_name $name $directory/$name.model.lib
   }
 }
