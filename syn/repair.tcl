@@ -2,6 +2,7 @@
 source syn/units.tcl
 source syn/budget.tcl
 source syn/modules.tcl
+source syn/views.tcl
 set build $::env(APL_BUILD)
 set out $::env(APL_SYNTH_DIR)
 set period_ps $::env(APL_PERIOD_PS)
@@ -75,73 +76,7 @@ close $file
 # and sizes only its own logic. Paths through the module are timed in the linked chip.
 write_verilog $directory/$name.v
 if {$name ne "apl_top"} {
-  set buses {}
-  set scalars {}
-  foreach port [get_ports *] {
-    set pin [get_full_name $port]
-    set direction [get_property $port direction]
-    if {[regexp {^(.*)\[([0-9]+)\]$} $pin -> base index]} {
-      if {[dict exists $buses $base]} {
-        lassign [dict get $buses $base] direction low high
-        dict set buses $base [list $direction [expr {min($low, $index)}] [expr {max($high, $index)}]]
-      } else {
-        dict set buses $base [list $direction $index $index]
-      }
-    } else {
-      dict set scalars $pin $direction
-    }
-  }
-
-  # Liberty view
-  set file [open $directory/$name.lib w]
-  puts $file "library ($name) {\n  delay_model : table_lookup;\n  time_unit : \"1ps\";"
-  puts $file "  voltage_unit : \"1V\";\n  current_unit : \"1mA\";\n  capacitive_load_unit (1,ff);"
-  puts $file "  pulling_resistance_unit : \"1kohm\";\n  leakage_power_unit : \"1pW\";"
-  puts $file "  nom_process : 1;\n  nom_voltage : 0.63;\n  nom_temperature : 100;"
-  set types {}
-  dict for {base fields} $buses {
-    lassign $fields direction low high
-    if {"${low}_$high" ni $types} {
-      lappend types ${low}_$high
-      puts $file "  type (bus_${low}_$high) {\n    base_type : array;\n    data_type : bit;"
-      puts $file "    bit_width : [expr {$high - $low + 1}];\n    bit_from : $high;\n    bit_to : $low;"
-      puts $file "    downto : true;\n  }"
-    }
-  }
-  puts $file "  cell ($name) {\n    area : 1;\n    is_macro_cell : true;"
-  dict for {pin direction} $scalars {
-    puts $file "    pin (\"$pin\") {\n      direction : $direction;"
-    if {$direction eq "input"} {
-      puts $file "      capacitance : 1;"
-    }
-    if {$pin eq "clk"} {
-      puts $file "      clock : true;"
-    }
-    puts $file "    }"
-  }
-  dict for {base fields} $buses {
-    lassign $fields direction low high
-    puts $file "    bus (\"$base\") {\n      bus_type : bus_${low}_$high;\n      direction : $direction;"
-    if {$direction eq "input"} {
-      puts $file "      capacitance : 1;"
-    }
-    puts $file "    }"
-  }
-  puts $file "  }\n}"
-  close $file
-
-  # LEF view, because OpenROAD wants a LEF master for every Liberty cell
-  set file [open $directory/$name.lef w]
-  puts $file "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\n"
-  puts $file "MACRO $name\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE 1 BY 1 ;"
-  foreach port [get_ports *] {
-    set pin [get_full_name $port]
-    set direction [string toupper [get_property $port direction]]
-    puts $file "  PIN $pin\n    DIRECTION $direction ;\n    USE SIGNAL ;\n    PORT\n      LAYER M4 ;"
-    puts $file "        RECT 0 0 0.024 0.024 ;\n    END\n  END $pin"
-  }
-  puts $file "END $name\n\nEND LIBRARY"
-  close $file
+  write_child_views $name $directory
 
   # Timing model for a chip timed from the models view
   if {[info exists ::env(APL_STA_VIEW)] && $::env(APL_STA_VIEW) eq "models"} {
