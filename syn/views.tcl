@@ -1,9 +1,18 @@
 # Pin-only Liberty and LEF views of a module for its parent
+# Brackets inside a port name (bucket_maint[0].req_addr) are escaped, because Liberty and LEF
+# readers take an unescaped bracket for a bus index.
+proc escape_pin {pin} {
+  if {[regexp {^(.*)(\[[0-9]+\])$} $pin -> base index]} {
+    return "[string map {[ \\[ ] \\]} $base]$index"
+  }
+  return [string map {[ \\[ ] \\]} $pin]
+}
+
 proc write_child_views {name directory} {
   set buses {}
   set scalars {}
   foreach port [get_ports *] {
-    set pin [get_full_name $port]
+    set pin [escape_pin [get_full_name $port]]
     set direction [get_property $port direction]
     if {[regexp {^(.*)\[([0-9]+)\]$} $pin -> base index]} {
       if {[dict exists $buses $base]} {
@@ -61,7 +70,7 @@ proc write_child_views {name directory} {
   puts $file "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\n"
   puts $file "MACRO $name\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE 1 BY 1 ;"
   foreach port [get_ports *] {
-    set pin [get_full_name $port]
+    set pin [escape_pin [get_full_name $port]]
     set direction [string toupper [get_property $port direction]]
     puts $file "  PIN $pin\n    DIRECTION $direction ;\n    USE SIGNAL ;\n    PORT\n      LAYER M4 ;"
     puts $file "        RECT 0 0 0.024 0.024 ;\n    END\n  END $pin"
