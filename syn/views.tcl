@@ -1,6 +1,6 @@
 # Pin-only Liberty and LEF views of a module for its parent
-# Brackets inside a port name (bucket_maint[0].req_addr) are escaped, because Liberty and LEF
-# readers take an unescaped bracket for a bus index.
+# Brackets inside a port name (bucket_maint[0].req_addr) are escaped in the LEF view only. The
+# Liberty reader escapes them itself and would escape an escape again.
 proc escape_pin {pin} {
   if {[regexp {^(.*)(\[[0-9]+\])$} $pin -> base index]} {
     return "[string map {[ \\[ ] \\]} $base]$index"
@@ -12,7 +12,7 @@ proc write_child_views {name directory} {
   set buses {}
   set scalars {}
   foreach port [get_ports *] {
-    set pin [escape_pin [get_full_name $port]]
+    set pin [get_full_name $port]
     set direction [get_property $port direction]
     if {[regexp {^(.*)\[([0-9]+)\]$} $pin -> base index]} {
       if {[dict exists $buses $base]} {
