@@ -197,7 +197,7 @@ foreach {unit instance} $unit_paths {
 }
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   set slack [get_property $pin slack_max]
-  if {![string is double -strict $slack]} {
+  if {![string is double -strict $slack] || $slack > 1e29} {
     continue
   }
   set owner [unit_of [file dirname [get_full_name $pin]]]
