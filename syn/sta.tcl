@@ -166,10 +166,31 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields
 set worst [worst_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0]]
-set count [expr {max(10, min($failing, 200))}]
+# Keep the worst path of each pair of start and end units
+# One register bank can fail at thousands of endpoints over the same logic, so the list shows the
+# worst path per pair, up to 200 pairs, drawn from every failing endpoint (at least 2,000).
+proc pin_owner {pin} {
+  if {[get_property $pin is_port]} {
+    return apl_top
+  }
+  return [unit_of [file dirname [get_full_name $pin]]]
+}
+
+set count [expr {max(2000, $failing)}]
+set pairs {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
+    -sort_by_slack] {
+  set pair "[pin_owner [get_property $path_end startpoint]]>[pin_owner [get_property $path_end endpoint]]"
+  if {![dict exists $pairs $pair]} {
+    dict set pairs $pair $path_end
+    if {[dict size $pairs] == 200} {
+      break
+    }
+  }
+}
+puts "worst path per start and end unit ($build): [dict size $pairs] pairs"
 puts [format "%9s %6s %-8s %s" slack levels ports "units, start and end"]
-print_paths [list_paths [find_timing_paths -path_delay max -group_path_count $count \
-  -endpoint_path_count 1 -sort_by_slack]]
+print_paths [list_paths [dict values $pairs]]
 
 # Report the worst write-data path into each macro
 # A one-slice bank encodes a maintenance write in its grant cycle, so the path from the engine
