@@ -54,7 +54,7 @@ proc unit_of {name} {
     }
   }
   if {$owner eq ""} {
-    set owner [string map {\\ {}} [file dirname $name]]
+    set owner [string map {/ . \\ {}} [file dirname $name]]
     if {$owner eq "."} {
       set owner apl_top
     }
@@ -229,7 +229,10 @@ foreach pin [concat [all_registers -data_pins] [all_outputs]] {
 puts [format "%-18s %12s" unit "worst slack"]
 foreach {unit instance} $unit_paths {
   set slack $unit_slack($unit)
-  puts [format "%-18s %12s" $unit [expr {$slack eq "INF" ? $slack : [format %.1f $slack]}]]
+  if {$slack ne "INF"} {
+    set slack [format %.1f $slack]
+  }
+  puts [format "%-18s %12s" $unit $slack]
 }
 puts "failing endpoints ($build): $failing"
 puts [format "worst setup slack (%s): %.1f ps" $build $worst]
