@@ -215,8 +215,9 @@ $(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
 	@echo "pnr: $* finished"
 
 # Netlist checks on the synthesized whole chip
-# The Verilator run reads a copy flattened with the cell functions of the Liberty files, and the
-# Icarus run reads the netlist as written with the platform's cell models.
+# The Verilator run reads a copy with the cell functions of the Liberty files, and the Icarus run
+# reads the netlist as written with the platform's cell models. The copy keeps the hierarchy,
+# because flattening the small chip in Yosys ran out of memory.
 NETLIST_BUILD ?= small
 NETLIST ?= $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v
 NETLIST_DIR = build/netlist
@@ -225,7 +226,7 @@ NETLIST_DIR = build/netlist
 
 netlist: netlist-sim netlist-reset
 
-netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).flat.v
+netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).cells.v
 	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
 	APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
 	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
@@ -235,12 +236,12 @@ netlist-reset:
 	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
 	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
 
-$(NETLIST_DIR)/%.flat.v: $(APL_SYNTH_DIR)/%.v
+$(NETLIST_DIR)/%.cells.v: $(APL_SYNTH_DIR)/%.v
 	@mkdir -p $(NETLIST_DIR)
-	@echo "netlist: flattening $< with the cell functions"
-	yosys -q -l $(NETLIST_DIR)/$*.flat.log -p "$(foreach lib,$(APL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	@echo "netlist: adding the cell functions to $<"
+	yosys -q -l $(NETLIST_DIR)/$*.cells.log -p "$(foreach lib,$(APL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  $(foreach lib,$(APL_MACRO_LIBS),read_liberty -lib $(lib);) read_verilog $<; hierarchy -top apl_top; \
-	  flatten; opt_clean; write_verilog -noattr $@"
+	  write_verilog -noattr $@"
 
 $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v:
 	@echo "netlist: $@ is missing, run make synth-$(NETLIST_BUILD) first" >&2

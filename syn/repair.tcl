@@ -43,6 +43,11 @@ if {$name eq "apl_top"} {
 set_false_path -from [get_ports -quiet rst_n]
 source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
 
+# Drive constant nets from tie cells
+# Without them OpenROAD writes the constants as the undriven nets zero_ and one_.
+insert_tiecells TIELOx1_ASAP7_75t_R/L -prefix tie_zero_
+insert_tiecells TIEHIx1_ASAP7_75t_R/H -prefix tie_one_
+
 # Buffer high-fanout nets, then size and buffer failing paths
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 16 [current_design]
