@@ -106,9 +106,9 @@ These run outside `make ci`:
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about an hour with three units at a time |
-| `make synth` | the whole 1/16-scale and default builds, one Yosys run per kept module, linked and timed in OpenSTA | about an hour for the 1/16-scale build; see the known issues |
+| `make synth` | the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build) | about an hour for the module runs of the small and 1/16-scale builds together, three at a time on a loaded machine; see the known issues |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
-| `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth` |
+| `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth-small` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
 
@@ -155,11 +155,34 @@ The rows not printed here were not run on this tree: walk stages other than 8, n
 other than 1 and 5, and the default-build node bank. The unit timing checks a path that crosses
 a unit port only against the port budget.
 
-`make synth` synthesizes the whole chip with one Yosys run per kept module, links the netlist and
-times it in OpenSTA. On the tree before this round's area changes it took about 56 minutes for
-the 1/16-scale build on a loaded machine (2,135,052 cells and 244,294 flops, with abc's delay
-mapper, so its unit counts are larger than those above), but the linked chip is not buffered,
-and its timing is not a sign-off figure (see the known issues).
+`make synth` synthesizes the whole chip with one Yosys run per kept module. OpenROAD then buffers
+and sizes each module netlist against the same port budgets as the unit runs, with a pin-only
+view of each kept child, before OpenSTA links the buffered netlists and times the chip flop to
+flop. `make synth-small` does the same for the small build, whose linked netlist
+(`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
+ABC's plain delay mapper gives more cells than the unit runs.
+
+| Build | Cells | Flops | Worst setup slack (ps) | Failing endpoints | Target |
+|---|---|---|---|---|---|
+| small | 1,137,769 | 138,652 | +695.7 | 0 | `make synth-small` |
+| 1/16 scale | 1,605,921 | 142,161 | -445.4 | 45,984 | `make synth` (`synth-scale16`) |
+| default | not run | | | | `make synth` (`synth-default`) |
+
+Every failing endpoint of the 1/16-scale chip starts in the ACL engine and ends in a register of
+an ACL group (the bucket tables and their banks, in all 8 groups). The worst path runs from a
+cuckoo planner register through the sequencer's request mux to a bucket bank, whose `req_ready`
+compares the request address with its staged address. The port block of the engine then selects
+the ready of the addressed bank with a chain of 16 muxes, and the sequencer derives
+`slot_req_slice` from its next-state slice, which depends on that ready in the plan-wait state.
+The slice fans out to every bucket bank's word register. The path has 84 logic levels and arrives
+at 3,206 ps. The ready dependence is taken only in the plan-wait state, while the slice is driven
+from the next-state slice only in the slot-read state, so the proposed fix drives the slot-read
+slice from the rule location directly. Selecting the bank ready with a one-hot AND-OR in the port
+block would remove most of the 16-mux chain as well. Neither change has been made.
+
+The one-slice maintenance write (see the known issues) has a chip-level slack of +848.5 ps. Its
+worst path runs from the host update unit through the SECDED encoder of a host-table way to the
+write data of its macro.
 
 ## Layout
 
@@ -219,13 +242,13 @@ Every net of these units is routed. The walk stages were laid out on the tree be
 bank changes, which do not touch the walk stage module, and the root stage on this tree. The
 other layout units have not been run to the end (see the known issues).
 
-`make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
-writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
+`make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make
+synth-<build>` writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
 `rtl/apl_macros.f`, and the bound checkers are left out because they name RTL signals.
 
 | Check | Simulator | Passes when |
 |---|---|---|
-| `make netlist-sim` | Verilator, on a copy flattened with the cell functions of the ASAP7 Liberty files | `RouteChurnTest` of `dv/tests/top/test_top_routes.py` (inserts, replaces and deletes of both families under lookups) passes as on the RTL |
+| `make netlist-sim` | Verilator, on a copy with the cell functions of the ASAP7 Liberty files | `RouteChurnTest` of `dv/tests/top/test_top_routes.py` (inserts, replaces and deletes of both families under lookups) passes as on the RTL |
 | `make netlist-reset` | Icarus, with the platform's `*RVT*.v` and `empty.v` cell models, all state unknown at start | every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known from the last reset cycle to 200 cycles after reset, with all inputs held low |
 
 ## Measured results
@@ -254,6 +277,7 @@ Targets are the requirements' figures.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
+| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +695.7 ps (1,137,769 cells, 138,652 flops); 1/16 scale -445.4 ps at 45,984 endpoints, all on the ACL engine to ACL group path (1,605,921 cells, 142,161 flops); default not run | `make synth` (`synth-small`, `synth-scale16`) |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
 | `make ci` on a clean clone, empty HOME | about half an hour | lint, elaboration and formal 201 s (17 CPU-minutes), tests 1,605 s (173 CPU-minutes), mutants 13 minutes (81 CPU-minutes), coverage report seconds, on 8 cores shared with synthesis and layout runs | `.ci/run`, which prints the time of each phase |
 
@@ -262,17 +286,19 @@ Targets are the requirements' figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- `make synth` misses its figures after a second attempt. The per-module flow finishes the
-  1/16-scale build (about 56 minutes on a loaded machine, measured on the tree before this round's
-  area changes), but OpenROAD's `repair_design` ran out of memory at 8.4 GB on the flattened
-  chip, so the linked netlist is timed unbuffered. Its worst slack of -133.8 ns comes from nets
-  with fanouts up to 4,373 and is not a timing figure. The default build was stopped at 67 of 150
-  modules. Buffering each module netlist before linking is the next step and has not been built.
-  So there is no whole-chip slack for either build, and no chip-level check of paths that cross
-  unit ports.
+- `make synth` misses 360 MHz on the 1/16-scale build by 445.4 ps. Every failing path starts in
+  the ACL engine and ends in an ACL group, and the worst path of each of the 9 start and end
+  pairs runs from the cuckoo planner through a bucket bank's ready and the engine's ready mux
+  into the slice index of every ACL bucket table (see Synthesis for the path and the proposed RTL
+  fix, which has not been made). The default build has not been run, so it
+  has neither a netlist nor a slack. The module netlists of the 1/16-scale build were made in
+  several passes of the same flow while its scripts were being fixed: the child views and tie
+  cells of some modules were rewritten by a later pass, and the chip was not synthesized again
+  from scratch with the final scripts.
 - A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
   grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
-  across a unit port. Each side meets its 30% port budget in unit timing. The ACL bucket banks no
+  across a unit port. Each side meets its 30% port budget in unit timing, and the linked
+  1/16-scale chip times the path at +848.5 ps (`make synth`). The ACL bucket banks no
   longer have this path, because their writes go through the bank's word register.
 - `make pnr` has laid out four units, and each passes: walk stages 8, 6 and 5 (standing for all
   14) and the root stage. The ACL rule bank was still running when this tree was recorded. The
