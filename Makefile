@@ -226,9 +226,10 @@ NETLIST_DIR = build/netlist
 
 netlist: netlist-sim netlist-reset
 
+# Build the netlist model without coverage, which would count every cell
 netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).cells.v
 	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
-	APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
+	APL_COVERAGE= APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
 	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
 
 netlist-reset:

@@ -278,6 +278,7 @@ Targets are the requirements' figures.
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
 | Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +695.7 ps (1,137,769 cells, 138,652 flops); 1/16 scale -445.4 ps at 45,984 endpoints, all on the ACL engine to ACL group path (1,605,921 cells, 142,161 flops); default not run | `make synth` (`synth-small`, `synth-scale16`) |
+| Control outputs known after reset from unknown state, linked small-build netlist in Icarus | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
 | `make ci` on a clean clone, empty HOME | about half an hour | lint, elaboration and formal 201 s (17 CPU-minutes), tests 1,605 s (173 CPU-minutes), mutants 13 minutes (81 CPU-minutes), coverage report seconds, on 8 cores shared with synthesis and layout runs | `.ci/run`, which prints the time of each phase |
 
@@ -305,9 +306,9 @@ a review, with its reason.
   epoch unit was stopped unfinished in detailed routing after about 90 minutes on two cores of a
   loaded machine, and the other layout units have not been run. `make pnr` refuses a unit whose
   row lists `parts=`, because its parts would need layout abstracts.
-- `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
-  Icarus reset check has run, because no whole-chip netlist of the small build was produced in
-  the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
+- `make netlist-reset` passes on the linked small-build netlist (`make synth-small`) in 285 s.
+  `make netlist-sim` on the same netlist was started and its result is not recorded here, and
+  neither check has been run on the 1/16-scale netlist.
 - The test plan's full-queue cover point is missed for the ACL rule-update queue, the completion
   queue, the dispatcher's order and owner queues, and every queue at the top level. The result
   stage's output FIFO can never fill with input waiting, because the front end's credits stop
