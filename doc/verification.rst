@@ -616,7 +616,8 @@ OpenROAD then buffers and sizes each kept module before the chip is linked. It r
 netlist with a pin-only Liberty and LEF view of each kept child, constrains the ports with the
 same shares as the unit runs (``apl_top`` takes ``syn/constraints.sdc``), buffers every net with
 a fanout over 16 (``repair_design``) and sizes or buffers the paths that miss their share
-(``repair_timing -setup``) with the platform's wire RC. Paths into and out of a child are left
+(``repair_timing -setup``) with the platform's wire RC. Constant nets are first driven from
+tie cells, so that the written netlist has no undriven constant. Paths into and out of a child are left
 to the linked chip, because the child view has no timing arcs. The run writes the buffered
 netlist and the module's own pin view for its parent, so a module starts only when its kept
 children are done. Three module runs go at once under ``nice`` (``SYNTH_JOBS``), each tool run
