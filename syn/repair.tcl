@@ -13,7 +13,7 @@ set module [dict get $tree $name module]
 set children [dict get $tree $name children]
 set start [clock seconds]
 
-# Load cells, macros and the timing models of the kept children
+# Load cells, macros and the views of the kept children
 foreach lef $::env(APL_LEFS) {
   read_lef $lef
 }
