@@ -168,8 +168,8 @@ ABC's plain delay mapper gives more cells than the unit runs.
 | 1/16 scale | 1,605,921 | 142,161 | -445.4 | 45,984 | `make synth` (`synth-scale16`) |
 | default | not run | | | | `make synth` (`synth-default`) |
 
-Every failing endpoint of the 1/16-scale chip starts in the ACL engine and ends in a register of
-an ACL group (the bucket tables and their banks, in all 8 groups). The worst path runs from a
+The worst path to every failing endpoint of the 1/16-scale chip starts in the ACL engine and ends
+in a register of an ACL group (the bucket tables and their banks, in all 8 groups). The worst path runs from a
 cuckoo planner register through the sequencer's request mux to a bucket bank, whose `req_ready`
 compares the request address with its staged address. The port block of the engine then selects
 the ready of the addressed bank with a chain of 16 muxes, and the sequencer derives
