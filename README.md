@@ -306,9 +306,11 @@ a review, with its reason.
   epoch unit was stopped unfinished in detailed routing after about 90 minutes on two cores of a
   loaded machine, and the other layout units have not been run. `make pnr` refuses a unit whose
   row lists `parts=`, because its parts would need layout abstracts.
-- `make netlist-reset` passes on the linked small-build netlist (`make synth-small`) in 285 s.
-  `make netlist-sim` on the same netlist was started and its result is not recorded here, and
-  neither check has been run on the 1/16-scale netlist.
+- `make netlist-sim` has no result. On the linked small-build netlist (`make synth-small`,
+  1,137,769 cells) Verilator was killed for lack of memory at 10.4 GB while it was still reading
+  the netlist, on a machine whose layout runs held about 12 GB. It needs a machine with more free
+  memory. `make netlist-reset` passes on the same netlist in 285 s. Neither check has been run on
+  the 1/16-scale netlist.
 - The test plan's full-queue cover point is missed for the ACL rule-update queue, the completion
   queue, the dispatcher's order and owner queues, and every queue at the top level. The result
   stage's output FIFO can never fill with input waiting, because the front end's credits stop
