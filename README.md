@@ -106,7 +106,7 @@ These run outside `make ci`:
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about an hour with three units at a time |
-| `make synth` | the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build) | about an hour for the module runs of the small and 1/16-scale builds together, three at a time on a loaded machine; see the known issues |
+| `make synth` | the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build) | about 70 minutes for the module runs of the small and 1/16-scale builds together, three at a time on a loaded machine with restarts, and about 4 minutes per build for the chip timing; see the known issues |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
 | `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth-small` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
