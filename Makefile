@@ -16,6 +16,7 @@ export APL_COVERAGE ?= 1
 
 .PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
+.PHONY: synth-small synth-sta-small
 
 # Time a phase of make ci and keep its exit status
 phase = TIMEFORMAT="ci: $(1) took %0R s, %0U s user and %0S s system CPU"; time $(2)
@@ -89,26 +90,32 @@ export APL_SYNTH_DIR = build/synth
 
 synth: $(SYNTH_BUILDS:%=synth-%)
 
-SYNTH_JOBS ?= 4
+# Set SYNTH_JOBS to nothing to share the job slots of make -j between builds
+SYNTH_JOBS ?= 3
 SYNTH_TIMEOUT ?= 60m
+export SYNTH_TIMEOUT
 
-# Synthesize each kept module once, four at a time, then link and time the chip
+# Set SYNTH_STA_VIEW to models to time the chip from the top netlist and its children's models
+SYNTH_STA_VIEW ?= netlists
+export APL_STA_VIEW = $(SYNTH_STA_VIEW)
+
+# Synthesize and buffer each kept module once, children first, then link and time the chip
 # Fail on a failed or timed-out run, a missing netlist, an unparsed report line and a negative slack
-$(SYNTH_BUILDS:%=synth-%): synth-%: $(APL_SYNTH_DIR)/%.il
+$(SYNTH_BUILDS:%=synth-%) synth-small: synth-%: $(APL_SYNTH_DIR)/%.il
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@for lib in $(APL_CELL_LIBS) $(APL_MACRO_LIBS); do \
 	  test -f $$lib || { echo "synth: $$lib is missing" >&2; exit 1; }; done
 	@rm -rf $(APL_SYNTH_DIR)/$* && mkdir -p $(APL_SYNTH_DIR)/$*
-	@echo "synth: yosys $* build, $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) modules, $(SYNTH_JOBS) at a time"
-	@xargs -a $(APL_SYNTH_DIR)/$*.modules -d '\n' -P $(SYNTH_JOBS) -I '{}' env APL_BUILD=$* \
-	  APL_ENTRY='{}' timeout $(SYNTH_TIMEOUT) nice yosys -q -c syn/synth.tcl || \
+	@tclsh syn/modules.tcl $(APL_SYNTH_DIR)/$*.modules $(APL_SYNTH_DIR)/$* > $(APL_SYNTH_DIR)/$*.deps
+	@echo "synth: $* build, $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) modules, $(SYNTH_JOBS) at a time"
+	@$(MAKE) -f syn/modules.mk $(SYNTH_JOBS:%=-j %) -k APL_BUILD=$* || \
 	  { echo "synth: a module run of the $* build failed or timed out" >&2; exit 1; }
-	@test $$(ls $(APL_SYNTH_DIR)/$*/*.v | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
+	@test $$(ls $(APL_SYNTH_DIR)/$*/*.done | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
 	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
 	@$(MAKE) synth-sta-$*
 
 # Link and time one build from its module netlists
-$(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
+$(SYNTH_BUILDS:%=synth-sta-%) synth-sta-small: synth-sta-%:
 	@echo "synth: opensta $* build"
 	@APL_BUILD=$* timeout $(SYNTH_TIMEOUT) nice sta -no_splash -exit syn/sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { tail -40 $(APL_SYNTH_DIR)/$*.sta; \
@@ -118,6 +125,7 @@ $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
 	  table == 1 { if (!/^[^ ]+ +[^ ]+ +[0-9]+ +[0-9]+$$/) bad = bad "\n" $$0; rows++; print; next } \
 	  /^unit +instance +cells +flops$$/ { table = 1; print; next } \
 	  table == 2 && /^unit +worst slack$$/ { table = 3; print; next } \
+	  table == 2 && /^write data into macros/ { macros = $$(NF - 3); print; next } \
 	  table == 2 { if (!/^ *-?[0-9.]+ +[0-9]+ +(crosses|inside) |^ +(from|to) /) bad = bad "\n" $$0; \
 	    paths++; print; next } \
 	  /^ +slack +levels +ports/ { table = 2; print; next } \
@@ -125,7 +133,7 @@ $(SYNTH_BUILDS:%=synth-sta-%): synth-sta-%:
 	  table == 3 { if (!/^[^ ]+ +(-?[0-9.]+|INF)$$/) bad = bad "\n" $$0; slacks++; print; next } \
 	  /^worst setup slack/ { slack = $$(NF - 1); print } \
 	  END { if (bad != "") { print "synth: unparsed report lines" bad; exit 1 } \
-	    if (rows < 2 || paths < 30 || slacks < 1 || failing == "" || slack == "") { \
+	    if (rows < 2 || paths < 3 || macros == "" || slacks < 1 || failing == "" || slack == "") { \
 	      print "synth: the " build " report is missing a section"; exit 1 } \
 	    if (slack + 0 < 0) { print "synth: the " build " build misses 360 MHz"; exit 1 } \
 	    print "synth: the " build " build meets 360 MHz" }' $(APL_SYNTH_DIR)/$*.sta
@@ -213,8 +221,9 @@ $(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
 	@echo "pnr: $* finished"
 
 # Netlist checks on the synthesized whole chip
-# The Verilator run reads a copy flattened with the cell functions of the Liberty files, and the
-# Icarus run reads the netlist as written with the platform's cell models.
+# The Verilator run reads a copy with the cell functions of the Liberty files, and the Icarus run
+# reads the netlist as written with the platform's cell models. The copy keeps the hierarchy,
+# because flattening the small chip in Yosys ran out of memory.
 NETLIST_BUILD ?= small
 NETLIST ?= $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v
 NETLIST_DIR = build/netlist
@@ -223,25 +232,26 @@ NETLIST_DIR = build/netlist
 
 netlist: netlist-sim netlist-reset
 
-netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).flat.v
+# Build the netlist model without coverage, which would count every cell
+netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD).cells.v
 	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
-	APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
+	APL_COVERAGE= APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
 	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
 
 netlist-reset:
-	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth first" >&2; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth-$(NETLIST_BUILD) first" >&2; exit 1; }
 	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
 	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
 
-$(NETLIST_DIR)/%.flat.v: $(APL_SYNTH_DIR)/%.v
+$(NETLIST_DIR)/%.cells.v: $(APL_SYNTH_DIR)/%.v
 	@mkdir -p $(NETLIST_DIR)
-	@echo "netlist: flattening $< with the cell functions"
-	yosys -q -l $(NETLIST_DIR)/$*.flat.log -p "$(foreach lib,$(APL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	@echo "netlist: adding the cell functions to $<"
+	yosys -q -l $(NETLIST_DIR)/$*.cells.log -p "$(foreach lib,$(APL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  $(foreach lib,$(APL_MACRO_LIBS),read_liberty -lib $(lib);) read_verilog $<; hierarchy -top apl_top; \
-	  flatten; opt_clean; write_verilog -noattr $@"
+	  write_verilog -noattr $@"
 
 $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v:
-	@echo "netlist: $@ is missing, run make synth first" >&2
+	@echo "netlist: $@ is missing, run make synth-$(NETLIST_BUILD) first" >&2
 	@exit 1
 
 ifneq ($(wildcard dv/murphi/Makefile.inc),)

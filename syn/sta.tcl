@@ -1,28 +1,44 @@
 # Slow-corner timing of the whole chip
 source syn/units.tcl
+source syn/modules.tcl
 set build $::env(APL_BUILD)
 set out $::env(APL_SYNTH_DIR)
 set units [read_units syn/units.txt]
+set tree [read_modules $out/$build.modules]
 
-# Link the module netlists
+# Link the buffered module netlists, or the top netlist over the timing models of its children
+# The models view keeps a chip that does not fit in memory timeable. Paths inside a child are
+# then timed only against its port budget, in the child's own repair run.
 foreach lib [concat $::env(APL_CELL_LIBS) $::env(APL_MACRO_LIBS)] {
   read_liberty $lib
 }
-foreach netlist [lsort [glob $out/$build/*.v]] {
-  read_verilog $netlist
+set view $::env(APL_STA_VIEW)
+puts "synth: linking the $build build from $view"
+if {$view eq "models"} {
+  foreach child [dict get $tree apl_top children] {
+    read_liberty $out/$build/$child.model.lib
+  }
+  read_verilog $out/$build/apl_top.v
+} else {
+  dict for {name fields} $tree {
+    read_verilog $out/$build/$name.v
+  }
 }
-link_design apl_top
+link_design -no_black_boxes apl_top
 read_sdc syn/constraints.sdc
 
-# Time data pins only
-# The reset net has no buffer tree before placement, so its fanout delay means nothing yet.
-set_false_path -from [get_ports rst_n]
+# Write the linked netlist for the gate-level checks
+set netlist [open $out/$build.v w]
+dict for {name fields} $tree {
+  set file [open $out/$build/$name.v]
+  fcopy $file $netlist
+  close $file
+}
+close $netlist
 
-# Leave high-fanout nets unbuffered
-# OpenROAD flattens the chip into its database, and its repair_design on the 1/16-scale chip ran
-# out of the memory a shared machine allows. OpenSTA times the hierarchical netlist instead, so
-# paths through wide fanouts (macro address and enable nets) are pessimistic here. The unit runs
-# buffer those nets.
+# Time data pins only
+# Placement builds the reset tree, so the reset delay before placement means nothing yet.
+set_false_path -from [get_ports rst_n]
 
 # Name the unit that holds an instance
 # Flat names use / between kept modules and . inside flattened ones, and units.txt uses . only.
@@ -38,7 +54,7 @@ proc unit_of {name} {
     }
   }
   if {$owner eq ""} {
-    set owner [string map {\\ {}} [file dirname $name]]
+    set owner [string map {/ . \\ {}} [file dirname $name]]
     if {$owner eq "."} {
       set owner apl_top
     }
@@ -53,40 +69,43 @@ dict for {unit fields} $units {
 }
 
 # Count cells and flops of a module and the modules below it
-# The counts come from the Yosys report of every kept module, before OpenROAD adds buffers.
-proc count_module {module} {
+# The counts come from the buffered netlist of every kept module.
+proc count_module {name} {
   global out build counts
-  if {![info exists counts($module)]} {
-    set name [regsub -all {[^A-Za-z0-9_]+} [regsub {\$apl_top\.} $module _] _]
-    set file [open $out/$build/$name.stat]
+  if {![info exists counts($name)]} {
+    set file [open $out/$build/$name.count]
     set cells 0
     set flops 0
-    foreach line [split [read $file] \n] {
-      if {![regexp {^\s+(\d+)\s+(\S+)$} $line -> count type]} {
-        continue
-      }
-      if {[string match {*$apl_top*} $type]} {
-        lassign [count_module $type] child_cells child_flops
-        incr cells [expr {$count * $child_cells}]
-        incr flops [expr {$count * $child_flops}]
-      } elseif {[regexp {_ASAP7_|^fake} $type]} {
-        incr cells $count
-        if {[regexp {^(ASYNC_)?DFF} $type]} {
-          incr flops $count
+    foreach line [split [string trim [read $file]] \n] {
+      lassign $line key value
+      switch -- $key {
+        child {
+          lassign [count_module $value] child_cells child_flops
+          incr cells $child_cells
+          incr flops $child_flops
+        }
+        cells {
+          incr cells $value
+        }
+        flops {
+          incr flops $value
+        }
+        default {
+          error "unparsed line in $name.count: $line"
         }
       }
     }
     close $file
-    set counts($module) [list $cells $flops]
+    set counts($name) [list $cells $flops]
   }
-  return $counts($module)
+  return $counts($name)
 }
 
 # Count cells and flops per unit
 puts "synth: counting cells of the $build build"
 dict for {unit fields} $units {
-  set module "[dict get $fields module]\$apl_top.[dict get $fields instance]"
-  if {[catch {count_module $module} result]} {
+  set name [module_name "[dict get $fields module]\$apl_top.[dict get $fields instance]"]
+  if {[catch {count_module $name} result]} {
     puts "synth: unit $unit is not a kept module of the $build build ($result)"
     exit 1
   }
@@ -101,10 +120,9 @@ puts [format "%-18s %-36s %9d %8d" chip apl_top $total_cells $total_flops]
 
 # List the worst paths, one per endpoint
 # A path crosses unit ports when its cells belong to more than one unit or to the glue between them.
-proc list_paths {count} {
+proc list_paths {path_ends} {
   set rows {}
-  foreach path_end [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
-      -sort_by_slack] {
+  foreach path_end $path_ends {
     set start_pin [get_property $path_end startpoint]
     set end_pin [get_property $path_end endpoint]
     set start_name [get_full_name $start_pin]
@@ -134,19 +152,64 @@ proc list_paths {count} {
 }
 
 # Report the worst paths and every failing endpoint
+proc print_paths {rows} {
+  foreach row $rows {
+    lassign $row slack levels crossing owners start end
+    puts [format "%9.1f %6d %-8s %s" $slack $levels $crossing $owners]
+    puts [format "%25s from %s" "" $start]
+    puts [format "%25s to   %s" "" $end]
+  }
+}
+
 puts "synth: timing the $build build"
-report_checks -path_delay max -fields {fanout cap slew}
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew}
 set worst [worst_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0]]
-set count [expr {max(10, min($failing, 200))}]
-puts [format "%9s %6s %-8s %s" slack levels ports "units, start and end"]
-foreach row [list_paths $count] {
-  lassign $row slack levels crossing owners start end
-  puts [format "%9.1f %6d %-8s %s" $slack $levels $crossing $owners]
-  puts [format "%25s from %s" "" $start]
-  puts [format "%25s to   %s" "" $end]
+# Keep the worst path of each pair of start and end units
+# One register bank can fail at thousands of endpoints over the same logic, so the list shows the
+# worst path per pair, up to 200 pairs, drawn from every failing endpoint (at least 2,000).
+proc pin_owner {pin} {
+  if {[get_property $pin is_port]} {
+    return apl_top
+  }
+  return [unit_of [file dirname [get_full_name $pin]]]
 }
+
+set count [expr {max(2000, $failing)}]
+set pairs {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
+    -sort_by_slack] {
+  set pair "[pin_owner [get_property $path_end startpoint]]>[pin_owner [get_property $path_end endpoint]]"
+  if {![dict exists $pairs $pair]} {
+    dict set pairs $pair $path_end
+    if {[dict size $pairs] == 200} {
+      break
+    }
+  }
+}
+puts "worst path per start and end unit ($build): [dict size $pairs] pairs"
+puts [format "%9s %6s %-8s %s" slack levels ports "units, start and end"]
+print_paths [list_paths [dict values $pairs]]
+
+# Report the worst write-data path into each macro
+# A one-slice bank encodes a maintenance write in its grant cycle, so the path from the engine
+# through the SECDED encoder to the macro crosses a unit port.
+set macro_rows {}
+foreach instance [get_cells -hierarchical * -filter "ref_name =~ fake*"] {
+  set pins {}
+  foreach pin [get_pins -of_objects $instance] {
+    if {[string match wd_in* [get_property $pin lib_pin_name]]} {
+      lappend pins $pin
+    }
+  }
+  if {[llength $pins]} {
+    lappend macro_rows {*}[list_paths [find_timing_paths -path_delay max -to $pins \
+      -group_path_count 1 -endpoint_path_count 1]]
+  }
+}
+puts "write data into macros ($build): [llength $macro_rows] macros, worst 10"
+print_paths [lrange [lsort -real -index 0 $macro_rows] 0 9]
 
 # Report the worst endpoint slack of every unit
 # Register data pins and top outputs are the endpoints; macro pins are left to the paths above.
@@ -155,7 +218,7 @@ foreach {unit instance} $unit_paths {
 }
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   set slack [get_property $pin slack_max]
-  if {![string is double -strict $slack]} {
+  if {![string is double -strict $slack] || $slack > 1e29} {
     continue
   }
   set owner [unit_of [file dirname [get_full_name $pin]]]
@@ -166,7 +229,10 @@ foreach pin [concat [all_registers -data_pins] [all_outputs]] {
 puts [format "%-18s %12s" unit "worst slack"]
 foreach {unit instance} $unit_paths {
   set slack $unit_slack($unit)
-  puts [format "%-18s %12s" $unit [expr {$slack eq "INF" ? $slack : [format %.1f $slack]}]]
+  if {$slack ne "INF"} {
+    set slack [format %.1f $slack]
+  }
+  puts [format "%-18s %12s" $unit $slack]
 }
 puts "failing endpoints ($build): $failing"
 puts [format "worst setup slack (%s): %.1f ps" $build $worst]
