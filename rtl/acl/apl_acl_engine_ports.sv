@@ -53,6 +53,7 @@ module apl_acl_engine_ports
   localparam int unsigned OverflowBank = BucketTables;
 
   logic [BucketTables-1:0] bucket_ready;
+  logic [BucketTables-1:0] bucket_hit;
   logic [BucketTables-1:0] bucket_rsp_valid;
   apl_maint_op_e [BucketTables-1:0] bucket_rsp_op;
   logic [BucketTables-1:0][MaintTagWidth-1:0] bucket_rsp_tag;
@@ -92,11 +93,14 @@ module apl_acl_engine_ports
   assign overflow_maint.req_data = slot_req_data;
   assign overflow_maint.req_tag = slot_req_tag;
 
+  // Select the addressed bank's ready as an AND-OR, because the bank compares are exclusive and a
+  // priority chain of them sits on the engine's longest path
   always_comb begin
-    slot_req_ready = overflow_maint.req_ready;
+    bucket_hit = '0;
     for (int bank = 0; bank < BucketTables; bank++) begin
-      if (32'(slot_req_bank) == bank) slot_req_ready = bucket_ready[bank];
+      bucket_hit[bank] = 32'(slot_req_bank) == bank;
     end
+    slot_req_ready = |(bucket_hit & bucket_ready) || (bucket_hit == '0 && overflow_maint.req_ready);
   end
 
   // Merge the answers, since reads answer a fixed time after their grant, the engine sends nothing

@@ -141,6 +141,10 @@ module apl_acl_engine_sequencer
   logic                                         audit_range;
   logic                                         other_lane_lost;
   apl_ecc_e                                     lane_status;
+  logic                    [BankIndexWidth-1:0] located_bank;
+  logic                    [ SlotAddrWidth-1:0] located_addr;
+  logic                    [     SlotWidth-1:0] located_slice;
+  logic                    [BankIndexWidth-1:0] audit_bank;
 
   // Pick the next eligible group at or after the cursor
   always_comb begin
@@ -173,11 +177,23 @@ module apl_acl_engine_sequencer
     moved_location.slot = moved_slot;
   end
 
+  // Address the slot that the rule table names
+  // The slot read and audit requests take these from registers, not from the next-state logic,
+  // because that logic depends on the addressed bank's ready and the slice fans out to every
+  // bucket bank.
+  assign located_bank = location_in_overflow ? OverflowBank :
+      BankIndexWidth'({now.location.group, now.location.table_sel});
+  assign located_addr = location_in_overflow ? SlotAddrWidth'(now.location[6:0]) :
+      SlotAddrWidth'(now.location.bucket);
+  assign located_slice = location_in_overflow ? '0 : now.location.slot;
+
   // Classify the audited table
   assign audit_rule = audit_table == TableRule;
   assign audit_overflow = audit_table == TableOverflow;
   assign audit_range = audit_table == TableSrcRange || audit_table == TableDstRange;
   assign audit_bucket = !audit_rule && !audit_overflow;
+  assign audit_bank = audit_overflow ? OverflowBank :
+      BankIndexWidth'(audit_table - TableAclBucket0);
 
   // Take the addressed lane's status, and find any other uncorrectable lane
   always_comb begin
@@ -350,11 +366,9 @@ module apl_acl_engine_sequencer
 
       // Read the slot the rule table names, unless the location is out of range
       StateSlotRead: begin
-        path_next.stage_bank = location_in_overflow ? OverflowBank :
-            BankIndexWidth'({now.location.group, now.location.table_sel});
-        path_next.stage_addr = location_in_overflow ? SlotAddrWidth'(now.location[6:0]) :
-            SlotAddrWidth'(now.location.bucket);
-        next.slice = location_in_overflow ? '0 : now.location.slot;
+        path_next.stage_bank = located_bank;
+        path_next.stage_addr = located_addr;
+        next.slice = located_slice;
         if (!location_in_overflow && !(location_in_group &&
                                        32'(now.location.bucket) < AclBuckets)) begin
           next.state = StateDeleteRule;
@@ -388,8 +402,7 @@ module apl_acl_engine_sequencer
       end
 
       StateAuditRead: begin
-        path_next.stage_bank = audit_overflow ? OverflowBank :
-            BankIndexWidth'(audit_table - TableAclBucket0);
+        path_next.stage_bank = audit_bank;
         path_next.stage_addr = SlotAddrWidth'(audit_addr);
         next.slice = audit_slice;
         if (audit_rule ? rule_req_ready : slot_req_ready) next.state = StateAuditWait;
@@ -516,14 +529,14 @@ module apl_acl_engine_sequencer
       StateSlotRead: begin
         slot_req_valid = location_in_overflow || (location_in_group &&
                                                   32'(now.location.bucket) < AclBuckets);
-        slot_req_bank = path_next.stage_bank;
-        slot_req_addr = path_next.stage_addr;
-        slot_req_slice = next.slice;
+        slot_req_bank = located_bank;
+        slot_req_addr = located_addr;
+        slot_req_slice = located_slice;
       end
       StateAuditRead: begin
         slot_req_valid = !audit_rule;
-        slot_req_bank  = path_next.stage_bank;
-        slot_req_addr  = path_next.stage_addr;
+        slot_req_bank  = audit_bank;
+        slot_req_addr  = SlotAddrWidth'(audit_addr);
         slot_req_slice = audit_slice;
       end
       StateStage: begin
