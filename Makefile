@@ -193,12 +193,12 @@ pnr-report:
 # Cut the unit out of its elaborated build, then run the stock flow on it
 # MAKEFLAGS is cleared so that the flow's own make does not join this jobserver.
 $(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
-	@set -- $$(awk -v unit=$* '!/^#/ && $$1 == unit { print $$2, $$3, $$3 "$$apl_top." $$4 }' syn/units.txt); \
-	  test -f $(APL_SYNTH_DIR)/$$1.il || { echo "pnr: $(APL_SYNTH_DIR)/$$1.il is missing" >&2; exit 1; }; \
+	@build=$$(tclsh syn/units.tcl $* build) && test -f $(APL_SYNTH_DIR)/$$build.il || \
+	  { echo "pnr: the checkpoint of unit $* is missing" >&2; exit 1; }; \
 	  rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*; \
-	  echo "pnr: extracting $* from the $$1 build"; \
-	  yosys -q -l $(PNR_DIR)/$*/extract.log -p "read_rtlil $(APL_SYNTH_DIR)/$$1.il; hierarchy -top $$3; \
-	    flatten; rename $$3 $$2; opt_clean; write_verilog -noattr $(PNR_DIR)/$*/$$2.v" > /dev/null
+	  echo "pnr: extracting $* from the $$build build"
+	@APL_UNIT=$* APL_UNIT_DIR=$(PNR_DIR)/$* yosys -q -l $(PNR_DIR)/$*/extract.log \
+	  -c syn/pnr/extract.tcl > /dev/null || { tail -5 $(PNR_DIR)/$*/extract.log; exit 1; }
 	@echo "pnr: openroad flow $* on $(PNR_CORES) cores"
 	@MAKEFLAGS= timeout $(PNR_TIMEOUT) nice $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk APL_UNIT=$* WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \

@@ -27,7 +27,7 @@ file delete $out/$build.depth
 set all [lindex $kept 3]
 set kept [lrange $kept 0 2]
 dict for {unit fields} [read_units syn/units.txt] {
-  set module "[dict get $fields module]\$apl_top.[dict get $fields instance]"
+  set module [unit_module $fields]
   if {$module in $all && $module ni [concat {*}$kept]} {
     lset kept 0 [linsert [lindex $kept 0] 0 $module]
   }

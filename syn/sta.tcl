@@ -85,7 +85,7 @@ proc count_module {module} {
 # Count cells and flops per unit
 puts "synth: counting cells of the $build build"
 dict for {unit fields} $units {
-  set module "[dict get $fields module]\$apl_top.[dict get $fields instance]"
+  set module [unit_module $fields]
   if {[catch {count_module $module} result]} {
     puts "synth: unit $unit is not a kept module of the $build build ($result)"
     exit 1

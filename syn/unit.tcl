@@ -4,7 +4,7 @@ set unit $::env(APL_UNIT)
 set fields [dict get [read_units syn/units.txt] $unit]
 set build [dict get $fields build]
 set instance [dict get $fields instance]
-set module "[dict get $fields module]\$apl_top.$instance"
+set module [unit_module $fields]
 set out $::env(APL_SYNTH_DIR)
 set cell_libs $::env(APL_CELL_LIBS)
 set macro_libs $::env(APL_MACRO_LIBS)
@@ -21,7 +21,7 @@ yosys rename $module $top
 # Brackets of generate blocks are escaped, because the selection treats them as a pattern.
 set parts {}
 foreach part [dict get $fields parts] {
-  set pattern "*\$apl_top.[string map {[ \\[ ] \\]} $instance.$part]"
+  set pattern "*\$apl_top.[string map {[ \\[ ] \\]} [part_path $fields $part]]"
   yosys select -assert-mod-count 1 $pattern
   yosys blackbox $pattern
   lappend parts $pattern

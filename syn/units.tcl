@@ -37,6 +37,25 @@ proc read_units {path} {
   return $units
 }
 
+# Name the elaborated module of a unit
+# The instance path of the top unit is a dot.
+proc unit_module {fields} {
+  set instance [dict get $fields instance]
+  if {$instance eq "."} {
+    return [dict get $fields module]
+  }
+  return "[dict get $fields module]\$apl_top.$instance"
+}
+
+# Give the path of a part below apl_top
+proc part_path {fields part} {
+  set instance [dict get $fields instance]
+  if {$instance eq "."} {
+    return $part
+  }
+  return "$instance.$part"
+}
+
 # Print unit names, or one field of one unit, for make
 if {[info exists argv0] && [file tail $argv0] eq "units.tcl"} {
   if {[catch {read_units [file join [file dirname $argv0] units.txt]} units]} {

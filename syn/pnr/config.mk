@@ -13,14 +13,16 @@ endif
 APL_FIELDS := $(wordlist 5,$(words $(APL_ROW)),$(APL_ROW))
 export APL_REGISTERED_INPUTS := $(strip $(filter-out %=%,$(APL_FIELDS)) \
   $(patsubst registered=%,%,$(filter registered=%,$(APL_FIELDS))))
-ifneq ($(filter parts=%,$(APL_FIELDS)),)
-  $(error layout unit '$(APL_UNIT)' has parts, which are laid out as units of their own)
-endif
+
+# Take the part outputs that leave a flop, as listed at extraction
+# The parts of a unit are cut out, and their pins are ports of the unit.
+APL_UNIT_DIR := $(APL_ROOT)/build/pnr/$(APL_UNIT)
+export APL_REGISTERED_PORTS := $(strip $(file < $(APL_UNIT_DIR)/registered.txt))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(word 3,$(APL_ROW))
 export DESIGN_NICKNAME = $(APL_UNIT)
-export VERILOG_FILES = $(APL_ROOT)/build/pnr/$(APL_UNIT)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(APL_UNIT_DIR)/$(DESIGN_NAME).v
 export SDC_FILE = $(APL_ROOT)/syn/pnr/constraint.sdc
 
 # Synthesis

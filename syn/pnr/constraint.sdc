@@ -10,9 +10,11 @@ create_clock -name clk -period $clk_period $clock_port
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 set registered_inputs {}
 set late_inputs {}
+# The outputs of a unit's parts that leave a flop are listed by their whole port names.
+set part_ports [split $::env(APL_REGISTERED_PORTS)]
 foreach port $data_inputs {
   set name [get_full_name $port]
-  set registered 0
+  set registered [expr {[regsub {\[\d+\]$} $name {}] in $part_ports}]
   foreach prefix [split $::env(APL_REGISTERED_INPUTS) ", "] {
     if {$prefix ne "" && [string first $prefix $name] == 0} {
       set registered 1

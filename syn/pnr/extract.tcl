@@ -1,0 +1,163 @@
+# Layout unit extraction
+package require json
+source syn/units.tcl
+set unit $::env(APL_UNIT)
+set out $::env(APL_UNIT_DIR)
+set fields [dict get [read_units syn/units.txt] $unit]
+set build [dict get $fields build]
+set name [dict get $fields module]
+set module [unit_module $fields]
+set parts [dict get $fields parts]
+
+proc pattern {text} {
+  return [string map {[ \\[ ] \\]} $text]
+}
+
+proc listing {file args} {
+  yosys tee -q -o $file select {*}$args
+  set handle [open $file]
+  set lines [split [string trim [read $handle]] \n]
+  close $handle
+  file delete $file
+  set names {}
+  foreach line $lines {
+    if {$line ne ""} {
+      lappend names [lindex [split $line /] end]
+    }
+  }
+  return $names
+}
+
+# Keep one unit of the elaborated build
+yosys read_rtlil $::env(APL_SYNTH_DIR)/$build.il
+yosys hierarchy -top $module
+
+# Find the part outputs that leave a flop
+# A port with any bit driven by logic, a constant or an input counts as driven through logic.
+set registered {}
+foreach part $parts {
+  set part_module [listing $out/select.txt -list-mod \
+    "*\$apl_top.[pattern [part_path $fields $part]]"]
+  if {[llength $part_module] != 1} {
+    error "part $part of unit $unit is not one module"
+  }
+  set part_module [lindex $part_module 0]
+  yosys design -push-copy
+  yosys hierarchy -top $part_module
+  yosys flatten
+  yosys opt_clean
+  set flop_driven [listing $out/select.txt -list {t:$*dff*} %co1:+\[Q\] o:* %i]
+  set logic_driven [listing $out/select.txt -list o:* %ci1 o:* %d {t:$*dff*} %d %co1 o:* %i]
+  yosys design -pop
+  foreach port $flop_driven {
+    if {$port ni $logic_driven} {
+      dict lappend registered $part $port
+    }
+  }
+  yosys blackbox $part_module
+}
+
+# Flatten the unit around its parts
+yosys flatten
+if {$module ne $name} {
+  yosys rename $module $name
+}
+
+# Turn each part into ports of the unit
+# A part input becomes a unit output and a part output a unit input. Generate-block brackets are
+# taken out of the port names, because the SDC would read them as bit selects.
+set registered_ports {}
+foreach part $parts {
+  yosys expose -evert -sep __ [pattern $name/$part]
+  set prefix [string trim [regsub -all {_+} [string map {[ _ ] _ . _} $part] _] _]
+  foreach port [listing $out/select.txt -list [pattern $name/$part]__*] {
+    set suffix [string range $port [expr {[string length $part] + 2}] end]
+    set port_name "${prefix}__[regsub -all {\[(\d+)\]} $suffix {_\1}]"
+    if {$port ne $port_name} {
+      yosys cd $name
+      yosys rename $port $port_name
+      yosys cd ..
+    }
+    if {[dict exists $registered $part] && $suffix in [dict get $registered $part]} {
+      lappend registered_ports $port_name
+    }
+  }
+}
+
+# Drop the ports that reach no cell of the unit
+# A wire that only passes from one part to another, or from a unit port to a part, is routing
+# between units and not logic of this one. An input that drives a kept output bit is kept.
+if {[llength $parts]} {
+  yosys opt_clean
+  yosys write_json $out/unit.json
+  set handle [open $out/unit.json]
+  set netlist [dict get [json::json2dict [read $handle]] modules $name]
+  close $handle
+  file delete $out/unit.json
+
+  set driven {}
+  set read {}
+  dict for {cell body} [dict get $netlist cells] {
+    set directions [dict get $body port_directions]
+    dict for {pin bits} [dict get $body connections] {
+      foreach bit $bits {
+        if {![string is integer $bit]} {
+          continue
+        }
+        if {[dict get $directions $pin] eq "output"} {
+          dict set driven $bit 1
+        } else {
+          dict set read $bit 1
+        }
+      }
+    }
+  }
+
+  set ports [dict get $netlist ports]
+  dict for {port body} $ports {
+    if {[dict get $body direction] ne "output"} {
+      continue
+    }
+    set kept 0
+    foreach bit [dict get $body bits] {
+      if {[dict exists $driven $bit]} {
+        set kept 1
+      }
+    }
+    if {$kept} {
+      foreach bit [dict get $body bits] {
+        dict set read $bit 1
+      }
+    } else {
+      yosys delete -port [pattern $name/$port]
+    }
+  }
+  dict for {port body} $ports {
+    if {[dict get $body direction] ne "input" || $port eq "clk"} {
+      continue
+    }
+    set kept 0
+    foreach bit [dict get $body bits] {
+      if {[dict exists $read $bit]} {
+        set kept 1
+      }
+    }
+    if {!$kept} {
+      yosys delete -port [pattern $name/$port]
+    }
+  }
+}
+yosys hierarchy -top $name
+yosys opt_clean
+yosys select -assert-none [pattern $name]/t:*\$apl_top.*
+set inputs [listing $out/select.txt -list [pattern $name]/i:*]
+set registered_ports [lmap port $registered_ports {
+  if {$port ni $inputs} continue
+  set port
+}]
+
+# Write the unit and the part ports driven from a flop
+yosys write_verilog -noattr $out/$name.v
+set handle [open $out/registered.txt w]
+puts $handle [join $registered_ports \n]
+close $handle
