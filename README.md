@@ -163,32 +163,66 @@ and its timing is not a sign-off figure (see the known issues).
 
 ## Layout
 
-`make pnr` lays out each unit of the lookup pipeline that stays under 40,000 cells at 1/16 scale.
-A layout unit is cut out of the elaborated 1/16-scale build (`build/synth/scale16.il`), so it
-keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow in
-`$FLOW_HOME` then takes it from synthesis to routing with one configuration
+`make pnr` lays out the 1/16-scale build unit by unit. Every instance of the build, `apl_top`
+and its wrappers included, belongs to exactly one layout unit of `syn/units.txt`, and
+`syn/pnr/units.txt` lists the units that `make pnr` runs with the units that each stands for.
+`syn/pnr/extract.tcl` cuts a unit out of the elaborated build (`build/synth/scale16.il`), so it
+keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow
+in `$FLOW_HOME` then takes it from synthesis to routing with one configuration
 (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`): the slang front end with `-noabc`,
-ASAP7 RVT cells, the fakeram macros of `rtl/apl_macros.f` from their LEF and Liberty files, and the
-slow (WC) and fast (BC) corners. Units with the same logic and macros are laid out once, as
-`syn/pnr/units.txt` lists:
+ASAP7 RVT cells, the fakeram macros of `rtl/apl_macros.f` from their LEF and Liberty files, and
+the slow (WC) and fast (BC) corners.
+
+A unit whose row lists `parts=` is laid out as its own logic alone. Its parts are removed, and the
+part pins that its logic uses become its ports: a part input is a unit output, and a part output
+is a unit input. A part output that comes straight from a flop of the part gets the flop budget
+below, and every other one gets the logic budget. A wire that runs from one part to another, or
+from a unit port straight to a part, holds no logic of the unit and is left to the routing
+between units. The parts are not placed as macros from their own abstracts.
 
 | Layout unit | Stands for |
 |---|---|
+| `top` | the logic of `apl_top` outside its ten units (error-injection fan-out, init-done gather) |
+| `front_end` | the front end without its two range matchers |
+| `src_range` | both range matchers |
+| `walk` | the walk wrapper's own logic (error-injection fan-out) |
+| `root_stage` | itself |
 | `walk_stage_8` | walk stages 1 to 4, 7 to 10 and 12 to 14 (1,024-node banks) |
 | `walk_stage_6` | walk stages 6 and 11 (2,048-node banks) |
 | `walk_stage_5` | walk stage 5 (8,192-node bank) |
-| `root_stage`, `result_stage`, `epoch_unit`, `acl_priority`, `acl_rule_bank`, `acl_overflow`, `node_bank_5` | themselves |
+| `root_bank`, `short_a_bank`, `short_b_bank` | themselves |
+| `node_bank_8` | node banks 1 to 4, 7 to 10 and 12 to 14 |
+| `node_bank_6` | node banks 6 and 11 |
+| `node_bank_5` | node bank 5 |
+| `result_stage` | itself, with its four banks and the output FIFO |
+| `host_table` | the host table without its two way banks |
+| `host_way_0` | both host way banks |
+| `acl_lookup` | the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out) |
+| `acl_group` | the eight ACL groups without their bucket tables |
+| `acl_bucket_table` | the 16 bucket tables without their banks |
+| `acl_bucket_bank` | the 16 bucket banks |
+| `acl_overflow`, `acl_priority`, `acl_rule_bank`, `control`, `host_update`, `ecmp_manager`, `acl_engine_ports`, `acl_engine_sequencer` | themselves |
+| `route_engine` | the route engine without host update |
+| `acl_engine` | the ACL engine without its ports and sequencer |
+| `alloc_set` | the allocator set with the epoch unit, without its 16 buddy allocators |
+| `alloc_node_1` | node allocators 1 to 4, 7 to 10 and 12 to 14 |
+| `alloc_node_6` | node allocators 6 and 11 |
+| `alloc_node_5`, `alloc_result`, `alloc_bucket` | themselves |
 
 A walk stage differs from another of the same bank depth only in the key nibble it reads and in
-its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. The other units of `syn/units.txt` are over 40,000 cells and are
-not laid out.
+its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node
+banks of one depth, node allocators of one depth, the 16 ACL bucket banks and the two host way
+banks differ only in the table number that error injection compares. The eight ACL groups are the
+same logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in
+`syn/units.txt`, so that `make synth-units` and a layout run can take it apart from the allocator
+set.
 
 The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the unit:
 
 | Port | Maximum delay | Minimum delay |
 |---|---|---|
 | Input driven through logic in the neighbouring unit | 834 ps (30%) | 20 ps |
-| Input driven straight from a flop (per unit in `syn/units.txt`) | 278 ps (10%) | 20 ps |
+| Input driven straight from a flop (per unit in `syn/units.txt`, and part outputs that leave a flop) | 278 ps (10%) | 20 ps |
 | Output | 834 ps (30%) | 0 |
 
 The port delays are measured from the clock pin of one flop of the unit, because the flops of the
@@ -206,18 +240,19 @@ did not finish or left out a report.
 
 The layout units routed so far, as `make pnr-report` prints them (slack in ps, runtime and peak
 memory summed and taken over the flow's steps, on two cores of a shared 8-core machine at a load
-of about 27):
+of 15 to 27). The tree column names the commit of the run.
 
-| Layout unit | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Runtime | Peak memory | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `walk_stage_8` | 1,326 | 188 | 46.6% | 555.5 | 11.1 | 1,025.4 | 16.3 | 0 | 14 min | 1.3 GB | pass |
-| `walk_stage_6` | 1,388 | 196 | 46.1% | 480.3 | 12.0 | 1,034.3 | 17.2 | 0 | 14 min | 1.3 GB | pass |
-| `walk_stage_5` | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
-| `root_stage` | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
+| Layout unit | Tree | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Runtime | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `walk_stage_8` | earlier | 1,326 | 188 | 46.6% | 555.5 | 11.1 | 1,025.4 | 16.3 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_6` | earlier | 1,388 | 196 | 46.1% | 480.3 | 12.0 | 1,034.3 | 17.2 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_5` | earlier | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
+| `root_stage` | earlier | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
+| `acl_rule_bank` | `7168429` | 3,615 | 2,482 | 41.0% | 740.7 | 59.3 | 952.7 | 4.5 | 0 | 23 min | 2.4 GB | pass |
 
-Every net of these units is routed. The walk stages were laid out on the tree before this round's
-bank changes, which do not touch the walk stage module, and the root stage on this tree. The
-other layout units have not been run to the end (see the known issues).
+Every net of these units is routed. The walk stages were laid out on a tree before the bank
+changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
+shortly before it. The other layout units have not been run to the end (see the known issues).
 
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
 writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
@@ -274,11 +309,16 @@ a review, with its reason.
   grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
   across a unit port. Each side meets its 30% port budget in unit timing. The ACL bucket banks no
   longer have this path, because their writes go through the bank's word register.
-- `make pnr` has laid out four units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14) and the root stage. The ACL rule bank was still running when this tree was recorded. The
-  epoch unit was stopped unfinished in detailed routing after about 90 minutes on two cores of a
-  loaded machine, and the other layout units have not been run. `make pnr` refuses a unit whose
-  row lists `parts=`, because its parts would need layout abstracts.
+- `make pnr` has laid out five units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage and the ACL rule bank. The other layout units of `syn/pnr/units.txt` have
+  not been run to the end. The units with parts and the wrapper units (`top`, `walk`,
+  `acl_lookup`) have been extracted but not laid out.
+- The epoch unit (12,344 instances after placement, inside `alloc_set`) reached global routing in
+  25 minutes with no overflow on any layer, 11.9% of the routing resources used and a placement
+  density of 45% to 60% in every 4 µm bin. Its signal pin density per µm² of cell area (24.0) is
+  the same as that of the ACL rule bank (24.6), which routed, and 2,438 violations after the
+  first detailed routing pass are in proportion to its size. The earlier run was stopped after
+  90 minutes in detailed routing, and a run to the end has not been made.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
