@@ -316,9 +316,10 @@ a review, with its reason.
 - The epoch unit (12,344 instances after placement, inside `alloc_set`) reached global routing in
   25 minutes with no overflow on any layer, 11.9% of the routing resources used and a placement
   density of 45% to 60% in every 4 µm bin. Its signal pin density per µm² of cell area (24.0) is
-  the same as that of the ACL rule bank (24.6), which routed, and 2,438 violations after the
-  first detailed routing pass are in proportion to its size. The earlier run was stopped after
-  90 minutes in detailed routing, and a run to the end has not been made.
+  the same as that of the ACL rule bank (24.6), which routed. The earlier run left 2,438
+  violations after the first detailed routing pass, where the ACL rule bank left 441 with 3,615
+  instances, and was stopped after 90 minutes in detailed routing. A run to the end has not been
+  made.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
