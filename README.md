@@ -152,7 +152,8 @@ slow corner against the port budget of the unit timing script).
 | `control` | | 38,873 | 5,106 | 762.0 |
 
 The rows not printed here were not run on this tree: walk stages other than 8, node allocators
-other than 1 and 5, and the default-build node bank. The unit timing checks a path that crosses
+other than 1 and 5, the default-build node bank, and the rows added for layout (`top`, `walk`,
+`acl_lookup`, the root and short banks and the node banks other than 5). The unit timing checks a path that crosses
 a unit port only against the port budget.
 
 `make synth` synthesizes the whole chip with one Yosys run per kept module, links the netlist and
