@@ -95,13 +95,14 @@ if {[llength $parts]} {
   close $handle
   file delete $out/unit.json
 
+  # Skip constant bits, which JSON writes as 0, 1, x and z beside the numbered nets
   set driven {}
   set read {}
   dict for {cell body} [dict get $netlist cells] {
     set directions [dict get $body port_directions]
     dict for {pin bits} [dict get $body connections] {
       foreach bit $bits {
-        if {![string is integer $bit]} {
+        if {$bit in {0 1 x z}} {
           continue
         }
         if {[dict get $directions $pin] eq "output"} {
