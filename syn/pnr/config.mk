@@ -44,7 +44,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+APL_UTILIZATION := 40
+
+# Give a unit with little logic a fixed core of 12 µm on a side
+# A core sized by utilization for a few dozen cells leaves no room for the tap cells and the
+# placer's density bound. The synthesized area is known from the floorplan step on.
+APL_CORE_SIDE := 12
+APL_SYNTH_AREA := $(shell awk '/Chip area for module/ { print $$NF }' \
+  $(WORK_HOME)/reports/$(PLATFORM)/$(APL_UNIT)/base/synth_stat.txt 2>/dev/null)
+APL_SMALL := $(if $(APL_SYNTH_AREA),$(shell awk 'BEGIN { if ($(APL_SYNTH_AREA) * 100 < \
+  $(APL_UTILIZATION) * ($(APL_CORE_SIDE) - 2) ^ 2) print 1 }'))
+ifeq ($(APL_SMALL),1)
+  export DIE_AREA = 0 0 $(APL_CORE_SIDE) $(APL_CORE_SIDE)
+  export CORE_AREA = 1 1 $(shell expr $(APL_CORE_SIDE) - 1) $(shell expr $(APL_CORE_SIDE) - 1)
+else
+  export CORE_UTILIZATION ?= $(APL_UTILIZATION)
+endif
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Overfix hold, because the routed parasitics add a few picoseconds to the estimate at the
