@@ -181,6 +181,10 @@ below, and every other one gets the logic budget. A wire that runs from one part
 from a unit port straight to a part, holds no logic of the unit and is left to the routing
 between units. The parts are not placed as macros from their own abstracts.
 
+The core of a unit is sized for 40% utilization. A unit whose synthesized cells take less than
+40 µm² (`top`, for one) gets a fixed core of 10 µm by 10 µm instead, because a core sized by
+utilization would leave no room for the tap cells and the placer's density bound.
+
 | Layout unit | Stands for |
 |---|---|
 | `top` | the logic of `apl_top` outside its ten units (error-injection fan-out, init-done gather) |
@@ -250,10 +254,12 @@ of 15 to 27). The tree column names the commit of the run.
 | `walk_stage_5` | earlier | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
 | `root_stage` | earlier | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
 | `acl_rule_bank` | `7168429` | 3,615 | 2,482 | 41.0% | 740.7 | 59.3 | 952.7 | 4.5 | 0 | 23 min | 2.4 GB | pass |
+| `front_end` | `7168429` | 3,749 | 586 | 46.0% | 774.5 | 26.6 | 960.1 | 23.1 | 0 | 10 min | 1.8 GB | pass |
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank
 changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
-shortly before it. The other layout units have not been run to the end (see the known issues).
+shortly before it. The front end, the first unit with parts, was laid out on the RTL of
+`7168429` with the extraction described above. The other layout units have not been run to the end (see the known issues).
 
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
 writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
@@ -310,10 +316,10 @@ a review, with its reason.
   grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
   across a unit port. Each side meets its 30% port budget in unit timing. The ACL bucket banks no
   longer have this path, because their writes go through the bank's word register.
-- `make pnr` has laid out five units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14), the root stage and the ACL rule bank. The other layout units of `syn/pnr/units.txt` have
-  not been run to the end. The units with parts and the wrapper units (`top`, `walk`,
-  `acl_lookup`) have been extracted but not laid out.
+- `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage, the ACL rule bank and the front end. The other layout units of
+  `syn/pnr/units.txt` have not been run to the end. The other units with parts and the wrapper
+  units (`top`, `walk`, `acl_lookup`) have been extracted but not laid out.
 - The epoch unit (12,344 instances after placement, inside `alloc_set`) reached global routing in
   25 minutes with no overflow on any layer, 11.9% of the routing resources used and a placement
   density of 45% to 60% in every 4 µm bin. Its signal pin density per µm² of cell area (24.0) is
