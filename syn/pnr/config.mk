@@ -46,7 +46,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 APL_UTILIZATION := 40
 
-# Give a unit with little logic a fixed core of 12 µm on a side
+# Give a unit with little logic a fixed die of 12 µm on a side
 # A core sized by utilization for a few dozen cells leaves no room for the tap cells and the
 # placer's density bound. The synthesized area is known from the floorplan step on.
 APL_CORE_SIDE := 12
