@@ -157,6 +157,9 @@ set registered_ports [lmap port $registered_ports {
   set port
 }]
 
+# Lower bitwise muxes, which write_verilog leaves as cell instances that slang cannot read
+yosys bwmuxmap
+
 # Write the unit and the part ports driven from a flop
 yosys write_verilog -noattr $out/$name.v
 set handle [open $out/registered.txt w]
