@@ -1,8 +1,14 @@
 # Layout unit constraints
 
 set clk_period 2780
-set clock_port [get_ports clk]
-create_clock -name clk -period $clk_period $clock_port
+set clock_port [get_ports -quiet clk]
+
+# Time a unit without flops against a virtual clock, because it has no clock port
+if {[llength $clock_port]} {
+  create_clock -name clk -period $clk_period $clock_port
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 # Split inputs by driver
 # An input whose prefix is listed in syn/units.txt is driven straight from a flop in the
@@ -33,18 +39,22 @@ foreach port $data_inputs {
 # would fail by the whole insertion delay (about 120 ps at the fast corner). An input keeps a
 # 20 ps hold budget, below the clock-to-output delay of the smallest flop at the fast corner.
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference_args {}
+if {$reference ne ""} {
+  set reference_args [list -reference_pin $reference]
+}
 set late_budget [expr {0.3 * $clk_period}]
 set flop_budget [expr {0.1 * $clk_period}]
 set hold_budget 20
 if {[llength $late_inputs]} {
-  set_input_delay -clock clk -reference_pin $reference -max $late_budget $late_inputs
+  set_input_delay -clock clk {*}$reference_args -max $late_budget $late_inputs
 }
 if {[llength $registered_inputs]} {
-  set_input_delay -clock clk -reference_pin $reference -max $flop_budget $registered_inputs
+  set_input_delay -clock clk {*}$reference_args -max $flop_budget $registered_inputs
 }
-set_input_delay -clock clk -reference_pin $reference -min $hold_budget $data_inputs
-set_output_delay -clock clk -reference_pin $reference -max $late_budget [all_outputs]
-set_output_delay -clock clk -reference_pin $reference -min 0 [all_outputs]
+set_input_delay -clock clk {*}$reference_args -min $hold_budget $data_inputs
+set_output_delay -clock clk {*}$reference_args -max $late_budget [all_outputs]
+set_output_delay -clock clk {*}$reference_args -min 0 [all_outputs]
 
 # Drive and load the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
