@@ -320,6 +320,18 @@ a review, with its reason.
   14), the root stage, the ACL rule bank and the front end. The other layout units of
   `syn/pnr/units.txt` have not been run to the end. The other units with parts and the wrapper
   units (`top`, `walk`, `acl_lookup`) have been extracted but not laid out.
+- `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
+  `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
+  code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
+  the register's through the delay buffers that clock tree synthesis puts in front of the macros,
+  and whose hold time is 50 ps. Hold was repaired to its 10 ps margin before routing, and the
+  routed clock wire to the macro added the rest. A larger `HOLD_SLACK_MARGIN` (about 50 ps) is the
+  next step and has not been run.
+- The allocator units (`alloc_node_1`, `alloc_node_6`, `alloc_node_5`, `alloc_result`,
+  `alloc_bucket`) stopped in the flow's first synthesis step on `7168429`, because the cut-out
+  netlist held `$bwmux` cell instances that slang cannot read. `acl_engine_ports`, which has no
+  flop and no clock port, stopped at its SDC. Extraction now lowers those muxes and the SDC times
+  a unit without flops against a virtual clock, and neither unit has been run again.
 - The epoch unit (12,344 instances after placement, inside `alloc_set`) reached global routing in
   25 minutes with no overflow on any layer, 11.9% of the routing resources used and a placement
   density of 45% to 60% in every 4 µm bin. Its signal pin density per µm² of cell area (24.0) is
