@@ -324,8 +324,8 @@ a review, with its reason.
   `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
   code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
   the register's through the delay buffers that clock tree synthesis puts in front of the macros,
-  and whose hold time is 50 ps. Hold was repaired to its 10 ps margin before routing, and the
-  routed clock wire to the macro added the rest. A larger `HOLD_SLACK_MARGIN` (about 50 ps) is the
+  and whose hold time is 50 ps. The flow repairs hold to the 10 ps margin before routing, so
+  routing moved this path by about 35 ps, most likely on the long clock wire to the macro. A larger `HOLD_SLACK_MARGIN` (about 50 ps) is the
   next step and has not been run.
 - The allocator units (`alloc_node_1`, `alloc_node_6`, `alloc_node_5`, `alloc_result`,
   `alloc_bucket`) stopped in the flow's first synthesis step on `7168429`, because the cut-out
