@@ -588,7 +588,7 @@ run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkp
 Netlists, logs and reports are written to ``build/synth``.
 
 A row of ``syn/units.txt`` gives the unit name, its build, its module and its instance path below
-``apl_top``, followed by optional ``key=value`` fields:
+``apl_top`` (a dot for ``apl_top`` itself), followed by optional ``key=value`` fields:
 
 .. list-table::
    :header-rows: 1
@@ -600,7 +600,9 @@ A row of ``syn/units.txt`` gives the unit name, its build, its module and its in
      - Inputs, by name prefix, that the neighbouring unit drives straight from a flop
    * - ``parts=<instance>,...``
      - Sub-instances that are laid out as units of their own. They are left as black boxes in
-       this unit's run, paths through them are not timed, and the summary names them.
+       this unit's run, paths through them are not timed, and the summary names them. In
+       ``make pnr`` the unit is laid out without them, and the part pins that its logic uses
+       become its ports.
 
 Any other key, or a field that is given twice, stops the run.
 
