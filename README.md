@@ -107,7 +107,7 @@ These run outside `make ci`:
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about an hour with three units at a time |
 | `make synth` | the whole 1/16-scale and default builds, one Yosys run per kept module, linked and timed in OpenSTA | about an hour for the 1/16-scale build; see the known issues |
-| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
+| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and 32 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
 | `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
@@ -255,11 +255,14 @@ of 15 to 27). The tree column names the commit of the run.
 | `root_stage` | earlier | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
 | `acl_rule_bank` | `7168429` | 3,615 | 2,482 | 41.0% | 740.7 | 59.3 | 952.7 | 4.5 | 0 | 23 min | 2.4 GB | pass |
 | `front_end` | `7168429` | 3,749 | 586 | 46.0% | 774.5 | 26.6 | 960.1 | 23.1 | 0 | 10 min | 1.8 GB | pass |
+| `epoch_unit` | `7168429` | 12,344 | 1,680 | 41.0% | 674.2 | 81.3 | 911.5 | 47.6 | 0 | 32 min | 4.1 GB | pass |
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank
 changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
 shortly before it. The front end, the first unit with parts, was laid out on the RTL of
-`7168429` with the extraction described above. The other layout units have not been run to the end (see the known issues).
+`7168429` with the extraction described above. The epoch unit was laid out alone from its own
+row of `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed
+routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The other layout units have not been run to the end (see the known issues).
 
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make synth`
 writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
@@ -317,7 +320,8 @@ a review, with its reason.
   across a unit port. Each side meets its 30% port budget in unit timing. The ACL bucket banks no
   longer have this path, because their writes go through the bank's word register.
 - `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14), the root stage, the ACL rule bank and the front end. The other layout units of
+  14), the root stage, the ACL rule bank and the front end. The epoch unit passes when laid out
+  alone. The other layout units of
   `syn/pnr/units.txt` have not been run to the end. The other units with parts and the wrapper
   units (`top`, `walk`, `acl_lookup`) have been extracted but not laid out.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
@@ -332,13 +336,13 @@ a review, with its reason.
   netlist held `$bwmux` cell instances that slang cannot read. `acl_engine_ports`, which has no
   flop and no clock port, stopped at its SDC. Extraction now lowers those muxes and the SDC times
   a unit without flops against a virtual clock, and neither unit has been run again.
-- The epoch unit (12,344 instances after placement, inside `alloc_set`) reached global routing in
-  25 minutes with no overflow on any layer, 11.9% of the routing resources used and a placement
-  density of 45% to 60% in every 4 µm bin. Its signal pin density per µm² of cell area (24.0) is
-  the same as that of the ACL rule bank (24.6), which routed. The earlier run left 2,438
-  violations after the first detailed routing pass, where the ACL rule bank left 441 with 3,615
-  instances, and was stopped after 90 minutes in detailed routing. A run to the end has not been
-  made.
+- The epoch unit routes without a change to its floorplan, configuration or RTL (see Layout). Its
+  global route has no overflow, 11.9% of the routing resources are used (28.9% of M2 and 24.8%
+  of M3), and its signal pin density per µm² of cell area (24.0) is that of the ACL rule bank
+  (24.6). The earlier run that was stopped after 90 minutes in detailed routing shared its cores
+  with other flows at a load of about 27, where its pin access alone took 22 minutes against
+  2 minutes 41 seconds in the run that passed. `alloc_set`, which contains it, has not been laid
+  out.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
