@@ -339,9 +339,10 @@ a review, with its reason.
 - The epoch unit routes without a change to its floorplan, configuration or RTL (see Layout). Its
   global route has no overflow, 11.9% of the routing resources are used (28.9% of M2 and 24.8%
   of M3), and its signal pin density per µm² of cell area (24.0) is that of the ACL rule bank
-  (24.6). The earlier run that was stopped after 90 minutes in detailed routing shared its cores
-  with other flows at a load of about 27, where its pin access alone took 22 minutes against
-  2 minutes 41 seconds in the run that passed. `alloc_set`, which contains it, has not been laid
+  (24.6). The earlier run, stopped after 90 minutes in detailed routing on two cores of a loaded
+  machine, was slow rather than stuck. Its pin access alone took 22 minutes, a run at a load of
+  about 20 took 11 minutes for the same step, and the run that passed, at a load of about 12,
+  took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438 violations. `alloc_set`, which contains it, has not been laid
   out.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
