@@ -157,7 +157,10 @@ set registered_ports [lmap port $registered_ports {
   set port
 }]
 
-# Lower bitwise muxes, which write_verilog leaves as cell instances that slang cannot read
+# Map flop arrays to flops and lower bitwise muxes
+# The flow refuses an inferred memory over 4,096 bits (the ACL overflow array is one), and
+# write_verilog leaves bitwise muxes as cell instances that slang cannot read.
+yosys memory
 yosys bwmuxmap
 
 # Write the unit and the part ports driven from a flop
