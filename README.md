@@ -335,7 +335,11 @@ a review, with its reason.
   `alloc_bucket`) stopped in the flow's first synthesis step on `7168429`, because the cut-out
   netlist held `$bwmux` cell instances that slang cannot read. `acl_engine_ports`, which has no
   flop and no clock port, stopped at its SDC. Extraction now lowers those muxes and the SDC times
-  a unit without flops against a virtual clock, and neither unit has been run again.
+  a unit without flops against a virtual clock, and neither unit has been run again. `control`
+  and `ecmp_manager` stopped at the same `$bwmux` instances, and `acl_overflow` after an hour of
+  synthesis at its 8-entry by 670-bit flop array (5,360 bits), which the flow refuses as a
+  memory over 4,096 bits. Extraction now maps such arrays to flops, and these units have not
+  been run again either.
 - The epoch unit routes without a change to its floorplan, configuration or RTL (see Layout). Its
   global route has no overflow, 11.9% of the routing resources are used (28.9% of M2 and 24.8%
   of M3), and its signal pin density per µm² of cell area (24.0) is that of the ACL rule bank
