@@ -322,8 +322,9 @@ a review, with its reason.
 - `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
   14), the root stage, the ACL rule bank and the front end. The epoch unit passes when laid out
   alone. The other layout units of
-  `syn/pnr/units.txt` have not been run to the end. The other units with parts and the wrapper
-  units (`top`, `walk`, `acl_lookup`) have been extracted but not laid out.
+  `syn/pnr/units.txt` have not been run to the end. `top` stopped at global placement, where its
+  10 µm² core left no room for the density bound, before small units got a fixed core. The other
+  units with parts and the wrappers `walk` and `acl_lookup` have been extracted but not laid out.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
   `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
   code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
