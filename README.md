@@ -321,17 +321,17 @@ a review, with its reason.
   longer have this path, because their writes go through the bank's word register.
 - `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
   14), the root stage, the ACL rule bank and the front end. The epoch unit passes when laid out
-  alone. The other layout units of
-  `syn/pnr/units.txt` have not been run to the end. `top` stopped at global placement, where its
-  10 µm² core left no room for the density bound, before small units got a fixed core. The other
+  alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. `top`
+  stopped at global placement, where its 4.8 µm² core left no room for the density bound, before
+  small units got a fixed core. The other
   units with parts and the wrappers `walk` and `acl_lookup` have been extracted but not laid out.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
   `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
   code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
   the register's through the delay buffers that clock tree synthesis puts in front of the macros,
   and whose hold time is 50 ps. The flow repairs hold to the 10 ps margin before routing, so
-  routing moved this path by about 35 ps, most likely on the long clock wire to the macro. A larger `HOLD_SLACK_MARGIN` (about 50 ps) is the
-  next step and has not been run.
+  routing moved this path by about 35 ps, most likely on the long clock wire to the macro. A
+  larger `HOLD_SLACK_MARGIN` (about 50 ps) is the next step and has not been run.
 - The allocator units (`alloc_node_1`, `alloc_node_6`, `alloc_node_5`, `alloc_result`,
   `alloc_bucket`) stopped in the flow's first synthesis step on `7168429`, because the cut-out
   netlist held `$bwmux` cell instances that slang cannot read. `acl_engine_ports`, which has no
@@ -347,8 +347,8 @@ a review, with its reason.
   (24.6). The earlier run, stopped after 90 minutes in detailed routing on two cores of a loaded
   machine, was slow rather than stuck. Its pin access alone took 22 minutes, a run at a load of
   about 20 took 11 minutes for the same step, and the run that passed, at a load of about 12,
-  took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438 violations. `alloc_set`, which contains it, has not been laid
-  out.
+  took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438 violations.
+  `alloc_set`, which contains it, has not been laid out.
 - `make netlist` has no result. Neither the Verilator test on the synthesized netlist nor the
   Icarus reset check has run, because no whole-chip netlist of the small build was produced in
   the time available (the old flat flow had mapped 65 of about 1,600 modules after 45 minutes).
