@@ -104,7 +104,7 @@ proc count_module {name} {
 # Count cells and flops per unit
 puts "synth: counting cells of the $build build"
 dict for {unit fields} $units {
-  set name [module_name "[dict get $fields module]\$apl_top.[dict get $fields instance]"]
+  set name [module_name [unit_module $fields]]
   if {[catch {count_module $name} result]} {
     puts "synth: unit $unit is not a kept module of the $build build ($result)"
     exit 1

@@ -13,14 +13,16 @@ endif
 APL_FIELDS := $(wordlist 5,$(words $(APL_ROW)),$(APL_ROW))
 export APL_REGISTERED_INPUTS := $(strip $(filter-out %=%,$(APL_FIELDS)) \
   $(patsubst registered=%,%,$(filter registered=%,$(APL_FIELDS))))
-ifneq ($(filter parts=%,$(APL_FIELDS)),)
-  $(error layout unit '$(APL_UNIT)' has parts, which are laid out as units of their own)
-endif
+
+# Take the part outputs that leave a flop, as listed at extraction
+# The parts of a unit are cut out, and their pins are ports of the unit.
+APL_UNIT_DIR := $(APL_ROOT)/build/pnr/$(APL_UNIT)
+export APL_REGISTERED_PORTS := $(strip $(file < $(APL_UNIT_DIR)/registered.txt))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(word 3,$(APL_ROW))
 export DESIGN_NICKNAME = $(APL_UNIT)
-export VERILOG_FILES = $(APL_ROOT)/build/pnr/$(APL_UNIT)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(APL_UNIT_DIR)/$(DESIGN_NAME).v
 export SDC_FILE = $(APL_ROOT)/syn/pnr/constraint.sdc
 
 # Synthesis
@@ -42,7 +44,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+APL_UTILIZATION := 40
+
+# Give a unit with little logic a fixed die of 12 µm on a side
+# A core sized by utilization for a few dozen cells leaves no room for the tap cells and the
+# placer's density bound. The synthesized area is known from the floorplan step on.
+APL_CORE_SIDE := 12
+APL_SYNTH_AREA := $(shell awk '/Chip area for module/ { print $$NF }' \
+  $(WORK_HOME)/reports/$(PLATFORM)/$(APL_UNIT)/base/synth_stat.txt 2>/dev/null)
+APL_SMALL := $(if $(APL_SYNTH_AREA),$(shell awk 'BEGIN { if ($(APL_SYNTH_AREA) * 100 < \
+  $(APL_UTILIZATION) * ($(APL_CORE_SIDE) - 2) ^ 2) print 1 }'))
+ifeq ($(APL_SMALL),1)
+  export DIE_AREA = 0 0 $(APL_CORE_SIDE) $(APL_CORE_SIDE)
+  export CORE_AREA = 1 1 $(shell expr $(APL_CORE_SIDE) - 1) $(shell expr $(APL_CORE_SIDE) - 1)
+else
+  export CORE_UTILIZATION ?= $(APL_UTILIZATION)
+endif
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Overfix hold, because the routed parasitics add a few picoseconds to the estimate at the

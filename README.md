@@ -107,7 +107,7 @@ These run outside `make ci`:
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make synth-units` | each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget | about an hour with three units at a time |
 | `make synth` | the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build) | about 70 minutes for the module runs of the small and 1/16-scale builds together, three at a time on a loaded machine with restarts, and about 4 minutes per build for the chip timing; see the known issues |
-| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and over 90 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
+| `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout | 14 to 18 minutes for a walk stage and 32 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine |
 | `make netlist` | the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus | gate-level simulation, run after `make synth-small` |
 | `make model` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package) | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
@@ -152,7 +152,8 @@ slow corner against the port budget of the unit timing script).
 | `control` | | 38,873 | 5,106 | 762.0 |
 
 The rows not printed here were not run on this tree: walk stages other than 8, node allocators
-other than 1 and 5, and the default-build node bank. The unit timing checks a path that crosses
+other than 1 and 5, the default-build node bank, and the rows added for layout (`top`, `walk`,
+`acl_lookup`, the root and short banks and the node banks other than 5). The unit timing checks a path that crosses
 a unit port only against the port budget.
 
 `make synth` synthesizes the whole chip with one Yosys run per kept module. OpenROAD then buffers
@@ -186,32 +187,70 @@ write data of its macro.
 
 ## Layout
 
-`make pnr` lays out each unit of the lookup pipeline that stays under 40,000 cells at 1/16 scale.
-A layout unit is cut out of the elaborated 1/16-scale build (`build/synth/scale16.il`), so it
-keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow in
-`$FLOW_HOME` then takes it from synthesis to routing with one configuration
+`make pnr` lays out the 1/16-scale build unit by unit. Every instance of the build, `apl_top`
+and its wrappers included, belongs to exactly one layout unit of `syn/units.txt`, and
+`syn/pnr/units.txt` lists the units that `make pnr` runs with the units that each stands for.
+`syn/pnr/extract.tcl` cuts a unit out of the elaborated build (`build/synth/scale16.il`), so it
+keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow
+in `$FLOW_HOME` then takes it from synthesis to routing with one configuration
 (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`): the slang front end with `-noabc`,
-ASAP7 RVT cells, the fakeram macros of `rtl/apl_macros.f` from their LEF and Liberty files, and the
-slow (WC) and fast (BC) corners. Units with the same logic and macros are laid out once, as
-`syn/pnr/units.txt` lists:
+ASAP7 RVT cells, the fakeram macros of `rtl/apl_macros.f` from their LEF and Liberty files, and
+the slow (WC) and fast (BC) corners.
+
+A unit whose row lists `parts=` is laid out as its own logic alone. Its parts are removed, and the
+part pins that its logic uses become its ports: a part input is a unit output, and a part output
+is a unit input. A part output that comes straight from a flop of the part gets the flop budget
+below, and every other one gets the logic budget. A wire that runs from one part to another, or
+from a unit port straight to a part, holds no logic of the unit and is left to the routing
+between units. The parts are not placed as macros from their own abstracts.
+
+The core of a unit is sized for 40% utilization. A unit whose synthesized cells take less than
+40 µm² (`top`, for one) gets a fixed core of 10 µm by 10 µm instead, because a core sized by
+utilization would leave no room for the tap cells and the placer's density bound.
 
 | Layout unit | Stands for |
 |---|---|
+| `top` | the logic of `apl_top` outside its ten units (error-injection fan-out, init-done gather) |
+| `front_end` | the front end without its two range matchers |
+| `src_range` | both range matchers |
+| `walk` | the walk wrapper's own logic (error-injection fan-out) |
+| `root_stage` | itself |
 | `walk_stage_8` | walk stages 1 to 4, 7 to 10 and 12 to 14 (1,024-node banks) |
 | `walk_stage_6` | walk stages 6 and 11 (2,048-node banks) |
 | `walk_stage_5` | walk stage 5 (8,192-node bank) |
-| `root_stage`, `result_stage`, `epoch_unit`, `acl_priority`, `acl_rule_bank`, `acl_overflow`, `node_bank_5` | themselves |
+| `root_bank`, `short_a_bank`, `short_b_bank` | themselves |
+| `node_bank_8` | node banks 1 to 4, 7 to 10 and 12 to 14 |
+| `node_bank_6` | node banks 6 and 11 |
+| `node_bank_5` | node bank 5 |
+| `result_stage` | itself, with its four banks and the output FIFO |
+| `host_table` | the host table without its two way banks |
+| `host_way_0` | both host way banks |
+| `acl_lookup` | the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out) |
+| `acl_group` | the eight ACL groups without their bucket tables |
+| `acl_bucket_table` | the 16 bucket tables without their banks |
+| `acl_bucket_bank` | the 16 bucket banks |
+| `acl_overflow`, `acl_priority`, `acl_rule_bank`, `control`, `host_update`, `ecmp_manager`, `acl_engine_ports`, `acl_engine_sequencer` | themselves |
+| `route_engine` | the route engine without host update |
+| `acl_engine` | the ACL engine without its ports and sequencer |
+| `alloc_set` | the allocator set with the epoch unit, without its 16 buddy allocators |
+| `alloc_node_1` | node allocators 1 to 4, 7 to 10 and 12 to 14 |
+| `alloc_node_6` | node allocators 6 and 11 |
+| `alloc_node_5`, `alloc_result`, `alloc_bucket` | themselves |
 
 A walk stage differs from another of the same bank depth only in the key nibble it reads and in
-its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. The other units of `syn/units.txt` are over 40,000 cells and are
-not laid out.
+its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node
+banks of one depth, node allocators of one depth, the 16 ACL bucket banks and the two host way
+banks differ only in the table number that error injection compares. The eight ACL groups are the
+same logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in
+`syn/units.txt`, so that `make synth-units` and a layout run can take it apart from the allocator
+set.
 
 The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the unit:
 
 | Port | Maximum delay | Minimum delay |
 |---|---|---|
 | Input driven through logic in the neighbouring unit | 834 ps (30%) | 20 ps |
-| Input driven straight from a flop (per unit in `syn/units.txt`) | 278 ps (10%) | 20 ps |
+| Input driven straight from a flop (per unit in `syn/units.txt`, and part outputs that leave a flop) | 278 ps (10%) | 20 ps |
 | Output | 834 ps (30%) | 0 |
 
 The port delays are measured from the clock pin of one flop of the unit, because the flops of the
@@ -229,18 +268,24 @@ did not finish or left out a report.
 
 The layout units routed so far, as `make pnr-report` prints them (slack in ps, runtime and peak
 memory summed and taken over the flow's steps, on two cores of a shared 8-core machine at a load
-of about 27):
+of 15 to 27). The tree column names the commit of the run.
 
-| Layout unit | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Runtime | Peak memory | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `walk_stage_8` | 1,326 | 188 | 46.6% | 555.5 | 11.1 | 1,025.4 | 16.3 | 0 | 14 min | 1.3 GB | pass |
-| `walk_stage_6` | 1,388 | 196 | 46.1% | 480.3 | 12.0 | 1,034.3 | 17.2 | 0 | 14 min | 1.3 GB | pass |
-| `walk_stage_5` | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
-| `root_stage` | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
+| Layout unit | Tree | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Runtime | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `walk_stage_8` | earlier | 1,326 | 188 | 46.6% | 555.5 | 11.1 | 1,025.4 | 16.3 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_6` | earlier | 1,388 | 196 | 46.1% | 480.3 | 12.0 | 1,034.3 | 17.2 | 0 | 14 min | 1.3 GB | pass |
+| `walk_stage_5` | earlier | 1,261 | 180 | 46.9% | 766.6 | 12.3 | 1,023.3 | 17.4 | 0 | 18 min | 1.2 GB | pass |
+| `root_stage` | earlier | 1,242 | 170 | 48.4% | 738.8 | 13.7 | 1,009.0 | 17.2 | 0 | 26 min | 1.2 GB | pass |
+| `acl_rule_bank` | `7168429` | 3,615 | 2,482 | 41.0% | 740.7 | 59.3 | 952.7 | 4.5 | 0 | 23 min | 2.4 GB | pass |
+| `front_end` | `7168429` | 3,749 | 586 | 46.0% | 774.5 | 26.6 | 960.1 | 23.1 | 0 | 10 min | 1.8 GB | pass |
+| `epoch_unit` | `7168429` | 12,344 | 1,680 | 41.0% | 674.2 | 81.3 | 911.5 | 47.6 | 0 | 32 min | 4.1 GB | pass |
 
-Every net of these units is routed. The walk stages were laid out on the tree before this round's
-bank changes, which do not touch the walk stage module, and the root stage on this tree. The
-other layout units have not been run to the end (see the known issues).
+Every net of these units is routed. The walk stages were laid out on a tree before the bank
+changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
+shortly before it. The front end, the first unit with parts, was laid out on the RTL of
+`7168429` with the extraction described above. The epoch unit was laid out alone from its own
+row of `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed
+routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The other layout units have not been run to the end (see the known issues).
 
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make
 synth-<build>` writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
@@ -304,11 +349,36 @@ a review, with its reason.
   across a unit port. Each side meets its 30% port budget in unit timing, and the linked
   1/16-scale chip times the path at +848.5 ps (`make synth`). The ACL bucket banks no
   longer have this path, because their writes go through the bank's word register.
-- `make pnr` has laid out four units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14) and the root stage. The ACL rule bank was still running when this tree was recorded. The
-  epoch unit was stopped unfinished in detailed routing after about 90 minutes on two cores of a
-  loaded machine, and the other layout units have not been run. `make pnr` refuses a unit whose
-  row lists `parts=`, because its parts would need layout abstracts.
+- `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage, the ACL rule bank and the front end. The epoch unit passes when laid out
+  alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. `top`
+  stopped at global placement, where its 4.8 µm² core left no room for the density bound, before
+  small units got a fixed core. The other
+  units with parts and the wrappers `walk` and `acl_lookup` have been extracted but not laid out.
+- `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
+  `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
+  code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
+  the register's through the delay buffers that clock tree synthesis puts in front of the macros,
+  and whose hold time is 50 ps. The flow repairs hold to the 10 ps margin before routing, so
+  routing moved this path by about 35 ps, most likely on the long clock wire to the macro. A
+  larger `HOLD_SLACK_MARGIN` (about 50 ps) is the next step and has not been run.
+- The allocator units (`alloc_node_1`, `alloc_node_6`, `alloc_node_5`, `alloc_result`,
+  `alloc_bucket`) stopped in the flow's first synthesis step on `7168429`, because the cut-out
+  netlist held `$bwmux` cell instances that slang cannot read. `acl_engine_ports`, which has no
+  flop and no clock port, stopped at its SDC. Extraction now lowers those muxes and the SDC times
+  a unit without flops against a virtual clock, and neither unit has been run again. `control`
+  and `ecmp_manager` stopped at the same `$bwmux` instances, and `acl_overflow` after an hour of
+  synthesis at its 8-entry by 670-bit flop array (5,360 bits), which the flow refuses as a
+  memory over 4,096 bits. Extraction now maps such arrays to flops, and these units have not
+  been run again either.
+- The epoch unit routes without a change to its floorplan, configuration or RTL (see Layout). Its
+  global route has no overflow, 11.9% of the routing resources are used (28.9% of M2 and 24.8%
+  of M3), and its signal pin density per µm² of cell area (24.0) is that of the ACL rule bank
+  (24.6). The earlier run, stopped after 90 minutes in detailed routing on two cores of a loaded
+  machine, was slow rather than stuck. Its pin access alone took 22 minutes, a run at a load of
+  about 20 took 11 minutes for the same step, and the run that passed, at a load of about 12,
+  took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438 violations.
+  `alloc_set`, which contains it, has not been laid out.
 - `make netlist-sim` has no result. On the linked small-build netlist (`make synth-small`,
   1,137,769 cells) Verilator was killed for lack of memory at 10.4 GB while it was still reading
   the netlist, on a machine whose layout runs held about 12 GB. It needs a machine with more free
