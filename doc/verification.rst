@@ -105,7 +105,9 @@ Unit tests
        in the first cycle after reset
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
-       words, epoch unit release rule with an empty epoch, full deferred-free queue, an allocation
+       words, epoch unit release rule with an empty epoch, full deferred-free queue (in the epoch
+       unit bench by a held allocator, and in the allocator set bench behind a held rule ID release,
+       with every rule ID released in filing order), an allocation
        that meets the release of the only block that can serve it at every offset (Pending or Ok,
        never Full)
    * - ``unit/acl/test_acl_lookup.py``

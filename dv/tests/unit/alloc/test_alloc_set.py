@@ -15,6 +15,7 @@ STAGES = 14
 RESULT = 14
 POOL = 15
 RULE = 16
+DEFERRED_DEPTH = 64
 CLIENTS = 16
 COUNT_BITS = 20
 
@@ -246,6 +247,44 @@ async def release_through_epochs(dut):
         assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
     bench.log.info(f"{bench.build}: 16 blocks and rule 77 released after epoch 0 drained, "
                    f"counts back at reset values")
+
+
+@cocotb.test()
+async def queue_full_behind_rule_release(dut):
+    """A rule ID held at the head fills the deferred-free queue, and every entry leaves in order"""
+    bench = start(dut)
+    await bench.reset()
+
+    # File a few rule IDs under epoch 0 while the ACL engine refuses releases
+    bench.rule_ready = 0
+    filed = [100 + index for index in range(DEFERRED_DEPTH + 1)]
+    for rule_id in filed[:8]:
+        bench.filing.append((RULE, rule_id, 0))
+    while bench.filing:
+        await bench.step()
+
+    # File the rest under epoch 1 until the queue is full and one more waits
+    # The epoch moves only while no free waits, as the commit sequencer guarantees.
+    bench.current = 1
+    for rule_id in filed[8:]:
+        bench.filing.append((RULE, rule_id, 0))
+    while len(bench.filing) > 1:
+        await bench.step()
+    await bench.run(20)
+    assert int(dut.deferred_level.value) == DEFERRED_DEPTH, "queue should be full"
+    assert len(bench.filing) == 1 and int(dut.free_ready.value) == 0, "last free should wait"
+
+    # Release epoch 0, then epoch 1 once the last rule ID is in, and check the order
+    bench.rule_ready = 1
+    while bench.filing:
+        await bench.step()
+    bench.current = 2
+    while int(dut.frees_pending.value):
+        await bench.step()
+    await bench.run(10)
+    assert bench.released_rules == filed, "rule IDs released out of filing order"
+    bench.log.info(f"{bench.build}: {DEFERRED_DEPTH} frees held full behind a rule ID, "
+                   f"{len(filed)} released in filing order")
 
 
 @cocotb.test()
