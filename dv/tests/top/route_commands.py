@@ -247,6 +247,8 @@ class CommandRunner:
         self.wake_poller = Event()
         self.idle = Event()
         self.idle.set()
+        self.reading = Event()
+        self.reading.set()
 
     def start(self):
         self.tasks = [cocotb.start_soon(self._push()), cocotb.start_soon(self._poll())]
@@ -299,8 +301,10 @@ class CommandRunner:
                 self.fail(describe(ticket.command), "write response OKAY", f"response {response}")
 
     # Completion side
+    # A test clears reading to stop the completion reads, so that the completion queue fills.
     async def _poll(self):
         while True:
+            await self.reading.wait()
             if not self.open:
                 self.wake_poller.clear()
                 await self.wake_poller.wait()

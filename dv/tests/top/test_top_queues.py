@@ -10,7 +10,6 @@ sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV /
 
 import cocotb  # noqa: E402
 import pyuvm  # noqa: E402
-from cocotb.triggers import Event  # noqa: E402
 
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
@@ -39,31 +38,6 @@ DEEP_ROUNDS = 4
 FIRST_GROUP = 3
 
 
-class HeldRunner(commands.CommandRunner):
-    """Command runner whose completion reads can be stopped"""
-
-    def __init__(self, test, window, previous):
-        super().__init__(test, window)
-        self.next_seq = previous.next_seq
-        self.cases = previous.cases
-        self.statuses = previous.statuses
-        self.reading = Event()
-        self.reading.set()
-
-    async def _poll(self):
-        while True:
-            await self.reading.wait()
-            if not self.open:
-                self.wake_poller.clear()
-                await self.wake_poller.wait()
-                continue
-            count = await self.registers.read("CPL_COUNT")
-            counted = self.test.cycle
-            for _ in range(count):
-                completion, response = await self.commands.pop()
-                self._complete(completion, response, counted)
-
-
 @pyuvm.test()
 class QueueFillTest(RouteTest):
     """Completion reads stop until the completion, own and command queues are full, then resume"""
@@ -73,7 +47,7 @@ class QueueFillTest(RouteTest):
 
     async def scenario(self):
         rng = self.rng
-        runner = self.hold_completions()
+        runner = self.runner
         registers = self.env.registers
         pool = stimulus.PrefixPool(rng, range(self.build.vrf_count), families=(model.IPV4,))
         routes = list(dict.fromkeys(pool.prefix() for _ in range(64)))
@@ -117,14 +91,6 @@ class QueueFillTest(RouteTest):
         runner.wake_poller.set()
         await runner.settle()
         self.logger.info(f"{len(fill) + len(behind)} commands completed in order: {runner.status_summary()}")
-
-    def hold_completions(self):
-        """Swap in a runner whose completion reads can be stopped"""
-        for task in self.runner.tasks:
-            task.cancel()
-        self.runner = HeldRunner(self, self.window, self.runner)
-        self.runner.start()
-        return self.runner
 
     async def until_register(self, name, value, limit=20000):
         start = self.cycle
