@@ -166,24 +166,28 @@ ABC's plain delay mapper gives more cells than the unit runs.
 | Build | Cells | Flops | Worst setup slack (ps) | Failing endpoints | Target |
 |---|---|---|---|---|---|
 | small | 1,137,769 | 138,652 | +695.7 | 0 | `make synth-small` |
-| 1/16 scale | 1,605,921 | 142,161 | -445.4 | 45,984 | `make synth` (`synth-scale16`) |
-| default | not run | | | | `make synth` (`synth-default`) |
+| 1/16 scale | 1,605,818 | 142,161 | +630.6 | 0 | `make synth` (`synth-scale16`) |
+| default | not finished (149 of 152 modules, see the known issues) | | | | `make synth` (`synth-default`) |
 
-The worst path to every failing endpoint of the 1/16-scale chip starts in the ACL engine and ends
-in a register of an ACL group (the bucket tables and their banks, in all 8 groups). The worst path runs from a
-cuckoo planner register through the sequencer's request mux to a bucket bank, whose `req_ready`
-compares the request address with its staged address. The port block of the engine then selects
-the ready of the addressed bank with a chain of 16 muxes, and the sequencer derives
-`slot_req_slice` from its next-state slice, which depends on that ready in the plan-wait state.
-The slice fans out to every bucket bank's word register. The path has 84 logic levels and arrives
-at 3,206 ps. The ready dependence is taken only in the plan-wait state, while the slice is driven
-from the next-state slice only in the slot-read state, so the proposed fix drives the slot-read
-slice from the rule location directly. Selecting the bank ready with a one-hot AND-OR in the port
-block would remove most of the 16-mux chain as well. Neither change has been made.
+The first 1/16-scale run missed by 445.4 ps at 45,984 endpoints, all on one path from the ACL
+engine into the ACL groups (84 logic levels, arriving at 3,206 ps). It ran from a cuckoo planner
+register through a bucket bank's `req_ready` and a 16-mux chain in the engine's port block, then
+through the sequencer's next-state slice into `slot_req_slice`, which fans out to every bucket
+bank. The sequencer now drives the slot read and audit requests from the rule location and the
+audit fields, which are registered, and the port block selects the addressed bank's ready as an
+AND-OR. The change keeps the cycle behaviour: the sequencer and its old version were proved equal
+by a SAT miter with their registers as cut points, and the ACL engine unit test and the small-build
+ACL top-level tests pass. The two modules were synthesized again and the chip relinked, and the
+slack above is that run. Its worst path (+630.6 ps, 56 levels) stays inside the control unit, from
+the command queue's register file to its head register, and the worst path that crosses a unit
+port (+771.5 ps) runs from the ACL engine's sequencer through its port block to the completion
+queue.
 
-The one-slice maintenance write (see the known issues) has a chip-level slack of +848.5 ps. Its
-worst path runs from the host update unit through the SECDED encoder of a host-table way to the
-write data of its macro.
+A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
+grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
+across a unit port. The linked 1/16-scale chip times that path at +848.5 ps, from the host update
+unit through the SECDED encoder of a host-table way to the write data of its macro, so it keeps
+no register of its own.
 
 ## Layout
 
@@ -279,13 +283,17 @@ of 15 to 27). The tree column names the commit of the run.
 | `acl_rule_bank` | `7168429` | 3,615 | 2,482 | 41.0% | 740.7 | 59.3 | 952.7 | 4.5 | 0 | 23 min | 2.4 GB | pass |
 | `front_end` | `7168429` | 3,749 | 586 | 46.0% | 774.5 | 26.6 | 960.1 | 23.1 | 0 | 10 min | 1.8 GB | pass |
 | `epoch_unit` | `7168429` | 12,344 | 1,680 | 41.0% | 674.2 | 81.3 | 911.5 | 47.6 | 0 | 32 min | 4.1 GB | pass |
+| `top` | `7168429` | 132 | 7 | 7.6% | 1,491.0 | 65.1 | 1,587.9 | 40.0 | 0 | 2 min | 0.9 GB | pass |
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank
 changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
 shortly before it. The front end, the first unit with parts, was laid out on the RTL of
 `7168429` with the extraction described above. The epoch unit was laid out alone from its own
 row of `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed
-routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The other layout units have not been run to the end (see the known issues).
+routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. `top` was
+laid out on its fixed core. The RTL changes after `7168429` (the ACL engine's sequencer and port
+block) touch none of these units. The other layout units have not been run to the end (see the
+known issues).
 
 `make netlist` checks a synthesized whole-chip netlist, `build/synth/<build>.v` as `make
 synth-<build>` writes it (`NETLIST_BUILD`, small by default). The fakeram macros use the models of
@@ -320,41 +328,35 @@ Targets are the requirements' figures.
 | ECMP member remove at the pool reserve, 83% load, lookups aimed at the group | the old block rewritten at least 2 cycles after the first descriptor commit | first rewrite 4 to 13 cycles after it in 10 removes (6 with the scrubber off, 4 with `SCRUB_INTERVAL` 1, the sweep inside the old block during 3 of them), 0 mismatches, every pool word audited equal to the model | `dv/tests/top/test_top_ecmp.py` |
 | Double-bit error in a cuckoo chain's free end between the plan and the first move | ECC_ERROR, nothing written, logged | ACL chains of 0, 1 and 6 moves and /128 chains of 1 and 3 moves: ECC_ERROR, no bucket written, the maintenance log entry, 0 mismatches, the insert OK after a repair | `dv/tests/top/test_top_acl.py` (`test_top_acl_free_end_small`), `dv/tests/top/test_top_host.py` (`test_top_host_free_end_small`) |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 4,913 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits) |
-| Mutants killed | 30 rows or more, at most two waived | 47 rows: 46 killed, 1 waived (8 minutes on cores 0 to 3 of a shared 8-core machine, 29 CPU-minutes) | `make mutants` |
+| Mutants killed | 30 rows or more, at most two waived | 47 rows: 46 killed, 1 waived (289 s on 8 cores, 36 CPU-minutes; 727 s on 2 cores) | `make mutants` |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 50,522 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit under 40,000; largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (see Synthesis) | `make synth-units` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` |
-| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +695.7 ps (1,137,769 cells, 138,652 flops); 1/16 scale -445.4 ps at 45,984 endpoints, all on the ACL engine to ACL group path (1,605,921 cells, 142,161 flops); default not run | `make synth` (`synth-small`, `synth-scale16`) |
+| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +695.7 ps (1,137,769 cells, 138,652 flops); 1/16 scale +630.6 ps, 0 failing endpoints (1,605,818 cells, 142,161 flops), after the ACL engine path fix (see Synthesis); default not finished | `make synth` (`synth-small`, `synth-scale16`) |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
-| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 94.4% of lines (3,918 of 4,149) and 96.2% of branches (4,748 of 4,937), 12 fakeram models excluded, measured before the report dropped the points of elaboration-only functions and not rerun since; every cover point of the test plan hit except the full-queue point of several queues (see the known issues) | `make coverage` |
-| `make ci` on a clean clone, empty HOME | about half an hour | about 133 CPU-minutes: `make test` 95 (model builds 67, simulation runs 26), mutants 29 (8 minutes) and coverage report 2 s on cores 0 to 3 of an 8-core machine shared with layout runs, and lint, elaboration and formal 9 (284 s) on cores 0 and 1 of the same machine; the whole run not yet timed on two cores (see the known issues) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.0% of lines (3,923 of 3,964) and 98.7% of branches (4,748 of 4,810), 12 fakeram models excluded and the points of functions that run only at elaboration dropped; every cover point of the test plan hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `.ci/run` on 8 cores) |
+| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 0,1`): 66 minutes (lint, elaboration and formal 316 s, `make test` 2,911 s, coverage 28 s, mutants 727 s), 135 CPU-minutes. 8 cores: 23 minutes (106 s, 929 s, 31 s and 289 s), 155 CPU-minutes. Both with the layout runs kept off the measured cores, the 2-core run on the tree before the ACL engine path fix | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- `make synth` misses 360 MHz on the 1/16-scale build by 445.4 ps. Every failing path starts in
-  the ACL engine and ends in an ACL group, and the worst path of each of the 9 start and end
-  pairs runs from the cuckoo planner through a bucket bank's ready and the engine's ready mux
-  into the slice index of every ACL bucket table (see Synthesis for the path and the proposed RTL
-  fix, which has not been made). The default build has not been run, so it
-  has neither a netlist nor a slack. The module netlists of the 1/16-scale build were made in
-  several passes of the same flow while its scripts were being fixed: the child views and tie
-  cells of some modules were rewritten by a later pass, and the chip was not synthesized again
-  from scratch with the final scripts.
-- A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
-  grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
-  across a unit port. Each side meets its 30% port budget in unit timing, and the linked
-  1/16-scale chip times the path at +848.5 ps (`make synth`). The ACL bucket banks no
-  longer have this path, because their writes go through the bank's word register.
-- `make pnr` has laid out six units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14), the root stage, the ACL rule bank and the front end. The epoch unit passes when laid out
-  alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. `top`
-  stopped at global placement, where its 4.8 µm² core left no room for the density bound, before
-  small units got a fixed core. The other
+- `make synth` has no figure for the default build. Its module runs reached 149 of 152 modules,
+  and ABC was killed (status 9) on the 128-entry flop ACL overflow array while layout runs held
+  most of the machine's memory, so its parent modules and the chip timing did not run. The
+  1/16-scale module netlists were made in several passes of the same flow while its scripts were
+  being fixed, and the chip was not synthesized again from scratch with the final scripts. After
+  the ACL engine change only its sequencer and port block were synthesized again. The units added
+  for layout (`top`, `walk`, `acl_lookup` and the walk banks) have not been through the chip
+  report.
+- `make pnr` has laid out seven units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage, the ACL rule bank, the front end and `top`. The epoch unit passes when laid
+  out alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. The other
   units with parts and the wrappers `walk` and `acl_lookup` have been extracted but not laid out.
+  `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with
+  its first pass 40% through and 1,591 violations open, and has not been examined further.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
   `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
   code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
@@ -389,7 +391,7 @@ a review, with its reason.
   `u_deferred_top_fill_chk` asserts the bound. The heaviest filing the engines produce reaches 17
   entries (`DeferredFreeTest` in `test_top_queues.py`: one route delete's 15 frees, a rule delete
   and a group delete), so the assertion runs well below its bound at the top level. Only the
-  epoch unit test fills the queue.
+  epoch unit and allocator set tests fill the queue.
 - The full-queue points of the ACL rule table update queue, the output FIFO and the top-level
   order queue are excluded in `doc/coverage_waivers.txt` because those queues cannot fill, and a
   bound checker asserts each.
@@ -417,14 +419,10 @@ a review, with its reason.
 - The free-end error test of design review finding 24 runs ACL chains of 0, 1 and 6 moves. A chain
   of 8 moves is not run, because the rule search (3,000 seeds) finds none in the small build's one
   eligible group.
-- `make ci` has not been timed to the end on two cores. On an 8-core machine shared with layout
-  runs, the parts of this tree add up to about 133 CPU-minutes (`make test` 95 and mutants 29 on
-  cores 0 to 3, lint, elaboration and formal 9 on cores 0 and 1). That is about 67 minutes on two
-  cores if both stay busy, but more than 130 CPU-minutes, which would leave room for more
-  top-level tests. The `make test` figure adds the model builds of an earlier run with the same
-  models (32 CPU-minutes), which the measured run reused.
-  Model builds are now the largest part (67 CPU-minutes, 40 of them for the four top-level
-  models), and CPU times on this machine varied by up to half between runs of one test.
+- `make ci` takes 66 minutes on two cores, more than the half hour it aims at, though 23 minutes
+  on eight. Model builds are the largest part of `make test` (67 CPU-minutes on two
+  cores, 40 of them for the four top-level models), and CPU times on this machine varied by up to
+  half between runs of one test.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   The default build is covered by the stage tests, the result, control, ECMP, route and allocator
   unit tests, lint and elaboration. The build overrides other than VRF count, node depth, ACL
