@@ -284,14 +284,15 @@ of 15 to 27). The tree column names the commit of the run.
 | `front_end` | `7168429` | 3,749 | 586 | 46.0% | 774.5 | 26.6 | 960.1 | 23.1 | 0 | 10 min | 1.8 GB | pass |
 | `epoch_unit` | `7168429` | 12,344 | 1,680 | 41.0% | 674.2 | 81.3 | 911.5 | 47.6 | 0 | 32 min | 4.1 GB | pass |
 | `top` | `7168429` | 132 | 7 | 7.6% | 1,491.0 | 65.1 | 1,587.9 | 40.0 | 0 | 2 min | 0.9 GB | pass |
+| `walk` | `7168429` | 141 | 8 | 7.9% | 832.4 | 97.6 | 988.7 | 57.6 | 0 | 34 min | 0.9 GB | pass |
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank
 changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
 shortly before it. The front end, the first unit with parts, was laid out on the RTL of
 `7168429` with the extraction described above. The epoch unit was laid out alone from its own
 row of `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed
-routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. `top` was
-laid out on its fixed core. The RTL changes after `7168429` (the ACL engine's sequencer and port
+routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. `top` and `walk` were
+laid out on their fixed cores. The RTL changes after `7168429` (the ACL engine's sequencer and port
 block) touch none of these units. The other layout units have not been run to the end (see the
 known issues).
 
@@ -348,13 +349,13 @@ a review, with its reason.
   most of the machine's memory, so its parent modules and the chip timing did not run. The
   1/16-scale module netlists were made in several passes of the same flow while its scripts were
   being fixed, and the chip was not synthesized again from scratch with the final scripts. After
-  the ACL engine change only its sequencer and port block were synthesized again. The units added
-  for layout (`top`, `walk`, `acl_lookup` and the walk banks) have not been through the chip
-  report.
-- `make pnr` has laid out seven units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14), the root stage, the ACL rule bank, the front end and `top`. The epoch unit passes when laid
+  the ACL engine change only its sequencer and port block were synthesized again. The chip
+  report counts a unit with every module below it, so its `top` row repeats the chip's count and
+  the `walk` and `acl_lookup` rows include their stages, banks and groups.
+- `make pnr` has laid out eight units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage, the ACL rule bank, the front end, `top` and `walk`. The epoch unit passes when laid
   out alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. The other
-  units with parts and the wrappers `walk` and `acl_lookup` have been extracted but not laid out.
+  units with parts and the wrapper `acl_lookup` have been extracted but not laid out.
   `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with
   its first pass 40% through and 1,591 violations open, and has not been examined further.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
