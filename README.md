@@ -285,11 +285,12 @@ of 15 to 27). The tree column names the commit of the run.
 | `epoch_unit` | `7168429` | 12,344 | 1,680 | 41.0% | 674.2 | 81.3 | 911.5 | 47.6 | 0 | 32 min | 4.1 GB | pass |
 | `top` | `7168429` | 132 | 7 | 7.6% | 1,491.0 | 65.1 | 1,587.9 | 40.0 | 0 | 2 min | 0.9 GB | pass |
 | `walk` | `7168429` | 141 | 8 | 7.9% | 832.4 | 97.6 | 988.7 | 57.6 | 0 | 34 min | 0.9 GB | pass |
+| `acl_group` | `7168429` | 3,364 | 429 | 46.8% | 1,015.8 | 89.2 | 1,068.5 | 50.6 | 0 | 7 min | 1.7 GB | pass |
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank
 changes of `7168429`, which do not touch the walk stage module, and the root stage on a tree
-shortly before it. The front end, the first unit with parts, was laid out on the RTL of
-`7168429` with the extraction described above. The epoch unit was laid out alone from its own
+shortly before it. The front end and the ACL group, units with parts, were laid out on the
+RTL of `7168429` with the extraction described above. The epoch unit was laid out alone from its own
 row of `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed
 routing took seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. `top` and `walk` were
 laid out on their fixed cores. The RTL changes after `7168429` (the ACL engine's sequencer and port
@@ -352,8 +353,9 @@ a review, with its reason.
   the ACL engine change only its sequencer and port block were synthesized again. The chip
   report counts a unit with every module below it, so its `top` row repeats the chip's count and
   the `walk` and `acl_lookup` rows include their stages, banks and groups.
-- `make pnr` has laid out eight units, and each passes: walk stages 8, 6 and 5 (standing for all
-  14), the root stage, the ACL rule bank, the front end, `top` and `walk`. The epoch unit passes when laid
+- `make pnr` has laid out nine units, and each passes: walk stages 8, 6 and 5 (standing for all
+  14), the root stage, the ACL rule bank, the front end, `top`, `walk` and the ACL group (standing
+  for all 8, without their bucket tables). The epoch unit passes when laid
   out alone. The other layout units of `syn/pnr/units.txt` have not been run to the end. The other
   units with parts and the wrapper `acl_lookup` have been extracted but not laid out.
   `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with
