@@ -360,6 +360,10 @@ a review, with its reason.
   units with parts and the wrapper `acl_lookup` have been extracted but not laid out.
   `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with
   its first pass 40% through and 1,591 violations open, and has not been examined further.
+  `acl_bucket_table` (3,125 pins) and `acl_lookup` (6,053 pins) stopped at pin placement, because
+  a core sized by cell area gives them a perimeter of 135 µm and 257 µm, under the 300 µm and
+  581 µm their pins need. Their die must be sized by pin count as well, which the configuration
+  does not do yet.
 - `node_bank_5` fails hold by 24.8 ps at the fast corner and 15.3 ps at the slow one (RTL of
   `7168429`, 9,189 cells, no DRC, every net routed). The failing path runs from the bank's
   code-word register to the write data of a `fakeram7_2048x39`, whose clock arrives 84 ps after
