@@ -381,6 +381,10 @@ def entry_text(entry):
     return f"table {table} address {address} source {SOURCE_NAMES[source]}"
 
 
+def log_text(entries):
+    return "; ".join(entry_text(entry) for entry in entries) or "empty"
+
+
 # Audit walk of the trie
 class TrieWalker:
     """Follows a key from its root word to a stage node by audit reads, from the word formats"""

@@ -983,7 +983,7 @@ class AclFreeEndErrorTest(AclMoverErrorTest):
 
         # Check the error log, then the placement by audit reads of the rule table
         entries = await host.error_log(self.env.registers)
-        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        text = host.log_text(entries)
         self.logger.info(f"free end: error log {text}")
         if (table_id, bucket, 1) not in entries:
             self.runner.fail(

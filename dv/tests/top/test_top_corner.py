@@ -110,7 +110,7 @@ class NodeErrorCommitTest(CornerTest):
         double = await registers.read("ECC_DOUBLE_COUNT")
         irq = await registers.read("IRQ_STATUS")
         entries = await host.error_log(registers)
-        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        text = host.log_text(entries)
         self.logger.info(f"ECC_DOUBLE_COUNT {double}, IRQ_STATUS {irq:#x}, log: {text}")
         if not double or not irq & host.IRQ_ECC_DOUBLE:
             self.runner.fail("lookups through the broken node", "ECC_DOUBLE_COUNT above 0, IRQ bit 3", f"{double}, {irq:#x}")
@@ -141,7 +141,7 @@ class RepairBehindInsertTest(CornerTest):
         corrupt = host.audit(model.OP_AUDIT_READ, last, 0)
         await runner.run(corrupt)
         entries = await host.error_log(registers)
-        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        text = host.log_text(entries)
         self.logger.info(f"audit read of the corrupted word: ecc {corrupt.completion.ecc}, log: {text}")
         if corrupt.completion.ecc != host.ECC_UNCORRECTABLE or (last, 0, 1) not in entries:
             runner.fail(

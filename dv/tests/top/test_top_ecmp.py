@@ -290,8 +290,8 @@ class EcmpReserveTest(HostTest):
         if sorted(entries) != sorted(expected):
             self.runner.fail(
                 "allocations that found broken pool bitmap words, then the error log",
-                "; ".join(host.entry_text(entry) for entry in expected) or "empty",
-                "; ".join(host.entry_text(entry) for entry in entries) or "empty",
+                host.log_text(expected),
+                host.log_text(entries),
             )
             return False
         pool.logged = []

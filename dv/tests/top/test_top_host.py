@@ -149,7 +149,7 @@ class HostTest(RouteTest):
         entries = await host.error_log(registers)
         self.logger.info(
             f"ECC_DOUBLE_COUNT {double}, IRQ_STATUS {irq:#x}, log: "
-            + ("; ".join(host.entry_text(entry) for entry in entries) or "empty")
+            + host.log_text(entries)
         )
         if not double or not irq & host.IRQ_ECC_DOUBLE:
             self.runner.fail("double-bit error read by lookups", "ECC_DOUBLE_COUNT above 0 and IRQ bit 3", f"{double}, {irq:#x}")
@@ -753,7 +753,7 @@ class HostFreeEndErrorTest(HostTest):
 
         # Check the log and every lane against the placement, which the refused insert left alone
         entries = await host.error_log(self.env.registers)
-        text = "; ".join(host.entry_text(entry) for entry in entries) or "empty"
+        text = host.log_text(entries)
         self.logger.info(f"free end: error log {text}")
         if (table, bucket, 1) not in entries:
             self.runner.fail(
