@@ -200,9 +200,14 @@ group at the ECMP banks, a host hit at the result table). Update writes, audit r
 error injection and init use only these free cycles.
 
 Results leave in request order through a 64-entry output FIFO. The front end holds one credit per
-free FIFO entry, takes one for each accepted request and gets it back when a result leaves, so
-backpressure on ``m_axis_res`` stops intake and no lookup in flight is ever lost. With
-``m_axis_res_tready`` high the FIFO does not fill and the request port stays ready.
+free FIFO entry, takes one for each accepted request and gets it back in the cycle its result
+leaves, so backpressure on ``m_axis_res`` stops intake and no lookup in flight is ever lost. Request
+tready is the registered credit check OR a result leaving the FIFO in that cycle. A lookup taken on
+a leaving result's credit uses that credit, which the count adds and removes in the same cycle.
+Every credit not held belongs to a lookup in flight (at most 40, the latency less one) or a result
+in the FIFO, so with no credit held the FIFO holds at least 24 results and one leaves in any cycle
+the output is ready. The request port is therefore ready in every cycle the output is ready, and
+``apl_flow_chk`` asserts both facts on the top level.
 
 Tables
 ------

@@ -370,9 +370,21 @@ Results leave in request order, one per cycle at most.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
-when A(t) - L(t - 1) is below 64, because a credit comes back in the cycle after its result
-leaves. With ``m_axis_res_tready`` held high this count stays at 42 or less, so the request port
-stays ready at any request rate. No lookup is dropped.
+when A(t) - L(t) is below 64 or a result leaves in cycle t (``m_axis_res_tvalid`` and
+``m_axis_res_tready`` both high). A request taken in such a cycle uses the credit of the leaving
+result, so the count never exceeds 64 and no lookup is dropped. At most 40 lookups are between the
+intake and the output FIFO, so when all 64 credits are taken the FIFO holds at least 24 results and
+``m_axis_res_tvalid`` is high. As a result ``s_axis_req_tready`` is high in every cycle after init in
+which ``m_axis_res_tready`` is high, at any request rate and after any backpressure. With
+``m_axis_res_tready`` held high the count stays at 41 or less.
+
+``m_axis_res_tready`` reaches ``s_axis_req_tready`` through a few gates (the leaving result's
+credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
+valid and ready output, this is the block's only combinational path from an input to an output.
+The chip constraints give it the period less the input and output delays of the two ports (1,668
+ps at 360 MHz with 556 ps on each side), and the layout units split it as Implementation, Port
+delays describes. The consumer's ``m_axis_res_tready`` must not depend
+combinationally on ``s_axis_req_tready``, because the two would then form a loop.
 
 Outcome
 ~~~~~~~

@@ -45,4 +45,24 @@ proc set_port_budget {period_ps registered} {
     set_output_delay -clock clk -min 0 [all_outputs]
     set_load 2.0 [all_outputs]
   }
+  set_bypass_budget $period_ps {}
+}
+
+# Credit bypass budget of the result stage
+# m_axis_res_tready is a chip input, and the result stage passes it through one gate to the front
+# end's credit input, which that unit times from its late budget. The chip's input delay and the
+# arc's 100 ps leave the rest of that budget to the wire between the two units.
+proc set_bypass_budget {period_ps reference_args} {
+  set bypass_input [get_ports -quiet m_axis_res_tready]
+  if {![llength $bypass_input]} {
+    return
+  }
+  set bypass_output [get_ports -quiet credit.release_credit]
+  if {![llength $bypass_output]} {
+    error "m_axis_res_tready is a port but credit.release_credit is not"
+  }
+  set input_delay [expr {0.2 * $period_ps}]
+  set_input_delay -clock clk {*}$reference_args -max $input_delay $bypass_input
+  set_output_delay -clock clk {*}$reference_args -max [expr {$period_ps - $input_delay - 100}] \
+    $bypass_output
 }

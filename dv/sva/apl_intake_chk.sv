@@ -35,15 +35,19 @@ module apl_intake_chk
   assert property (credits <= CREDIT_W'(OutputFifoDepth))
   else $error("credits %0d above the output FIFO depth", credits);
 
-  assert property (accept |-> credits != '0)
+  assert property (accept |-> credits != '0 || release_credit)
   else $error("request accepted with no credit left");
 
   assert property (release_credit && !accept |-> credits != CREDIT_W'(OutputFifoDepth))
   else $error("credit returned with every credit held");
 
-  // Offer tready exactly while a credit is left
-  assert property (init_seen |-> s_axis_req_tready == (credits != '0))
+  // Offer tready exactly while a credit is held or one comes back
+  assert property (init_seen |-> s_axis_req_tready == (credits != '0 || release_credit))
   else $error("s_axis_req_tready does not follow the credits");
+
+  // Count a credit that comes back once
+  assert property (credits == '0 && accept |=> credits == '0)
+  else $error("credit of a leaving result counted twice");
 
   // Take tokens only in free slots
   assert property (token_taken |-> token_request && !accept)
@@ -58,6 +62,10 @@ module apl_intake_chk
 
   assert property (token_taken |=> entry_token_valid)
   else $error("taken token missing from the intake register");
+
+  // Cover a lookup taken on a leaving result's credit
+  cover_bypass_accept :
+  cover property (credits == '0 && accept);
 
   // Cover a reset with lookups in flight
   logic traffic_q;

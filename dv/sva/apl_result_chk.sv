@@ -106,11 +106,14 @@ module apl_result_chk
   assert property (@(posedge clk) !reset_done |-> !tvalid)
   else $error("m_axis_res tvalid in the first cycle after reset");
 
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !tvalid)
+  else $error("m_axis_res tvalid high in reset");
+
   assert property (@(posedge clk) !$isunknown(tvalid))
   else $error("m_axis_res tvalid unknown");
 
-  // Return one credit per result that leaves
-  assert property (@(posedge clk) reset_done |-> release_credit == $past(tvalid && tready))
+  // Return one credit per result that leaves, in the cycle it leaves
+  assert property (@(posedge clk) release_credit == (tvalid && tready))
   else $error("credit release out of step with m_axis_res");
 
 endmodule

@@ -2,6 +2,7 @@ apl_epoch_counter_chk.sv
 apl_fifo_chk.sv
 apl_queue_fill_chk.sv
 apl_handshake_chk.sv
+apl_flow_chk.sv
 apl_intake_chk.sv
 apl_range_matcher_chk.sv
 apl_result_chk.sv
@@ -42,3 +43,4 @@ apl_acl_engine_binds.sv
 apl_host_binds.sv
 apl_mover_visible_binds.sv
 apl_queue_binds.sv
+apl_top_binds.sv

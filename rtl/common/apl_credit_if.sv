@@ -2,7 +2,7 @@
 
 interface apl_credit_if;
 
-  // One credit per result that has left the output FIFO
+  // Credit of the result that leaves the output FIFO in this cycle
   logic release_credit;
 
   modport source(output release_credit);

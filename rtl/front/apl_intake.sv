@@ -54,10 +54,10 @@ module apl_intake
   assign request = apl_request_t'(s_axis_req_tdata);
   assign accept = s_axis_req_tvalid && s_axis_req_tready;
 
-  // Close the intake with the reset itself
+  // Open the intake on a held credit or a leaving result's credit
   // Both registers still hold their old values in the first reset cycle, so rst_n
   // gates tready and taken to avoid a transfer into logic that is being reset.
-  assign s_axis_req_tready = ready && rst_n;
+  assign s_axis_req_tready = rst_n && (ready || (init_seen && release_credit));
 
   // Give free slots to the token
   // Note that taken depends on s_axis_req_tvalid in the same cycle, because a token
@@ -65,6 +65,8 @@ module apl_intake
   assign token_taken = token_request && init_seen && rst_n && !accept;
 
   // Count credits
+  // A leaving result's credit counts in the cycle it leaves, so a lookup taken on it in the
+  // same cycle uses it up and the count never goes below zero.
   assign credits_next = credits - CREDIT_W'(accept) + CREDIT_W'(release_credit);
 
   always_ff @(posedge clk) begin

@@ -79,6 +79,7 @@ module apl_result_stage
   logic                                  fifo_in_ready;
   logic             [FifoCountWidth-1:0] fifo_count;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                  fifo_out_valid;
 
   apl_inject_if bank_inject[InjectTargets] ();
 
@@ -203,19 +204,20 @@ module apl_result_stage
       .in_valid (result_valid),
       .in_ready (fifo_in_ready),
       .in_data  (result),
-      .out_valid(m_axis_res_tvalid),
+      .out_valid(fifo_out_valid),
       .out_ready(m_axis_res_tready),
       .out_data (m_axis_res_tdata),
       .count    (fifo_count)
   );
 
-  // Register the returned credit so that m_axis_res_tready has no path into the front end.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit.release_credit <= 1'b0;
-    end else begin
-      credit.release_credit <= m_axis_res_tvalid && m_axis_res_tready;
-    end
-  end
+  // Close the output with the reset itself
+  // The FIFO still holds its old state in the first reset cycle, so rst_n gates tvalid to avoid a
+  // transfer at the edge that resets the block.
+  assign m_axis_res_tvalid = fifo_out_valid && rst_n;
+
+  // Return the credit in the cycle its result leaves
+  // This is the one path from m_axis_res_tready to s_axis_req_tready. It lets the front end take a
+  // request in the first cycle the output is ready again after backpressure.
+  assign credit.release_credit = m_axis_res_tvalid && m_axis_res_tready;
 
 endmodule

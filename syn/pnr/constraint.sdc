@@ -59,3 +59,19 @@ set_output_delay -clock clk {*}$reference_args -min 0 [all_outputs]
 # Drive and load the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# Split the credit bypass between the result stage and the front end
+# m_axis_res_tready is a chip input, and the result stage passes it through one gate to the front
+# end's credit input, which that unit times from its late budget. The chip's input delay and the
+# arc's 100 ps leave the rest of that budget to the wire between the two units.
+set bypass_input [get_ports -quiet m_axis_res_tready]
+if {[llength $bypass_input]} {
+  set bypass_output [get_ports -quiet credit.release_credit]
+  if {![llength $bypass_output]} {
+    error "m_axis_res_tready is a port but credit.release_credit is not"
+  }
+  set bypass_input_delay [expr {0.2 * $clk_period}]
+  set_input_delay -clock clk {*}$reference_args -max $bypass_input_delay $bypass_input
+  set_output_delay -clock clk {*}$reference_args -max \
+    [expr {$clk_period - $bypass_input_delay - 100}] $bypass_output
+}

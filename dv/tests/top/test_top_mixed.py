@@ -215,8 +215,8 @@ class MixedRateTest(AclTest):
     async def drain_backlog(self):
         """Wait with the output held ready until the backpressure run's backlog has left.
 
-        From then on A(t) - L(t - 1) stays at 42 or less, so the request port must stay ready."""
-        limit = self.build.lookup_latency + 1
+        From then on A(t) - L(t) stays at the latency or less."""
+        limit = self.build.lookup_latency
         for _ in range(DRAIN_LIMIT):
             if self.scoreboard.in_flight <= limit:
                 return

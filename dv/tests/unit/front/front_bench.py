@@ -134,7 +134,7 @@ class FrontBench:
     The model stands for the rest of the pipeline: every lookup retires its epoch
     LAST_READ_CYCLE cycles after entry, its result reaches an output FIFO of
     OUTPUT_FIFO_DEPTH entries LOOKUP_LATENCY cycles after the handshake, and each
-    result that leaves the FIFO returns one credit.
+    result that leaves the FIFO returns its credit in the cycle it leaves.
     """
 
     def __init__(self, dut, rng):
@@ -191,7 +191,6 @@ class FrontBench:
         self.fifo = deque()
         self.accepted = []
         self.released = []
-        self.ready_previous = False
         self.last_handshake = None
         self.last_taken = None
         self.entries = deque()
@@ -356,10 +355,11 @@ class FrontBench:
         if not opened:
             assert not tready, f"cycle {cycle}: tready high in reset or before init_done"
 
-        # Offer tready exactly while a credit is left
+        # Offer tready exactly while a credit is held or a result leaves
         if opened:
-            assert tready == (self.credits > 0), (
-                f"cycle {cycle}: tready {tready} with {self.credits} credits in the model"
+            assert tready == (self.credits > 0 or self.release), (
+                f"cycle {cycle}: tready {tready} with {self.credits} credits in the model, "
+                f"release {self.release}"
             )
             credits = dut.u_front_end.u_intake.credits.value.to_unsigned()
             assert credits == self.credits, (
@@ -368,9 +368,9 @@ class FrontBench:
             if self.credits == 0:
                 self.stats["credit_zero_cycles"] += 1
 
-            # Keep tready high after a cycle of output ready
-            if self.ready_previous:
-                assert tready, f"cycle {cycle}: tready low although the output was ready"
+            # Keep tready high in every cycle of output ready
+            if self.ready:
+                assert tready, f"cycle {cycle}: tready low although the output is ready"
 
         # Give every free slot to a waiting token
         if opened:
@@ -421,7 +421,6 @@ class FrontBench:
             table, index, entry = self.write
             if table in RANGE_TABLES:
                 self.shadow[table][index] = entry
-        self.ready_previous = running and self.ready
         if self.in_reset:
             self.reset_age += 1
 
