@@ -399,6 +399,13 @@ The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the
      - 834 ps (30%)
      - 0
 
+The credit bypass from ``m_axis_res_tready`` to ``s_axis_req_tready`` is the one path that runs
+through two units without a flop. The result stage times ``m_axis_res_tready`` from the chip's
+input delay (556 ps, 20%) and must deliver ``credit.release_credit`` 100 ps later, which leaves
+178 ps of wire before the front end's logic budget of 834 ps for that input. The chip constraints
+of `make synth` time the whole path from the same 556 ps to the same delay on
+``s_axis_req_tready``.
+
 The port delays are measured from the clock pin of one flop of the unit, because the flops of the
 neighbouring units sit on the same balanced clock tree. From an ideal clock, every input would
 miss hold by the whole insertion delay, which is about 120 ps at the fast corner. The 20 ps
@@ -451,6 +458,7 @@ names the commit of the run.
    `root_bank`, `3551a68`, "4,428", "13,855", 40.5%, 720.0, 89.3, 935.6, 29.3, 0, 42 min, 7.5 GB, pass
    `acl_lookup`, "`3fb971f`, die sized for pins", "11,022", "1,824", 17.6%, 882.7, 44.9, "1,001.1", 9.9, 0, 39 min, 5.8 GB, pass
    `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
+   `short_b_bank`, `ed7199a`, "2,635", "1,726", 41.3%, 750.7, 47.9, 956.7, 19.6, 0, 7 min, 1.9 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
