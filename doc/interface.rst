@@ -202,9 +202,9 @@ reset and no register that restarts init. A cycle is in
 reset when ``rst_n`` is sampled low at the rising edge that starts it. Cycle 0 is the first cycle
 after reset, the one that starts at the first rising edge at which ``rst_n`` is sampled high. In
 reset every ready and valid output and ``irq`` are low, so no port accepts a transfer. The ready
-outputs also follow ``rst_n`` within a cycle, so in the cycle at whose ending edge ``rst_n`` is
-sampled low they drop as soon as ``rst_n`` falls, and no transfer completes at an edge that resets
-the block.
+and valid outputs also follow ``rst_n`` within a cycle, so in the cycle at whose ending edge
+``rst_n`` is sampled low they drop as soon as ``rst_n`` falls, and no transfer completes at an edge
+that resets the block. A result held on ``m_axis_res`` in that cycle is discarded with the FIFO.
 
 Reset discards all lookups in flight, all results in the output FIFO, all queued commands and
 completions, the partly written descriptor, the error log, the deferred-free queue and every AXI

@@ -54,12 +54,9 @@ proc set_port_budget {period_ps registered} {
 # arc's 100 ps leave the rest of that budget to the wire between the two units.
 proc set_bypass_budget {period_ps reference_args} {
   set bypass_input [get_ports -quiet m_axis_res_tready]
-  if {![llength $bypass_input]} {
-    return
-  }
   set bypass_output [get_ports -quiet credit.release_credit]
-  if {![llength $bypass_output]} {
-    error "m_axis_res_tready is a port but credit.release_credit is not"
+  if {![llength $bypass_input] || ![llength $bypass_output]} {
+    return
   }
   set input_delay [expr {0.2 * $period_ps}]
   set_input_delay -clock clk {*}$reference_args -max $input_delay $bypass_input

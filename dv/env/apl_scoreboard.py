@@ -250,8 +250,8 @@ class Scoreboard(uvm_scoreboard):
             figures.active_cycles += 1
             figures.accepted_cycles += bool(sample.request_taken)
 
-        # Check that a stalled result holds
-        if self.stalled is not None:
+        # Check that a stalled result holds, unless reset closes the output in this cycle
+        if self.stalled is not None and not sample.reset_follows:
             if not sample.result_valid or sample.result_data != self.stalled:
                 self.error(f"cycle {sample.cycle}: m_axis_res changed while stalled")
         self.stalled = (

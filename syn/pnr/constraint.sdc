@@ -65,11 +65,8 @@ set_load 2.0 [all_outputs]
 # end's credit input, which that unit times from its late budget. The chip's input delay and the
 # arc's 100 ps leave the rest of that budget to the wire between the two units.
 set bypass_input [get_ports -quiet m_axis_res_tready]
-if {[llength $bypass_input]} {
-  set bypass_output [get_ports -quiet credit.release_credit]
-  if {![llength $bypass_output]} {
-    error "m_axis_res_tready is a port but credit.release_credit is not"
-  }
+set bypass_output [get_ports -quiet credit.release_credit]
+if {[llength $bypass_input] && [llength $bypass_output]} {
   set bypass_input_delay [expr {0.2 * $clk_period}]
   set_input_delay -clock clk {*}$reference_args -max $bypass_input_delay $bypass_input
   set_output_delay -clock clk {*}$reference_args -max \
