@@ -11,7 +11,8 @@ member CAM. Finding 17 was found in the reference model against the built ACL en
 21 come from the review of the table bank's single code-word register and slice maintenance, and
 finding 22 was found in that bank once built. Findings 23 to 26 come from the review of the ACL
 update engine's change to one rule slot per bucket-table request. Findings 27 and 28 were found by
-top-level scrub and interrupt tests. Every fix is part of :doc:`architecture` and :doc:`interface`.
+top-level scrub and interrupt tests. Finding 29 was found by the top-level lookup test, and findings
+30 and 31 come from the review of its fix, the credit bypass. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -334,3 +335,33 @@ the pipeline drain.
        whose event was cleared.
      - ``top/test_top_irq.py`` (``test_top_irq_clear_race_small``: events in the cycle the write is
        applied and one and two cycles before it)
+   * - 29
+     - After output backpressure had taken every credit, ``s_axis_req_tready`` stayed low in the
+       first cycle that ``m_axis_res_tready`` was high again, because the credit of the leaving
+       result came back one cycle later (1,558 such cycles in the small build's lookup test).
+     - high
+     - A result's credit returns in the cycle it leaves the output FIFO, and request tready is the
+       registered credit check OR that return. A lookup taken on it uses it, so it is counted once.
+       With no credit held at least 24 results wait in the FIFO, so one leaves whenever the output
+       is ready.
+     - ``apl_flow_chk`` on every top-level test (request ready whenever the output is ready after
+       init, and the FIFO bound), ``top/test_top_backpressure.py`` (one- and two-cycle output pulses
+       and random gaps after intake stops), ``top/test_top_lookup.py`` (0 such cycles under random
+       backpressure), and the mutants that drop the bypass or count the credit twice
+   * - 30
+     - The layout units time the bypass separately, each with 30% of the period outside on both of
+       its ports, so the result stage and the front end together could use more of the period than
+       the chip path has.
+     - low
+     - The result stage times ``m_axis_res_tready`` from the chip's input delay and must deliver the
+       credit 100 ps later, which leaves 178 ps of wire before the front end's 834 ps input budget.
+     - ``make synth-units`` (the result stage's worst path is this arc), ``make synth`` (the whole
+       path from port to port)
+   * - 31
+     - ``m_axis_res_tvalid`` came straight from the FIFO register, so in the cycle at whose ending
+       edge ``rst_n`` is sampled low a result could complete a transfer at the edge that resets the
+       block, which the interface specification rules out.
+     - low
+     - ``rst_n`` gates ``m_axis_res_tvalid`` as it gates the other valid outputs, and the result
+       held in that cycle is discarded with the FIFO.
+     - ``apl_result_chk`` (tvalid low in reset), ``top/test_top_lookup.py`` (``ResetTest``)
