@@ -38,9 +38,14 @@ cells as a whole is laid out in parts along its module boundaries: its row names
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. Every layout unit that `make synth-units` ran is under 40,000
 cells. The figures below were printed by `make synth-units` on the RTL of `7168429` (worst setup
-slack at the slow corner against the port budget of the unit timing script). The RTL of
-`acl_engine_ports`, `acl_engine_sequencer` and `control` has changed since, and those rows have
-not been run again.
+slack at the slow corner against the port budget of the unit timing script). The front end and the
+result stage were run again on `37197eb`, which adds the credit bypass. The front end's worst path
+now runs from the returned credit to the commit token's taken output (7 logic levels), and the
+result stage's is the bypass arc from `m_axis_res_tready` to the returned credit (1 level) against
+its 100 ps budget. The RTL of `acl_engine_ports`, `acl_engine_sequencer` and `control` has changed
+since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
+ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
+path report. The whole-chip run times it.
 
 .. list-table::
    :header-rows: 1
@@ -53,9 +58,9 @@ not been run again.
      - Worst setup slack (ps)
    * - `front_end`
      - `src_range`, `dst_range`
-     - 2,210
+     - 2,214
      - 993
-     - 875.5
+     - 860.6
    * - `src_range` (`dst_range` is the same module)
      -
      - 22,452
@@ -78,9 +83,9 @@ not been run again.
      - 885.5
    * - `result_stage`
      -
-     - 11,114
-     - 1,850
-     - 737.5
+     - 11,096
+     - 1,849
+     - 45.2
    * - `host_table`
      - `host_way_0`, `host_way_1`
      - 14,885
