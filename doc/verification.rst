@@ -74,6 +74,20 @@ does not yet show a command also bounds every command behind it, because none of
 visible before that command is counted. The scoreboard takes the lower end of a result's window
 when it compares the result, so a completion dated after the lookup was accepted still binds it.
 
+A route insert that a test submits without a strict status may end in TABLE_FULL only where the
+testbench can show that an allocator could be full. Before the push, the runner counts the trie
+arrays of the current version with every open insert added, by the trie layout of the
+specification (``dv/tests/top/trie_shape.py``). An allocator can refuse a block of class c only if
+every aligned block of class c holds part of an array in all but one region of the largest class,
+because the buddy rule merges any free aligned block into one free block at least that large.
+Where no allocator on the insert's path can reach that, a TABLE_FULL fails the test. Otherwise the
+runner holds the commands behind the insert until its completion has been read, so that no later
+command can free a block first, and after a TABLE_FULL it reads the free counts of every allocator
+the insert needs. At least one of them must have no free block of the needed class or larger,
+apart from one block of the largest class (the reserve). While a test has stopped the completion
+reads, the queue cannot be held, and a TABLE_FULL fails. Each run logs how many inserts had
+TABLE_FULL ruled out, how many held the queue and how many refusals the free counts showed.
+
 Unit tests
 ----------
 
@@ -250,7 +264,9 @@ Top-level tests
        bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
        mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
        and a replay of the mix in the capacity test's order through the buddy allocator and host
-       table models, which must place every prefix at the 1/16-scale depths
+       table models, which must place every prefix at the 1/16-scale depths.
+       ``test_trie_shape_on_model`` checks the trie arrays that the command runner counts for
+       TABLE_FULL against that replay, for 2,111 random routes
    * - ``top/test_top_mixed.py``
      - the route and rule change rates with ECMP member commands in the same queue, at 83%
        offered load on the 1/16-scale build. Two 256-bucket groups are created, and blocks of 20

@@ -8,6 +8,7 @@ from cocotb.triggers import Event
 
 import apl_model as model
 import trie_image as trie
+import trie_shape
 from apl_model import IPV4, IPV6
 
 # Node bank depths and result depth of each build
@@ -52,6 +53,10 @@ OP_NAMES = {
     model.OP_MEMBER_SWAP: "member swap",
 }
 ROUTE_OPS = (model.OP_ROUTE_INSERT, model.OP_ROUTE_REPLACE, model.OP_ROUTE_DELETE)
+
+# How a non-strict route insert may end in TABLE_FULL
+ROOM_REFUSED = "refused"
+ROOM_CHECKED = "checked"
 
 
 def status_name(status):
@@ -208,7 +213,9 @@ class Ticket:
     watched: int = None
     status: int = None
     expected: int = None
+    room: str = None
     done: Event = field(default_factory=Event)
+    released: Event = field(default_factory=Event)
 
     @property
     def latency(self):
@@ -230,7 +237,11 @@ class CommandRunner:
 
     A completion is dated by the first CPL_NEXT_SEQ read that shows it, or by the CPL_COUNT read
     that found it if that came first. The CPL_NEXT_SEQ read returns at most a few cycles after the
-    count, so a lookup accepted in between may see either version."""
+    count, so a lookup accepted in between may see either version.
+
+    A non-strict route insert may end in TABLE_FULL only where the testbench can show that an
+    allocator could be full. The pusher holds the commands behind such an insert until the free
+    counts have been read after its completion, so that no later command can free a block first."""
 
     def __init__(self, test, window=8):
         self.test = test
@@ -253,6 +264,9 @@ class CommandRunner:
         self.reading = Event()
         self.reading.set()
         self.earlier = []
+        self.shape = trie_shape.TrieShape()
+        self.unchecked = []
+        self.room = Counter()
 
     def start(self):
         self.tasks = [
@@ -298,6 +312,7 @@ class CommandRunner:
                 self.wake_pusher.clear()
                 await self.wake_pusher.wait()
             ticket = self.waiting.popleft()
+            self.judge_room(ticket)
             ticket.seq = self.next_seq
             self.next_seq = (self.next_seq + 1) & 0xFFFF
             ticket.pushed = self.test.cycle
@@ -308,6 +323,8 @@ class CommandRunner:
             response = await self.commands.push(ticket.command)
             if response != 0:
                 self.fail(describe(ticket.command), "write response OKAY", f"response {response}")
+            if ticket.room == ROOM_CHECKED:
+                await ticket.released.wait()
 
     # Completion side
     # A test clears reading to stop the completion reads, so that the completion queue fills.
@@ -323,6 +340,8 @@ class CommandRunner:
             for _ in range(count):
                 completion, response = await self.commands.pop()
                 self._complete(completion, response, counted)
+                while self.unchecked:
+                    await self.check_room(self.unchecked.pop(0))
 
     # Completion dates
     # The poller finds a completion only after the record reads of the ones before it, which for
@@ -374,7 +393,8 @@ class CommandRunner:
             )
 
         # Publish the version and compare the status
-        ticket.expected = self.model.decide(ticket.command, completion.status, ticket.strict)
+        strict = ticket.strict or ticket.room == ROOM_REFUSED
+        ticket.expected = self.model.decide(ticket.command, completion.status, strict)
         if completion.status != ticket.expected:
             self.fail(
                 f"{text} (seq {ticket.seq}, pushed in cycle {ticket.pushed})",
@@ -383,10 +403,102 @@ class CommandRunner:
             )
         self.statuses[(ticket.command.opcode, completion.status)] += 1
         self.scoreboard.command_completed(ticket.number, counted)
+        if ticket.room == ROOM_CHECKED and completion.status == model.STATUS_TABLE_FULL:
+            self.unchecked.append(ticket)
+        else:
+            ticket.released.set()
         ticket.done.set()
         self.wake_pusher.set()
         if not self.open and not self.waiting:
             self.idle.set()
+
+    # Room for route inserts
+    def judge_room(self, ticket):
+        """Decide before the push whether a non-strict route insert may end in TABLE_FULL.
+
+        The bound takes the current version with every open insert added, a superset of the
+        routes present when the insert runs, so its arrays are at least as many and as large.
+        /128 routes are left to the model, which places them or refuses every TABLE_FULL, because
+        a full host table needs at least 16 of them (both homes and the stash)."""
+        command = ticket.command
+        if ticket.strict or command.opcode != model.OP_ROUTE_INSERT:
+            return
+        fields = command.fields
+        vrf, family, length = fields["vrf"], fields["family"] & 1, fields["length"]
+        top = model.ADDRESS_BITS[family] if family == IPV4 else 64
+        if vrf >= self.model.build.vrf_count or length > top:
+            ticket.room = ROOM_REFUSED
+            return
+
+        # Add the open inserts to the current version for the bound
+        self.shape.sync(self.model.tables().routes)
+        pending = []
+        for other in self.open:
+            if isinstance(other, Ticket) and other.command.opcode == model.OP_ROUTE_INSERT:
+                route = self.trie_route(other.command)
+                if route is not None and route not in self.shape.routes:
+                    pending.append(route)
+                    self.shape.add(route)
+        route = self.trie_route(command)
+        depths = self.allocator_depths()
+        could = [
+            (allocator, wanted)
+            for allocator, wanted in self.shape.largest_needs(route)
+            if self.shape.could_refuse(allocator, wanted, depths[allocator])
+        ]
+        for other in pending:
+            self.shape.remove(other)
+
+        # Hold the queue behind an insert that could be refused, unless completions are not read
+        ticket.room = ROOM_CHECKED if could and self.reading.is_set() else ROOM_REFUSED
+        self.room[ticket.room] += 1
+
+    def trie_route(self, command):
+        fields = command.fields
+        family, length = fields["family"] & 1, fields["length"]
+        if fields["vrf"] >= self.model.build.vrf_count or length > (32 if family == IPV4 else 64):
+            return None
+        return trie_shape.route_key(fields["vrf"], family, fields["prefix"], length)
+
+    def allocator_depths(self):
+        name = self.model.build.name
+        return list(NODE_DEPTHS[name]) + [RESULT_DEPTHS[name]]
+
+    async def check_room(self, ticket):
+        """Read the free counts after a TABLE_FULL and require an allocator that the insert
+        needs to have no block of the needed class or larger outside its reserve"""
+        self.shape.sync(self.model.tables().routes)
+        route = self.trie_route(ticket.command)
+        needs = self.shape.needs(route)
+        seen = []
+        full = []
+        for allocator, wanted in needs:
+            top = trie_shape.top_class(allocator)
+            counts = []
+            for size_class in range(wanted, top + 1):
+                address = FREE_COUNT_BASE + 32 * allocator + 4 * size_class
+                counts.append(await self.registers.master.read_dword(address) & FREE_COUNT_MASK)
+            seen.append(f"{allocator_name(allocator)} class {wanted} and up: counts {counts}")
+            if not any(counts[:-1]) and counts[-1] <= 1:
+                full.append(seen[-1])
+        text = describe(ticket.command)
+        if full:
+            self.room["shown"] += 1
+            self.logger.info(f"room: TABLE_FULL of {text} shown by {len(full)} of {len(needs)} allocators, {full[0]}")
+        else:
+            self.fail(
+                f"{text} (seq {ticket.seq}) answered TABLE_FULL, then the free counts read",
+                "an allocator the insert needs with no block of its class outside the reserve",
+                "; ".join(seen),
+            )
+        ticket.released.set()
+        self.wake_pusher.set()
+
+    def room_summary(self):
+        return (
+            f"TABLE_FULL ruled out for {self.room[ROOM_REFUSED]} non-strict route inserts, possible for "
+            f"{self.room[ROOM_CHECKED]}, which held the queue, and shown by the free counts for {self.room['shown']}"
+        )
 
     # Figures
     def latency_figures(self, tickets):

@@ -127,6 +127,7 @@ class AclTest(AplTest):
         when = "after every rule and route was deleted and a fence completed"
         await self.compare_free_counts(self.free_reset, when)
         self.logger.info(f"commands: {self.runner.status_summary()}")
+        self.logger.info(f"commands: {self.runner.room_summary()}")
 
     async def scenario(self):
         raise NotImplementedError

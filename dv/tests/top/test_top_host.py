@@ -68,6 +68,7 @@ class HostTest(RouteTest):
             if used:
                 self.runner.fail(f"read {name} after everything was deleted", "0 (reset value)", f"{used}")
         self.logger.info(f"commands: {self.runner.status_summary()}")
+        self.logger.info(f"commands: {self.runner.room_summary()}")
 
     # Host routes
     def fresh_hosts(self, count, vrf=None, homes=(None, None)):

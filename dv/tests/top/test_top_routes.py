@@ -3,6 +3,7 @@
 import os
 import random
 import sys
+from collections import Counter
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -24,6 +25,7 @@ import route_commands as commands  # noqa: E402
 import route_fill  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
 import trie_image as trie  # noqa: E402
+import trie_shape  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
 from route_commands import delete, fence, insert, next_hop, replace  # noqa: E402
@@ -101,6 +103,7 @@ class RouteTest(AplTest):
             await self.check_free_counts("after every route and group was deleted and a fence completed")
         self.logger.info(f"commands: {self.runner.status_summary()}")
         self.logger.info(f"commands: {self.runner.dating_summary()}")
+        self.logger.info(f"commands: {self.runner.room_summary()}")
 
     async def scenario(self):
         raise NotImplementedError
@@ -801,6 +804,51 @@ def test_route_stimulus_on_model():
         model.STATUS_BAD_COMMAND,
     ):
         assert statuses.get(status, 0) >= 20, f"status {status} seen {statuses.get(status, 0)} times"
+
+
+def test_trie_shape_on_model():
+    """The trie arrays that the room check counts agree with the buddy replay of the route fill,
+    and removing routes leaves the arrays of the routes that stay"""
+    rng = random.Random(SEED)
+    geometry = trie.Geometry(2, (1 << 16,) * trie.STAGES, 1 << 18)
+    fill = route_fill.TrieFill(geometry, model.BUILDS["small"].host_buckets)
+    shape = trie_shape.TrieShape()
+    pool = stimulus.PrefixPool(rng, [0, 1])
+    routes = []
+    for _ in range(3000):
+        vrf, family, prefix, length = pool.prefix()
+        route = trie_shape.route_key(vrf, family, prefix, length)
+        if route in shape.routes:
+            continue
+
+        # Check the blocks of each insert before placing it
+        fill.marked = []
+        changes = fill._changes(vrf, family, trie.walk_key(family, prefix), length)
+        fill._undo()
+        allocators = [trie_shape.RESULTS if owner == route_fill.RESULTS else owner - 1 for _, _, owner in changes]
+        expected = sorted(zip(allocators, [trie_shape.size_class(count) for _, count, _ in changes]))
+        assert sorted(shape.needs(route)) == expected, route
+        assert fill.insert(vrf, family, prefix, length) is None
+        shape.add(route)
+        routes.append(route)
+
+    # Compare the arrays with the replay's blocks
+    blocks = {allocator: Counter() for allocator in range(trie_shape.RESULTS + 1)}
+    for array, (_, count) in fill.blocks.items():
+        kind, path = array
+        allocator = {"root": 0, "results": trie_shape.RESULTS}.get(kind, len(path) - 2)
+        blocks[allocator][trie_shape.size_class(count)] += 1
+    assert {key: +value for key, value in shape.arrays.items()} == {key: +value for key, value in blocks.items()}
+
+    # Remove half of the routes and compare with a shape built from the rest
+    rng.shuffle(routes)
+    rest = trie_shape.TrieShape()
+    for route in routes[: len(routes) // 2]:
+        shape.remove(route)
+    for route in routes[len(routes) // 2 :]:
+        rest.add(route)
+    assert {key: +value for key, value in shape.arrays.items()} == {key: +value for key, value in rest.arrays.items()}
+    print(f"trie shape: {len(routes)} routes, needs and arrays agree with the buddy replay")
 
 
 def test_dc_prefix_mix():

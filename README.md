@@ -321,10 +321,6 @@ a review, with its reason.
 - Mutant m010 is waived as equivalent (reason in `dv/mutants/mutants.tsv`). Rows m023 and m031
   left the table with the ECMP member CAM, whose lines they named, and m021, m024 and m037 because
   they did not build.
-- The random route changes of `RouteChurnTest` (`test_top_routes.py`, `test_top_handshake.py`)
-  and of the ACL churn and rate tests accept a TABLE_FULL from the block for any route insert,
-  because the model keeps no allocator state. An insert refused with TABLE_FULL while the table
-  still has room would pass them. The tests that run their commands strict refuse it.
 - The host table runner accepts ECC_ERROR for a route command whenever any word of the command's
   VRF and family is broken, not only a word on the command's path or in an array it copies.
   `NodeErrorCommitTest` checks the exact set for its own node, and the other error tests do not.
