@@ -294,8 +294,11 @@ the pipeline drain.
        broken in the cycle the plan reports its chain, for chains of 0, 1 and 6 moves, with
        ECC_ERROR, no bucket written, the maintenance log entry, then a repair and the insert
        again, and ``test_top_acl_free_end_longest_small``: the same for a chain of 8 moves on
-       buckets laid out by hand), ``top/test_top_host.py`` (``test_top_host_free_end_small`` and
-       ``test_top_host_free_end_longest_small``: the same for /128 chains of 1, 3 and 8 moves)
+       buckets laid out by hand, and ``test_top_acl_free_end_first_home_small``: the same for a
+       chain of 8 moves from the first home, laid out with a delete), ``top/test_top_host.py``
+       (``test_top_host_free_end_small``, ``test_top_host_free_end_longest_small`` and
+       ``test_top_host_free_end_first_home_small``: the same for /128 chains of 1, 3 and 8 moves,
+       and for 8 moves from the first home)
    * - 25
      - A moved rule's rule table entry read back uncorrectable, and the slot-granular plan did not
        say whether the item was staged.

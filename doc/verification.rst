@@ -223,9 +223,9 @@ Top-level tests
        backdoor corruption, random traffic at 83% load with backpressure, the miss and default
        ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic
    * - ``top/test_acl_model.py``
-     - the ACL part of the model and the placement procedure against hand-worked cases, the
-       laid-out chain of 8 moves on the small and 1/16-scale geometry, and the generated rule set on
-       the 1/16-scale geometry
+     - the ACL part of the model and the placement procedure against hand-worked cases, the two
+       laid-out chains of 8 moves (from the second home, and from the first home after a delete) on
+       the small and 1/16-scale geometry, and the generated rule set on the 1/16-scale geometry
    * - ``top/test_top_acl.py``
      - rules of every action against routes, ECMP groups, bad VRFs and an uncorrectable rule
        table entry, every ACL status, port ranges and swaps under traffic, the default action
@@ -252,7 +252,13 @@ Top-level tests
        sets of the small build's one eligible group do not reach it, so the 16 rules before the
        insert are laid out by hand in ``dv/tests/cases/cuckoo_chain.py``. The chain from the new
        rule's first home repeats a slot after four victims, and the chain from its second home
-       finds a free slot after exactly eight moves
+       finds a free slot after exactly eight moves. A third run
+       (``test_top_acl_free_end_first_home_small``) takes a chain of 8 moves from the first home.
+       Its last victim sits in table 1 although its home in table 0 is the free end, which
+       placement allows only while that home is full, so the layout fills it and then deletes the
+       rule in its slot 0. The 20 rules are inserted, one of them is deleted, and the free end is
+       broken and checked as above. The planner's move count is not seen at the ports, so these
+       tests take the chain from the rule table and lane audits after the repaired insert
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
@@ -337,7 +343,10 @@ Top-level tests
        of a /128 chain of 1, 3 or 8 moves in the same way and with the same checks as the ACL one,
        then audits every lane of both ways and the stash. The chain of 8 moves runs alone, on the
        ACL case's bucket layout with addresses drawn for each home pair, and
-       ``test_host_longest_chain_on_model`` places the same routes in the model alone. A /128 that
+       ``test_host_longest_chain_on_model`` places the same routes in the model alone.
+       ``test_top_host_free_end_first_home_small`` does the same on the first-home layout of the ACL
+       case, with the delete, and ``test_host_first_home_chain_on_model`` checks in the model alone
+       that the chain starts in way 0 and ends in the deleted route's slot. A /128 that
        needs no move is not run, because its word is staged at once and an injection waits for a
        staged word's commit
    * - ``top/test_top_handshake.py``
@@ -923,9 +932,6 @@ The following checks are planned, or run only outside ``make ci`` without a resu
 this document rests on them:
 
 * An unbounded proof of make-before-break visibility. The proof above is bounded.
-* A free-end error test on a chain of 8 moves from the item's first home. It needs a delete or
-  earlier moves to set up, and the top-level free-end tests run their 8-move chains from the
-  second home.
 * The capacity run at full size. At the top level the default build runs only
   ``top/test_top_default.py``, outside ``make test``, and otherwise runs in lint, elaboration, the
   unit tests that take a ``default`` parameter and ``make synth``.

@@ -55,3 +55,59 @@ def assign(homes):
                     }
                     return buckets, keys
     return None
+
+
+# Eight moves from the first home. The new item's chain from h0 (A) walks A, C, A, C, B, D, B, D
+# and finds slot 0 of E free after exactly eight moves. Slot 3 of D holds an item whose h0 is E,
+# which it could take only while E was full, so E's first item is deleted after the fill.
+FIRST_TABLE0 = {"A": ("C", "C", "C", "C"), "B": ("D", "D", "D", "D"), "E": ("D", "D", "D", "D")}
+FIRST_TABLE1 = {"C": ("A", "A", "A", "B"), "D": ("B", "B", "B", "E")}
+FIRST_ITEM = ("A", "C")
+FIRST_NAMES0 = ("A", "B", "E")
+FIRST_NAMES1 = ("C", "D")
+
+# Position in first_home_order() of the item deleted before the new one, the first of E
+FIRST_REMOVED = 8
+
+
+def first_home_order():
+    """Home pairs (h0, h1) in insert order for the first-home layout, the new item last"""
+    order = []
+    for name, others in FIRST_TABLE0.items():
+        order += [(name, other) for other in others]
+    for name, others in FIRST_TABLE1.items():
+        order += [(other, name) for other in others]
+    return order + [FIRST_ITEM]
+
+
+def first_home_assign(homes):
+    """Bucket numbers for the first-home names and one key per needed pair, or None"""
+    by_pair = {}
+    for key, pair in homes.items():
+        by_pair.setdefault(pair, key)
+    needed = sorted(set(first_home_order()))
+    tables0 = sorted({home0 for home0, _ in by_pair})
+    tables1 = sorted({home1 for _, home1 in by_pair})
+
+    # Try every choice of distinct buckets, table 0 names first
+    def search(buckets, names):
+        if not names:
+            return buckets
+        name = names[0]
+        choices = tables0 if name in FIRST_NAMES0 else tables1
+        for bucket in choices:
+            same_table = [other for other in buckets if (other in FIRST_NAMES0) == (name in FIRST_NAMES0)]
+            if any(buckets[other] == bucket for other in same_table):
+                continue
+            trial = {**buckets, name: bucket}
+            known = [(trial[h0], trial[h1]) for h0, h1 in needed if h0 in trial and h1 in trial]
+            if all(pair in by_pair for pair in known):
+                found = search(trial, names[1:])
+                if found is not None:
+                    return found
+        return None
+
+    buckets = search({}, list(FIRST_NAMES0 + FIRST_NAMES1))
+    if buckets is None:
+        return None
+    return buckets, {(h0, h1): by_pair[(buckets[h0], buckets[h1])] for h0, h1 in needed}

@@ -360,6 +360,45 @@ def longest_chain(build, pattern):
     return rules, writes
 
 
+
+def first_home_chain(build, pattern):
+    """Host rules in insert order, the rule deleted before the last insert, and the planned writes
+    of that insert, which needs eight moves from its first home.
+
+    The rules follow the first-home layout of the cuckoo chain case, with one protocol per home
+    pair as in longest_chain. Returns None when the placement model does not give that chain."""
+    patterns = (pattern,) + (PATTERN_UNUSED,) * (build.acl_groups - 1)
+    work = placement.Placement(patterns, placement.BUCKETS[build.name], build.acl_overflow)
+    homes = {}
+    for protocol in range(256):
+        value = field_value("protocol", protocol)
+        homes[protocol] = (work.home_of(0, 0, value), work.home_of(0, 1, value))
+    assigned = cuckoo_chain.first_home_assign(homes)
+    if assigned is None:
+        return None
+    _, protocols = assigned
+
+    # Place the rules in layout order, none of them moving another
+    mask = pattern | field_mask("dst_addr", 32) | field_mask("family")
+    rules = []
+    for rule_id, pair in enumerate(cuckoo_chain.first_home_order()):
+        value = field_value("dst_addr", 0x0A000200 + rule_id) | field_value("protocol", protocols[pair])
+        rules.append(placement.Slot(rule_id, rule_id % 8, value & mask, mask))
+    for item in rules[:-1]:
+        writes = work.place(item)
+        if writes is None or len(writes) > 1:
+            return None
+        work.apply(writes)
+
+    # Delete the first rule of E, then plan the last insert
+    removed = rules[cuckoo_chain.FIRST_REMOVED]
+    for location in work.locate(removed.rule_id):
+        work.write(location, None)
+    writes = work.place(rules[-1])
+    if work.chain_ends != [cuckoo_chain.MOVES] or len(writes) != cuckoo_chain.MOVES + 1:
+        return None
+    return rules, removed, writes
+
 def slot_rule_command(item, action):
     return rule_insert(item.rule_id, item.priority, item.value, item.mask, action)
 

@@ -106,6 +106,39 @@ def longest_chain_hosts(rng, build, vrf):
     return [host_route(vrf, address) for address in addresses]
 
 
+
+def first_home_chain_hosts(rng, build, vrf):
+    """Host routes in insert order and the route deleted before the last insert, which then needs
+    a chain of eight moves from its first home.
+
+    The routes follow the first-home layout of the cuckoo chain case, on buckets drawn at random.
+    Returns None when the placement model does not give that chain."""
+    buckets = build.host_buckets
+    names = dict(zip(cuckoo_chain.FIRST_NAMES0, rng.sample(range(buckets), len(cuckoo_chain.FIRST_NAMES0))))
+    names.update(zip(cuckoo_chain.FIRST_NAMES1, rng.sample(range(buckets), len(cuckoo_chain.FIRST_NAMES1))))
+    addresses = []
+    for home0, home1 in cuckoo_chain.first_home_order():
+        fresh = [
+            address
+            for address in addresses_with_homes(rng, vrf, buckets, names[home0], names[home1], count=4)
+            if address not in addresses
+        ]
+        addresses.append(fresh[0])
+    routes = [host_route(vrf, address) for address in addresses]
+    removed = routes[cuckoo_chain.FIRST_REMOVED]
+
+    # Check the placement: no move before the delete, then eight moves from way 0
+    table = host_table.HostTable(buckets)
+    for address in addresses[:-1]:
+        placement = table.insert(vrf, address, (0, 0))
+        if placement.slot is None or placement.chain:
+            return None
+    table.delete(vrf, removed[2])
+    placement = table.plan(vrf, addresses[-1])
+    if placement.failures or len(placement.chain) != cuckoo_chain.MOVES or placement.chain[0][0] != 0:
+        return None
+    return routes, removed
+
 # Audit commands and their expectations
 @dataclass
 class Audit(model.Command):

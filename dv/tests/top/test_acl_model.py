@@ -142,6 +142,30 @@ def test_longest_chain():
         print(f"acl model: {name} build, free end {writes[0][0]}, home {writes[-1][0]}")
 
 
+
+def test_first_home_chain():
+    print("acl model: the laid-out rule set whose last insert needs eight moves from its first home")
+    for name in ("small", "scale16"):
+        build = model.BUILDS[name]
+        rules, removed, writes = stimulus.first_home_chain(build, PATTERN_PROTOCOL)
+        reference = model.Model(name)
+        run(reference, stimulus.group_pattern(0, PATTERN_PROTOCOL))
+        for group in range(1, build.acl_groups):
+            run(reference, stimulus.group_pattern(group, stimulus.PATTERN_UNUSED))
+        for item in rules[:-1]:
+            assert run(reference, stimulus.slot_rule_command(item, AclAction())) == model.STATUS_OK
+        vacated = reference.tables().acl.locations[removed.rule_id]
+        assert run(reference, stimulus.rule_delete(removed.rule_id)) == model.STATUS_OK
+
+        # Check that the chain starts in table 0, ends in the deleted rule's slot and moves every rule one place
+        assert writes[-1][0][2] == 0 and len(writes) == placement.CHAIN_BOUND + 1
+        assert writes[0][0] == vacated
+        assert run(reference, stimulus.slot_rule_command(rules[-1], AclAction())) == model.STATUS_OK
+        state = reference.tables().acl
+        for location, entry in writes:
+            assert state.locations[entry.rule_id] == location
+        print(f"acl model: {name} build, free end {writes[0][0]}, home {writes[-1][0]}")
+
 def test_audit_clear_and_lost_rule():
     print("acl model: an audit write clears a bucket, the delete of a lost rule spares the new one")
     build = model.BUILDS["small"]

@@ -956,7 +956,7 @@ class AclFreeEndErrorTest(AclMoverErrorTest):
         # Place the earlier rules and aim lookups at every rule of the chain
         for item in items:
             self.rules.flows[item.rule_id] = stimulus.slot_request(self.rng, item)
-        await self.insert_rules([self.command_for(item) for item in items[:-1]])
+        await self.place_earlier(items)
         self.traffic.hot = [entry.rule_id for _, entry in writes]
         self.traffic.hot_share = 0.9
         await self.cycles(400)
@@ -1008,6 +1008,9 @@ class AclFreeEndErrorTest(AclMoverErrorTest):
         await self.read_locations([entry.rule_id for _, entry in writes])
         await self.cycles(600)
 
+    async def place_earlier(self, items):
+        await self.insert_rules([self.command_for(item) for item in items[:-1]])
+
     @staticmethod
     def lane_bits(lane):
         """Code bits that a two-bit injection inverts in a bucket word, data bits 0 and 1 of the lane"""
@@ -1050,6 +1053,30 @@ class AclFreeEndLongestTest(AclFreeEndErrorTest):
     chain_moves = (placement.CHAIN_BOUND,)
 
 
+@pyuvm.test()
+class AclFreeEndFirstHomeTest(AclFreeEndErrorTest):
+    """The free end of a chain of eight moves from the first home, laid out by hand with a delete,
+    broken after the plan and before the first move"""
+
+    seed_offset = 120
+    chain_moves = (placement.CHAIN_BOUND,)
+
+    def chain_for(self, moves):
+        setup = stimulus.first_home_chain(self.build, PATTERN_PROTOCOL)
+        if setup is None:
+            return None
+        items, self.removed, writes = setup
+        return items, writes
+
+    async def place_earlier(self, items):
+        await super().place_earlier(items)
+
+        # Free the first slot of E, which only a delete can do
+        await self.runner.run(rule_delete(self.removed.rule_id), strict=True)
+        self.traffic.live.remove(self.removed.rule_id)
+        self.logger.info(f"free end: rule {self.removed.rule_id} deleted to free the chain's last slot")
+
+
 SMALL_TESTS = ["AclActionTest", "AclReinsertTest", "AclChainTest", "AclRateTest"]
 
 
@@ -1086,6 +1113,10 @@ def test_top_acl_free_end_small():
 
 def test_top_acl_free_end_longest_small():
     run("small", ["AclFreeEndLongestTest"], "top_acl_free_end_longest_small")
+
+
+def test_top_acl_free_end_first_home_small():
+    run("small", ["AclFreeEndFirstHomeTest"], "top_acl_free_end_first_home_small")
 
 
 @pytest.mark.scale16

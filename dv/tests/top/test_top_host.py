@@ -840,6 +840,39 @@ class HostFreeEndLongestTest(HostFreeEndErrorTest):
         return target, routes[:-1]
 
 
+@pyuvm.test()
+class HostFreeEndFirstHomeTest(HostFreeEndErrorTest):
+    """The free end of a /128 chain of eight moves from the first home, laid out by hand with a
+    delete, broken after the plan and before the first move"""
+
+    seed_offset = 180
+    chain_moves = (host_table.CHAIN_LIMIT,)
+
+    async def fill_until_chain(self, moves):
+        """Insert the laid-out routes but the last, delete one, and check that the model plans the chain"""
+        vrf = self.rng.randrange(self.build.vrf_count)
+        setup = host.first_home_chain_hosts(self.rng, self.build, vrf)
+        if setup is None:
+            return None, []
+        routes, removed = setup
+        await self.insert_hosts(routes[:-1])
+
+        # Free the first slot of E, which only a delete can do
+        await self.runner.run(delete(*removed), strict=True)
+        placed = [route for route in routes[:-1] if route != removed]
+        target = routes[-1]
+        plan = self.model.placement.plan(target[0], target[2])
+        if plan.failures or len(plan.chain) != moves or plan.chain[0][0] != 0:
+            self.runner.fail(
+                f"{len(placed)} laid-out host routes after deleting {host.host_text(removed)}, then the plan of "
+                f"{host.host_text(target)}",
+                f"a chain of {moves} moves from way 0",
+                host.placement_text(plan),
+            )
+            return None, placed
+        return target, placed
+
+
 async def error_counts_clear(registers):
     for name in ("ECC_SINGLE_COUNT", "ECC_DOUBLE_COUNT", "ERRLOG_STATUS"):
         await registers.write(name, 0)
@@ -876,6 +909,10 @@ def test_top_host_free_end_small():
 
 def test_top_host_free_end_longest_small():
     run(["HostFreeEndLongestTest"], "top_host_free_end_longest_small")
+
+
+def test_top_host_free_end_first_home_small():
+    run(["HostFreeEndFirstHomeTest"], "top_host_free_end_first_home_small")
 
 
 def test_host_placement_on_model():
@@ -938,6 +975,27 @@ def test_host_longest_chain_on_model():
     for entry, target in zip(victims, targets):
         assert placement.find(*entry.key) == target, (entry, target)
     assert placement.find(routes[-1][0], routes[-1][2]) == plan.chain[0]
+    assert placement.moves[-1] == 8
+    print(f"host placement: {host.placement_text(plan)}, free end {plan.free}")
+
+
+def test_host_first_home_chain_on_model():
+    """The laid-out /128 routes whose last insert needs eight moves from way 0 after one delete"""
+    build = model.BUILDS["small"]
+    routes, removed = host.first_home_chain_hosts(random.Random(SEED), build, 1)
+    reference = host.HostRouteModel(build)
+    for command in stimulus.setup_commands():
+        assert reference.execute(command) == STATUS_OK, commands.describe(command)
+    for route in routes[:-1]:
+        assert reference.decide(insert(*route, stimulus.FORWARD_HOPS[0]), STATUS_OK, strict=True) == STATUS_OK
+    placement = reference.placement
+    vacated = placement.find(removed[0], removed[2])
+    assert reference.decide(delete(*removed), STATUS_OK, strict=True) == STATUS_OK
+
+    # Check that the chain starts in way 0 and ends in the slot the delete freed
+    plan = placement.plan(routes[-1][0], routes[-1][2])
+    assert plan.chain[0][0] == 0 and plan.free == vacated and not plan.failures
+    assert reference.decide(insert(*routes[-1], stimulus.FORWARD_HOPS[0]), STATUS_OK, strict=True) == STATUS_OK
     assert placement.moves[-1] == 8
     print(f"host placement: {host.placement_text(plan)}, free end {plan.free}")
 

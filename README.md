@@ -296,11 +296,6 @@ a review, with its reason.
   without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- The free-end error tests of design review finding 24 run their chains of 8 moves from the second
-  home only, after the chain from the first home repeats a bucket. A chain of 8 moves from the first
-  home needs a delete or earlier moves to set up and is not run. The tests infer the chain length
-  from the rule table and lane audits after the repaired insert, because the planner's move count
-  is not visible to the testbench.
 - `make ci` needs about 198 CPU-minutes on `e63d7b3` (lint, elaboration and formal 16, `make test`
   140, coverage 1, mutants 42), so on a two-core machine it takes at least about 100 minutes, close
   to the two-hour limit and far over the half hour it aims at. It took 112 minutes on two cores of a
