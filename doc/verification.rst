@@ -88,6 +88,15 @@ apart from one block of the largest class (the reserve). While a test has stoppe
 reads, the queue cannot be held, and a TABLE_FULL fails. Each run logs how many inserts had
 TABLE_FULL ruled out, how many held the queue and how many refusals the free counts showed.
 
+With a word broken, the host table runner expects ECC_ERROR for a route command of the trie exactly
+when a word it reads is broken. These are the words of its path, from the root word (or the short
+word of a /0 to /7) down the nodes that exist to the prefix's node, and the words of every array
+it copies. An insert copies the result array of the prefix's node, or the child array that takes
+its first new node. A delete copies what stays of that result array and of every child array that
+loses a node the delete empties. A replace and a failed command copy nothing. A /128 command reads
+its two home buckets and, for an insert, every bucket of the placement search, which the host table
+model lists.
+
 Unit tests
 ----------
 
@@ -346,7 +355,9 @@ Top-level tests
        ``test_host_longest_chain_on_model`` places the same routes in the model alone.
        ``test_top_host_free_end_first_home_small`` does the same on the first-home layout of the ACL
        case, with the delete, and ``test_host_first_home_chain_on_model`` checks in the model alone
-       that the chain starts in way 0 and ends in the deleted route's slot. A /128 that
+       that the chain starts in way 0 and ends in the deleted route's slot.
+       ``test_trie_errors_on_model`` checks the ECC_ERROR rule for route commands of the trie (see
+       the command runner above) with one stage-3 node broken. A /128 that
        needs no move is not run, because its word is staged at once and an injection waits for a
        staged word's commit
    * - ``top/test_top_handshake.py``
@@ -376,7 +387,8 @@ Top-level tests
        read zero and the free counts must be back at their reset values
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
-       logged address, ECC_ERROR for every change that reads the node and OK for the others, an
+       logged address, ECC_ERROR for every change whose path reads the node, for an insert of a
+       sibling node and for a delete that empties one, which both copy it, and OK for the others, an
        audit write with the word read before, the refused changes added again), an audit repair
        queued behind the insert that reuses a corrupted free word (NOT_REPAIRED, the node stays),
        six deletes in a row at a full small build that each need the allocator reserve, and resets

@@ -11,6 +11,7 @@ import host_table
 import route_commands as commands
 import route_stimulus as stimulus
 import trie_image as trie
+import trie_shape
 from apl_model import IPV6, STATUS_ECC_ERROR, STATUS_OK, STATUS_TABLE_FULL
 from lookup_stimulus import request
 from route_commands import status_name
@@ -221,15 +222,92 @@ class HostRouteModel(commands.RouteModel):
         return status
 
     def _trie_decide(self, command, device_status, strict):
-        """A broken word of the command's VRF and family makes ECC_ERROR acceptable"""
+        """ECC_ERROR exactly when a word on the command's path or in an array it copies is broken"""
         tables = self.tables()
-        if device_status == STATUS_ECC_ERROR and command.opcode in commands.ROUTE_OPS:
-            fields = command.fields
-            owner = (fields["vrf"], fields["family"] & 1)
-            if any(word[0] != "host" and tuple(word[1:3]) == owner for word in tables.broken):
-                self.publish(tables)
-                return STATUS_ECC_ERROR
+        if command.opcode in commands.ROUTE_OPS and tables.broken:
+            status, _ = self._apply(command, tables)
+            if status in (STATUS_OK, model.STATUS_EXISTS, model.STATUS_NOT_FOUND):
+                walked, copied = trie_reads(tables, command, status)
+                if any(word in tables.broken for word in walked + copied):
+                    self.publish(tables)
+                    return STATUS_ECC_ERROR
         return super().decide(command, device_status, strict)
+
+
+def trie_reads(tables, command, status):
+    """Words that a trie route command with this model status reads: the path it walks, then the
+    words of every array it copies.
+
+    The walk starts at the root word, or at the short word for /0 to /7, and goes down the nodes
+    that exist on the prefix's path to the prefix's own node, stopping at the first broken word. A
+    successful insert copies the result array of the prefix's node, or the child array that gains
+    its first new node. A successful delete copies what stays of the result array, and of each
+    child array that loses a node emptied by the delete. A replace and a failed command copy
+    nothing."""
+    fields = command.fields
+    vrf, family, length = fields["vrf"], fields["family"] & 1, fields["length"]
+    width = model.ADDRESS_BITS[family]
+    address = fields["prefix"] & model.mask(width)
+    routes = tables.routes.get((vrf, family), {})
+    route = (model.prefix_bits(address, family, length), length)
+
+    def under(depth, path):
+        """Routes of depth bits or more that start with path"""
+        return [
+            (bits, other)
+            for other, prefixes in routes.items()
+            if other >= depth
+            for bits in prefixes
+            if bits >> (other - depth) == path
+        ]
+
+    def children(stage, leaving):
+        """Stage nodes under the prefix's parent node, less the ones leaving"""
+        parent = model.prefix_bits(address, family, 4 * stage)
+        paths = {bits >> (other - 4 * stage - 4) for bits, other in under(4 * stage, parent) if other >= 4 * stage + 4}
+        return [model.word_node(vrf, family, stage, path) for path in sorted(paths - set(leaving))]
+
+    # Walk the path
+    if length < trie_shape.STRIDE:
+        walked = [model.word_short_a(vrf, family)]
+        owner, top, last = 0, 3, 0
+    elif length < 2 * trie_shape.STRIDE:
+        walked = [model.word_short_b(vrf, family, address >> (width - 4))]
+        owner, top, last = 4, 7, 0
+    else:
+        walked = [model.word_root(vrf, family, address >> (width - 8))]
+        last = trie_shape.route_stage(family, length)
+        owner = 4 * last + 4
+        top = owner + 3 if last < model.LAST_STAGE[family] else owner + 4
+        for stage in range(1, last + 1):
+            if walked[-1] in tables.broken or not tables.has_longer(vrf, family, address, 4 * stage + 4):
+                break
+            walked.append(model.word_node(vrf, family, stage, model.prefix_bits(address, family, 4 * stage + 4)))
+    if status != model.STATUS_OK or command.opcode == model.OP_ROUTE_REPLACE:
+        return walked, []
+
+    # Copy the result array that changes, less the route a delete removes
+    others = [entry for entry in under(owner, model.prefix_bits(address, family, owner)) if entry[1] <= top]
+    copied = [model.word_result(vrf, family, bits, other) for bits, other in sorted(others) if (bits, other) != route]
+    if last == 0:
+        return walked, copied
+
+    # Copy the child array that takes an insert's first new node
+    exists = [tables.has_longer(vrf, family, address, 4 * stage + 4) for stage in range(1, last + 1)]
+    if command.opcode == model.OP_ROUTE_INSERT:
+        if all(exists):
+            return walked, copied
+        first = exists.index(False) + 1
+        return walked, children(first, []) if first > 1 else []
+
+    # Copy each child array that loses a node the delete empties, up to the first node that stays
+    for stage in range(last, 0, -1):
+        own = model.prefix_bits(address, family, 4 * stage + 4)
+        if any(entry != route for entry in under(4 * stage + 4, own)):
+            break
+        if stage > 1:
+            copied += children(stage, [own])
+    return walked, copied
 
 
 # Lookup traffic with aliases of the host routes

@@ -73,15 +73,16 @@ class NodeErrorCommitTest(CornerTest):
             runner.fail("inserts in another /8 while the node broke", "OK", str([ticket.status for ticket in tickets]))
         await self.cycles(300)
 
-        # Refuse every change whose path reads the node, and commit others under traffic
+        # Refuse every change whose path reads the node or that copies it, and commit others under traffic
         blocked = [insert(*chain_route(22), 7), replace(*chain[3], 8), delete(*chain[4]), delete(*siblings[1])]
+        blocked += [insert(*chain_route(16, CHAIN ^ 0x70000), 11), delete(*siblings[2])]
         allowed = [insert(*chain_route(12), 9), delete(*busy[0]), insert(1, IPV6, fill_prefix(0x27), 64, 10)]
         results = await runner.run_all(blocked + allowed)
         for ticket in results[: len(blocked)]:
             if ticket.status != STATUS_ECC_ERROR:
                 runner.fail(
                     f"{commands.describe(ticket.command)} with stage {BROKEN_STAGE} node {address} uncorrectable",
-                    "status ECC_ERROR (a word on its path is uncorrectable)",
+                    "status ECC_ERROR (a word on its path or in an array it copies is uncorrectable)",
                     f"status {commands.status_name(ticket.status)}",
                 )
         for ticket in results[len(blocked) :]:

@@ -20,7 +20,7 @@ import route_stimulus as stimulus  # noqa: E402
 import secded  # noqa: E402
 import trie_image as trie  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
-from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_OK  # noqa: E402
+from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_ECC_ERROR, STATUS_OK  # noqa: E402
 from route_commands import delete, fence, insert, replace  # noqa: E402
 from test_top_routes import RouteTest  # noqa: E402
 
@@ -998,6 +998,34 @@ def test_host_first_home_chain_on_model():
     assert reference.decide(insert(*routes[-1], stimulus.FORWARD_HOPS[0]), STATUS_OK, strict=True) == STATUS_OK
     assert placement.moves[-1] == 8
     print(f"host placement: {host.placement_text(plan)}, free end {plan.free}")
+
+
+def test_trie_errors_on_model():
+    """ECC_ERROR of trie route commands with one stage-3 node broken: required on its path and for
+    a sibling insert that copies it, and refused elsewhere in the VRF and family"""
+    build = model.BUILDS["small"]
+    reference = host.HostRouteModel(build)
+    for command in stimulus.setup_commands():
+        assert reference.execute(command) == STATUS_OK, commands.describe(command)
+    chain = 0x0A1B2C3D
+    routes = [(0, IPV4, stimulus.top_bits(IPV4, chain, length), length) for length in (8, 16, 20, 24, 28, 32)]
+    routes += [(0, IPV4, stimulus.top_bits(IPV4, chain ^ 0x2000, 20), 20), (0, IPV4, 0xC0A80100, 24)]
+    for number, route in enumerate(routes):
+        assert reference.decide(insert(*route, 1 + number), STATUS_OK, strict=True) == STATUS_OK
+    broken = model.word_node(0, IPV4, 3, chain >> 16)
+    reference.publish(reference.tables().with_broken(broken))
+
+    # Check each case with the device answering ECC_ERROR and then OK
+    walks = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 22), 22, 7), replace(*routes[3], 8), delete(*routes[4])]
+    copies = [insert(0, IPV4, stimulus.top_bits(IPV4, chain ^ 0x70000, 16), 16, 9)]
+    elsewhere = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 12), 12, 9), replace(*routes[-1], 3), delete(*routes[-1])]
+    for command in walks + copies + elsewhere:
+        text = commands.describe(command)
+        expected = STATUS_OK if command in elsewhere else STATUS_ECC_ERROR
+        for device in (STATUS_ECC_ERROR, STATUS_OK):
+            assert reference.decide(command, device, strict=True) == expected, text
+            reference.versions.pop()
+        print(f"trie errors: {text}: ECC_ERROR {'refused' if expected == STATUS_OK else 'required'}")
 
 
 def test_host_churn_on_model():

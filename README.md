@@ -316,6 +316,3 @@ a review, with its reason.
 - Mutant m010 is waived as equivalent (reason in `dv/mutants/mutants.tsv`). Rows m023 and m031
   left the table with the ECMP member CAM, whose lines they named, and m021, m024 and m037 because
   they did not build.
-- The host table runner accepts ECC_ERROR for a route command whenever any word of the command's
-  VRF and family is broken, not only a word on the command's path or in an array it copies.
-  `NodeErrorCommitTest` checks the exact set for its own node, and the other error tests do not.
