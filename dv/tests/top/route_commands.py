@@ -423,10 +423,8 @@ class CommandRunner:
         command = ticket.command
         if ticket.strict or command.opcode != model.OP_ROUTE_INSERT:
             return
-        fields = command.fields
-        vrf, family, length = fields["vrf"], fields["family"] & 1, fields["length"]
-        top = model.ADDRESS_BITS[family] if family == IPV4 else 64
-        if vrf >= self.model.build.vrf_count or length > top:
+        route = self.trie_route(command)
+        if route is None:
             ticket.room = ROOM_REFUSED
             return
 
@@ -435,19 +433,18 @@ class CommandRunner:
         pending = []
         for other in self.open:
             if isinstance(other, Ticket) and other.command.opcode == model.OP_ROUTE_INSERT:
-                route = self.trie_route(other.command)
-                if route is not None and route not in self.shape.routes:
-                    pending.append(route)
-                    self.shape.add(route)
-        route = self.trie_route(command)
+                other_route = self.trie_route(other.command)
+                if other_route is not None and other_route not in self.shape.routes:
+                    pending.append(other_route)
+                    self.shape.add(other_route)
         depths = self.allocator_depths()
         could = [
             (allocator, wanted)
             for allocator, wanted in self.shape.largest_needs(route)
             if self.shape.could_refuse(allocator, wanted, depths[allocator])
         ]
-        for other in pending:
-            self.shape.remove(other)
+        for other_route in pending:
+            self.shape.remove(other_route)
 
         # Hold the queue behind an insert that could be refused, unless completions are not read
         ticket.room = ROOM_CHECKED if could and self.reading.is_set() else ROOM_REFUSED
