@@ -532,6 +532,40 @@ sweeps 524,288 root words after reset, and the testbench samples every cycle of 
 with ``pytest -m long dv/tests/top/test_top_builds.py``, outside ``make test``. That run took 521
 seconds of simulation for the whole ``max`` case on a lightly loaded machine.
 
+Checks shown to fail
+~~~~~~~~~~~~~~~~~~~~
+
+The TABLE_FULL and ECC_ERROR rules of the command runner and the free-end tests of the first home
+were each run once with a temporary edit that a correct check must fail on. The edits were undone
+and are not part of the repository. Each run was on the small build at tree ``645d674``, apart
+from the model test of the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Check
+     - Temporary edit
+     - Result
+   * - TABLE_FULL ruled out by the array bound
+     - ``RouteChurnTest`` pushes its tenth valid route insert with VRF 0x3FF, which the block
+       refuses with BAD_COMMAND and no change, and the runner reads that status back as TABLE_FULL
+     - fails on that insert (status OK expected). With the runner of ``ed7199a`` the same edit
+       passes, with one insert TABLE_FULL counted and 0 mismatches in 8,837 lookups
+   * - TABLE_FULL shown by the free counts
+     - the count check also refuses the reserve block, a count of 1 in the largest class
+     - ``FullTableTest`` fails on all 17 of its TABLE_FULL answers
+   * - free end of an 8-move chain from the first home
+     - the model is not told that the free end was broken
+     - ``AclFreeEndFirstHomeTest`` and ``HostFreeEndFirstHomeTest`` fail on the insert's ECC_ERROR
+       (OK expected) and on the trap results of lookups that read the broken bucket
+   * - ECC_ERROR of route commands of the trie
+     - ``test_trie_errors_on_model`` run with the rule of ``ed7199a``, which took ECC_ERROR for any
+       broken word of the command's VRF and family
+     - fails on its first case, an insert whose path holds the broken node answered OK. The old
+       rule also takes ECC_ERROR for an insert of 10.16.0.0/12 and a delete of 192.168.1.0/24,
+       which read no broken word
+
 Coverage
 --------
 
