@@ -360,7 +360,6 @@ def longest_chain(build, pattern):
     return rules, writes
 
 
-
 def first_home_chain(build, pattern):
     """Host rules in insert order, the rule deleted before the last insert, and the planned writes
     of that insert, which needs eight moves from its first home.
@@ -398,6 +397,7 @@ def first_home_chain(build, pattern):
     if work.chain_ends != [cuckoo_chain.MOVES] or len(writes) != cuckoo_chain.MOVES + 1:
         return None
     return rules, removed, writes
+
 
 def slot_rule_command(item, action):
     return rule_insert(item.rule_id, item.priority, item.value, item.mask, action)

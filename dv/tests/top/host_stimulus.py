@@ -107,7 +107,6 @@ def longest_chain_hosts(rng, build, vrf):
     return [host_route(vrf, address) for address in addresses]
 
 
-
 def first_home_chain_hosts(rng, build, vrf):
     """Host routes in insert order and the route deleted before the last insert, which then needs
     a chain of eight moves from its first home.
@@ -139,6 +138,7 @@ def first_home_chain_hosts(rng, build, vrf):
     if placement.failures or len(placement.chain) != cuckoo_chain.MOVES or placement.chain[0][0] != 0:
         return None
     return routes, removed
+
 
 # Audit commands and their expectations
 @dataclass

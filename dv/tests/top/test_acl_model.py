@@ -142,7 +142,6 @@ def test_longest_chain():
         print(f"acl model: {name} build, free end {writes[0][0]}, home {writes[-1][0]}")
 
 
-
 def test_first_home_chain():
     print("acl model: the laid-out rule set whose last insert needs eight moves from its first home")
     for name in ("small", "scale16"):
@@ -165,6 +164,7 @@ def test_first_home_chain():
         for location, entry in writes:
             assert state.locations[entry.rule_id] == location
         print(f"acl model: {name} build, free end {writes[0][0]}, home {writes[-1][0]}")
+
 
 def test_audit_clear_and_lost_rule():
     print("acl model: an audit write clears a bucket, the delete of a lost rule spares the new one")

@@ -1018,7 +1018,8 @@ def test_trie_errors_on_model():
     # Check each case with the device answering ECC_ERROR and then OK
     walks = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 22), 22, 7), replace(*routes[3], 8), delete(*routes[4])]
     copies = [insert(0, IPV4, stimulus.top_bits(IPV4, chain ^ 0x70000, 16), 16, 9)]
-    elsewhere = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 12), 12, 9), replace(*routes[-1], 3), delete(*routes[-1])]
+    elsewhere = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 12), 12, 9)]
+    elsewhere += [replace(*routes[-1], 3), delete(*routes[-1])]
     for command in walks + copies + elsewhere:
         text = commands.describe(command)
         expected = STATUS_OK if command in elsewhere else STATUS_ECC_ERROR
