@@ -3,7 +3,6 @@
 from collections import Counter
 
 import apl_model as model
-from apl_model import IPV4
 
 STRIDE = 4
 RESULTS = 14
@@ -164,7 +163,3 @@ def route_key(vrf, family, prefix, length):
     """(vrf, family, prefix bits, length) of a trie route as the model keys it"""
     width = model.ADDRESS_BITS[family]
     return vrf, family, model.prefix_bits(prefix & model.mask(width), family, length), length
-
-
-def is_trie_route(family, length):
-    return family == IPV4 or length <= 64
