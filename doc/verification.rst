@@ -74,6 +74,29 @@ does not yet show a command also bounds every command behind it, because none of
 visible before that command is counted. The scoreboard takes the lower end of a result's window
 when it compares the result, so a completion dated after the lookup was accepted still binds it.
 
+A route insert that a test submits without a strict status may end in TABLE_FULL only where the
+testbench can show that an allocator could be full. Before the push, the runner counts the trie
+arrays of the current version with every open insert added, by the trie layout of the
+specification (``dv/tests/top/trie_shape.py``). An allocator can refuse a block of class c only if
+every aligned block of class c holds part of an array in all but one region of the largest class,
+because the buddy rule merges any free aligned block into one free block at least that large.
+Where no allocator on the insert's path can reach that, a TABLE_FULL fails the test. Otherwise the
+runner holds the commands behind the insert until its completion has been read, so that no later
+command can free a block first, and after a TABLE_FULL it reads the free counts of every allocator
+the insert needs. At least one of them must have no free block of the needed class or larger,
+apart from one block of the largest class (the reserve). While a test has stopped the completion
+reads, the queue cannot be held, and a TABLE_FULL fails. Each run logs how many inserts had
+TABLE_FULL ruled out, how many held the queue and how many refusals the free counts showed.
+
+With a word broken, the host table runner expects ECC_ERROR for a route command of the trie exactly
+when a word it reads is broken. These are the words of its path, from the root word (or the short
+word of a /0 to /7) down the nodes that exist to the prefix's node, and the words of every array
+it copies. An insert copies the result array of the prefix's node, or the child array that takes
+its first new node. A delete copies what stays of that result array and of every child array that
+loses a node the delete empties. A replace and a failed command copy nothing. A /128 command reads
+its two home buckets and, for an insert, every bucket of the placement search, which the host table
+model lists.
+
 Unit tests
 ----------
 
@@ -209,9 +232,9 @@ Top-level tests
        backdoor corruption, random traffic at 83% load with backpressure, the miss and default
        ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic
    * - ``top/test_acl_model.py``
-     - the ACL part of the model and the placement procedure against hand-worked cases, the
-       laid-out chain of 8 moves on the small and 1/16-scale geometry, and the generated rule set on
-       the 1/16-scale geometry
+     - the ACL part of the model and the placement procedure against hand-worked cases, the two
+       laid-out chains of 8 moves (from the second home, and from the first home after a delete) on
+       the small and 1/16-scale geometry, and the generated rule set on the 1/16-scale geometry
    * - ``top/test_top_acl.py``
      - rules of every action against routes, ECMP groups, bad VRFs and an uncorrectable rule
        table entry, every ACL status, port ranges and swaps under traffic, the default action
@@ -238,7 +261,13 @@ Top-level tests
        sets of the small build's one eligible group do not reach it, so the 16 rules before the
        insert are laid out by hand in ``dv/tests/cases/cuckoo_chain.py``. The chain from the new
        rule's first home repeats a slot after four victims, and the chain from its second home
-       finds a free slot after exactly eight moves
+       finds a free slot after exactly eight moves. A third run
+       (``test_top_acl_free_end_first_home_small``) takes a chain of 8 moves from the first home.
+       Its last victim sits in table 1 although its home in table 0 is the free end, which
+       placement allows only while that home is full, so the layout fills it and then deletes the
+       rule in its slot 0. The 20 rules are inserted, one of them is deleted, and the free end is
+       broken and checked as above. The planner's move count is not seen at the ports, so these
+       tests take the chain from the rule table and lane audits after the repaired insert
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
@@ -250,7 +279,9 @@ Top-level tests
        bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
        mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
        and a replay of the mix in the capacity test's order through the buddy allocator and host
-       table models, which must place every prefix at the 1/16-scale depths
+       table models, which must place every prefix at the 1/16-scale depths.
+       ``test_trie_shape_on_model`` checks the trie arrays that the command runner counts for
+       TABLE_FULL against that replay, for 2,111 random routes
    * - ``top/test_top_mixed.py``
      - the route and rule change rates with ECMP member commands in the same queue, at 83%
        offered load on the 1/16-scale build. Two 256-bucket groups are created, and blocks of 20
@@ -321,7 +352,12 @@ Top-level tests
        of a /128 chain of 1, 3 or 8 moves in the same way and with the same checks as the ACL one,
        then audits every lane of both ways and the stash. The chain of 8 moves runs alone, on the
        ACL case's bucket layout with addresses drawn for each home pair, and
-       ``test_host_longest_chain_on_model`` places the same routes in the model alone. A /128 that
+       ``test_host_longest_chain_on_model`` places the same routes in the model alone.
+       ``test_top_host_free_end_first_home_small`` does the same on the first-home layout of the ACL
+       case, with the delete, and ``test_host_first_home_chain_on_model`` checks in the model alone
+       that the chain starts in way 0 and ends in the deleted route's slot.
+       ``test_trie_errors_on_model`` checks the ECC_ERROR rule for route commands of the trie (see
+       the command runner above) with one stage-3 node broken. A /128 that
        needs no move is not run, because its word is staged at once and an injection waits for a
        staged word's commit
    * - ``top/test_top_handshake.py``
@@ -351,7 +387,8 @@ Top-level tests
        read zero and the free counts must be back at their reset values
    * - ``top/test_top_corner.py``
      - a stage-3 node broken by ``ECC_INJECT`` while commits run under traffic (trap results, the
-       logged address, ECC_ERROR for every change that reads the node and OK for the others, an
+       logged address, ECC_ERROR for every change whose path reads the node, for an insert of a
+       sibling node and for a delete that empties one, which both copy it, and OK for the others, an
        audit write with the word read before, the refused changes added again), an audit repair
        queued behind the insert that reuses a corrupted free word (NOT_REPAIRED, the node stays),
        six deletes in a row at a full small build that each need the allocator reserve, and resets
@@ -494,6 +531,40 @@ sweeps 524,288 root words after reset, and the testbench samples every cycle of 
 1,024-VRF builds (``small_vrf1024`` and ``max``, which combines both variants) therefore run only
 with ``pytest -m long dv/tests/top/test_top_builds.py``, outside ``make test``. That run took 521
 seconds of simulation for the whole ``max`` case on a lightly loaded machine.
+
+Checks shown to fail
+~~~~~~~~~~~~~~~~~~~~
+
+The TABLE_FULL and ECC_ERROR rules of the command runner and the free-end tests of the first home
+were each run once with a temporary edit that a correct check must fail on. The edits were undone
+and are not part of the repository. Each run was on the small build at tree ``645d674``, apart
+from the model test of the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Check
+     - Temporary edit
+     - Result
+   * - TABLE_FULL ruled out by the array bound
+     - ``RouteChurnTest`` pushes its tenth valid route insert with VRF 0x3FF, which the block
+       refuses with BAD_COMMAND and no change, and the runner reads that status back as TABLE_FULL
+     - fails on that insert (status OK expected). With the runner of ``ed7199a`` the same edit
+       passes, with one insert TABLE_FULL counted and 0 mismatches in 8,837 lookups
+   * - TABLE_FULL shown by the free counts
+     - the count check also refuses the reserve block, a count of 1 in the largest class
+     - ``FullTableTest`` fails on all 17 of its TABLE_FULL answers
+   * - free end of an 8-move chain from the first home
+     - the model is not told that the free end was broken
+     - ``AclFreeEndFirstHomeTest`` and ``HostFreeEndFirstHomeTest`` fail on the insert's ECC_ERROR
+       (OK expected) and on the trap results of lookups that read the broken bucket
+   * - ECC_ERROR of route commands of the trie
+     - ``test_trie_errors_on_model`` run with the rule of ``ed7199a``, which took ECC_ERROR for any
+       broken word of the command's VRF and family
+     - fails on its first case, an insert whose path holds the broken node answered OK. The old
+       rule also takes ECC_ERROR for an insert of 10.16.0.0/12 and a delete of 192.168.1.0/24,
+       which read no broken word
 
 Coverage
 --------
@@ -907,9 +978,6 @@ The following checks are planned, or run only outside ``make ci`` without a resu
 this document rests on them:
 
 * An unbounded proof of make-before-break visibility. The proof above is bounded.
-* A free-end error test on a chain of 8 moves from the item's first home. It needs a delete or
-  earlier moves to set up, and the top-level free-end tests run their 8-move chains from the
-  second home.
 * The capacity run at full size. At the top level the default build runs only
   ``top/test_top_default.py``, outside ``make test``, and otherwise runs in lint, elaboration, the
   unit tests that take a ``default`` parameter and ``make synth``.

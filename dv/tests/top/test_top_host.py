@@ -20,7 +20,7 @@ import route_stimulus as stimulus  # noqa: E402
 import secded  # noqa: E402
 import trie_image as trie  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
-from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_OK  # noqa: E402
+from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_ECC_ERROR, STATUS_OK  # noqa: E402
 from route_commands import delete, fence, insert, replace  # noqa: E402
 from test_top_routes import RouteTest  # noqa: E402
 
@@ -68,6 +68,7 @@ class HostTest(RouteTest):
             if used:
                 self.runner.fail(f"read {name} after everything was deleted", "0 (reset value)", f"{used}")
         self.logger.info(f"commands: {self.runner.status_summary()}")
+        self.logger.info(f"commands: {self.runner.room_summary()}")
 
     # Host routes
     def fresh_hosts(self, count, vrf=None, homes=(None, None)):
@@ -839,6 +840,39 @@ class HostFreeEndLongestTest(HostFreeEndErrorTest):
         return target, routes[:-1]
 
 
+@pyuvm.test()
+class HostFreeEndFirstHomeTest(HostFreeEndErrorTest):
+    """The free end of a /128 chain of eight moves from the first home, laid out by hand with a
+    delete, broken after the plan and before the first move"""
+
+    seed_offset = 180
+    chain_moves = (host_table.CHAIN_LIMIT,)
+
+    async def fill_until_chain(self, moves):
+        """Insert the laid-out routes but the last, delete one, and check that the model plans the chain"""
+        vrf = self.rng.randrange(self.build.vrf_count)
+        setup = host.first_home_chain_hosts(self.rng, self.build, vrf)
+        if setup is None:
+            return None, []
+        routes, removed = setup
+        await self.insert_hosts(routes[:-1])
+
+        # Free the first slot of E, which only a delete can do
+        await self.runner.run(delete(*removed), strict=True)
+        placed = [route for route in routes[:-1] if route != removed]
+        target = routes[-1]
+        plan = self.model.placement.plan(target[0], target[2])
+        if plan.failures or len(plan.chain) != moves or plan.chain[0][0] != 0:
+            self.runner.fail(
+                f"{len(placed)} laid-out host routes after deleting {host.host_text(removed)}, then the plan of "
+                f"{host.host_text(target)}",
+                f"a chain of {moves} moves from way 0",
+                host.placement_text(plan),
+            )
+            return None, placed
+        return target, placed
+
+
 async def error_counts_clear(registers):
     for name in ("ECC_SINGLE_COUNT", "ECC_DOUBLE_COUNT", "ERRLOG_STATUS"):
         await registers.write(name, 0)
@@ -875,6 +909,10 @@ def test_top_host_free_end_small():
 
 def test_top_host_free_end_longest_small():
     run(["HostFreeEndLongestTest"], "top_host_free_end_longest_small")
+
+
+def test_top_host_free_end_first_home_small():
+    run(["HostFreeEndFirstHomeTest"], "top_host_free_end_first_home_small")
 
 
 def test_host_placement_on_model():
@@ -939,6 +977,56 @@ def test_host_longest_chain_on_model():
     assert placement.find(routes[-1][0], routes[-1][2]) == plan.chain[0]
     assert placement.moves[-1] == 8
     print(f"host placement: {host.placement_text(plan)}, free end {plan.free}")
+
+
+def test_host_first_home_chain_on_model():
+    """The laid-out /128 routes whose last insert needs eight moves from way 0 after one delete"""
+    build = model.BUILDS["small"]
+    routes, removed = host.first_home_chain_hosts(random.Random(SEED), build, 1)
+    reference = host.HostRouteModel(build)
+    for command in stimulus.setup_commands():
+        assert reference.execute(command) == STATUS_OK, commands.describe(command)
+    for route in routes[:-1]:
+        assert reference.decide(insert(*route, stimulus.FORWARD_HOPS[0]), STATUS_OK, strict=True) == STATUS_OK
+    placement = reference.placement
+    vacated = placement.find(removed[0], removed[2])
+    assert reference.decide(delete(*removed), STATUS_OK, strict=True) == STATUS_OK
+
+    # Check that the chain starts in way 0 and ends in the slot the delete freed
+    plan = placement.plan(routes[-1][0], routes[-1][2])
+    assert plan.chain[0][0] == 0 and plan.free == vacated and not plan.failures
+    assert reference.decide(insert(*routes[-1], stimulus.FORWARD_HOPS[0]), STATUS_OK, strict=True) == STATUS_OK
+    assert placement.moves[-1] == 8
+    print(f"host placement: {host.placement_text(plan)}, free end {plan.free}")
+
+
+def test_trie_errors_on_model():
+    """ECC_ERROR of trie route commands with one stage-3 node broken: required on its path and for
+    a sibling insert that copies it, and refused elsewhere in the VRF and family"""
+    build = model.BUILDS["small"]
+    reference = host.HostRouteModel(build)
+    for command in stimulus.setup_commands():
+        assert reference.execute(command) == STATUS_OK, commands.describe(command)
+    chain = 0x0A1B2C3D
+    routes = [(0, IPV4, stimulus.top_bits(IPV4, chain, length), length) for length in (8, 16, 20, 24, 28, 32)]
+    routes += [(0, IPV4, stimulus.top_bits(IPV4, chain ^ 0x2000, 20), 20), (0, IPV4, 0xC0A80100, 24)]
+    for number, route in enumerate(routes):
+        assert reference.decide(insert(*route, 1 + number), STATUS_OK, strict=True) == STATUS_OK
+    broken = model.word_node(0, IPV4, 3, chain >> 16)
+    reference.publish(reference.tables().with_broken(broken))
+
+    # Check each case with the device answering ECC_ERROR and then OK
+    walks = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 22), 22, 7), replace(*routes[3], 8), delete(*routes[4])]
+    copies = [insert(0, IPV4, stimulus.top_bits(IPV4, chain ^ 0x70000, 16), 16, 9)]
+    elsewhere = [insert(0, IPV4, stimulus.top_bits(IPV4, chain, 12), 12, 9)]
+    elsewhere += [replace(*routes[-1], 3), delete(*routes[-1])]
+    for command in walks + copies + elsewhere:
+        text = commands.describe(command)
+        expected = STATUS_OK if command in elsewhere else STATUS_ECC_ERROR
+        for device in (STATUS_ECC_ERROR, STATUS_OK):
+            assert reference.decide(command, device, strict=True) == expected, text
+            reference.versions.pop()
+        print(f"trie errors: {text}: ECC_ERROR {'refused' if expected == STATUS_OK else 'required'}")
 
 
 def test_host_churn_on_model():

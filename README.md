@@ -296,11 +296,6 @@ a review, with its reason.
   without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- The free-end error tests of design review finding 24 run their chains of 8 moves from the second
-  home only, after the chain from the first home repeats a bucket. A chain of 8 moves from the first
-  home needs a delete or earlier moves to set up and is not run. The tests infer the chain length
-  from the rule table and lane audits after the repaired insert, because the planner's move count
-  is not visible to the testbench.
 - `make ci` needs about 198 CPU-minutes on `e63d7b3` (lint, elaboration and formal 16, `make test`
   140, coverage 1, mutants 42), so on a two-core machine it takes at least about 100 minutes, close
   to the two-hour limit and far over the half hour it aims at. It took 112 minutes on two cores of a
@@ -321,10 +316,3 @@ a review, with its reason.
 - Mutant m010 is waived as equivalent (reason in `dv/mutants/mutants.tsv`). Rows m023 and m031
   left the table with the ECMP member CAM, whose lines they named, and m021, m024 and m037 because
   they did not build.
-- The random route changes of `RouteChurnTest` (`test_top_routes.py`, `test_top_handshake.py`)
-  and of the ACL churn and rate tests accept a TABLE_FULL from the block for any route insert,
-  because the model keeps no allocator state. An insert refused with TABLE_FULL while the table
-  still has room would pass them. The tests that run their commands strict refuse it.
-- The host table runner accepts ECC_ERROR for a route command whenever any word of the command's
-  VRF and family is broken, not only a word on the command's path or in an array it copies.
-  `NodeErrorCommitTest` checks the exact set for its own node, and the other error tests do not.
