@@ -465,6 +465,7 @@ names the commit of the run.
    `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
    `short_b_bank`, `ed7199a`, "2,635", "1,726", 41.3%, 750.7, 47.9, 956.7, 19.6, 0, 7 min, 1.9 GB, pass
    `alloc_result`, `ed7199a`, "11,427", "3,557", 40.0%, 471.4, 52.5, 823.8, 18.5, 0, 29 min, 4.8 GB, pass
+   `host_way_0`, `ed7199a`, "21,087", "6,436", 43.9%, 652.5, 91.1, 897.1, 53.4, 0, 53 min, 7.9 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
