@@ -45,6 +45,7 @@ module apl_mover_formal
 
   typedef struct packed {
     logic   write;
+    logic   stage;
     logic   accessed;
     logic   old_hit;
     logic   new_hit;
@@ -74,6 +75,8 @@ module apl_mover_formal
   entry_t                                                   old_entry;
   entry_t                                                   new_entry;
   logic                                                     visible;
+  logic                                                     moved;
+  logic                                                     ended;
   logic          [           SlotWidth-1:0]                 req_slot;
   logic                                                     moved_valid;
   entry_t                                                   moved_entry;
@@ -149,6 +152,7 @@ module apl_mover_formal
       assume (!start || busy || int'(moves) <= MAX_MOVES);
       assume (!start || busy || watch_position < moves);
       assume (!start || busy || watch_entry != '0);
+      assume (!start || busy || next_entry != watch_entry && item != watch_entry);
       for (int index = 1; index <= MAX_MOVES; index++) begin
         assume (!start || busy || index > int'(moves) || plan_table[index] != plan_table[index-1]);
       end
@@ -217,6 +221,7 @@ module apl_mover_formal
   always_comb begin
     incoming = '0;
     incoming.write = req_op != MaintRead;
+    incoming.stage = req_op == MaintStage;
     incoming.old_hit = old_word;
     incoming.new_hit = new_word;
     incoming.old_entry = req_data[old_unit];
@@ -238,6 +243,15 @@ module apl_mover_formal
     rsp_data = answer_data;
     if (answer_old_word) rsp_data[old_unit] = first.old_entry;
     if (answer_new_word) rsp_data[new_unit] = first.new_entry;
+  end
+
+  // Keep the watched entry out of every other slot, as a rule sits in one slot only
+  // A whole-word write of the host build replaces every lane, so its answer is always clean.
+  always_comb begin
+    if (rst_n && armed) begin
+      for (int unit = 0; unit < UnitSlots; unit++) assume (answer_data[unit] != watched);
+    end
+    if (rst_n && !SLICED) assume (!pop || !first.write || answer_ecc != EccUncorrectable);
   end
 
   // Take a read's view of the watched locations at its RAM access
@@ -296,7 +310,9 @@ module apl_mover_formal
     if (past_valid && armed) assert (visible);
   end
 
-  // Reach a finished longest chain and a chain stopped by a read after a move
+  // Note the uncorrectable answers of a chain
+  // The clear's own answer comes after the error and a stage's answer never stops the chain, so
+  // neither counts.
   always_ff @(posedge clk) begin
     busy_past  <= busy;
     moved_past <= u_mover.moved_any;
@@ -309,11 +325,38 @@ module apl_mover_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n || start && !busy) write_lost <= 1'b0;
-    else if (pop && first.write && answer_ecc == EccUncorrectable && !error) write_lost <= 1'b1;
+    else if (pop && first.write && !first.stage && answer_ecc == EccUncorrectable && !error) begin
+      write_lost <= 1'b1;
+    end
   end
 
+  // Note the acknowledgement of the watched entry's move
   always_ff @(posedge clk) begin
-    if (past_valid && armed && busy_past && !busy) begin
+    if (!rst_n || start && !busy) begin
+      moved <= 1'b0;
+    end else if (pop && first.write && first.new_hit && first.new_entry == watched
+                 && answer_ecc != EccUncorrectable) begin
+      moved <= 1'b1;
+    end
+  end
+
+  // Check the placement a chain leaves, stopped or not
+  // A stopped chain reports the error, and the watched entry stays in exactly one home. That is
+  // the new one only if its move was acknowledged without an uncorrectable answer.
+  assign ended = past_valid && armed && busy_past && !busy;
+
+  always_ff @(posedge clk) begin
+    if (ended) begin
+      assert (error || !read_lost && !write_lost);
+      assert (error || moved);
+      assert ((old_entry == watched) != moved);
+      assert ((new_entry == watched) == moved);
+    end
+  end
+
+  // Reach a finished longest chain and a chain stopped by a read after a move
+  always_ff @(posedge clk) begin
+    if (ended) begin
       cover (!error && int'(held_moves) == MAX_MOVES);
       cover (error && moved_past && read_lost);
     end
@@ -322,7 +365,7 @@ module apl_mover_formal
   // Reach the clear of a slot write answered as uncorrectable, which only a sliced bank reports
   if (SLICED) begin : gen_write_lost_cover
     always_ff @(posedge clk) begin
-      if (past_valid && armed && busy_past && !busy) cover (error && write_lost && !read_lost);
+      if (ended) cover (error && write_lost && !read_lost);
     end
   end
 

@@ -11,6 +11,7 @@ bind apl_mover apl_mover_visible_chk #(
     .rst_n      (rst_n),
     .start      (start && !busy),
     .busy       (busy),
+    .error      (error),
     .moves      (moves),
     .plan_table (plan_table),
     .plan_bucket(plan_bucket),

@@ -17,6 +17,7 @@ module apl_mover_visible_chk
 
     input logic                                start,
     input logic                                busy,
+    input logic                                error,
     input logic [MoveWidth-1:0]                moves,
     input logic [  MAX_MOVES:0]                plan_table,
     input logic [  MAX_MOVES:0][ BUCKET_W-1:0] plan_bucket,
@@ -56,6 +57,12 @@ module apl_mover_visible_chk
   logic     [Positions-1:0] watching;
   ENTRY_T   [Positions-1:0] watched;
   logic     [Positions-1:0] present;
+  logic     [Positions-1:0] holds;
+  logic     [Positions-1:0] arrived;
+  logic     [Positions-1:0] moved;
+  logic                     alarm;
+  logic                     busy_past;
+  logic                     ended;
 
   default clocking @(posedge clk);
   endclocking
@@ -130,13 +137,44 @@ module apl_mover_visible_chk
     end
   end
 
+  // Note each watched entry whose move was acknowledged without an uncorrectable answer
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      moved <= '0;
+    end else begin
+      for (int index = 0; index < MAX_MOVES; index++) begin
+        if (answer && answered.op == MaintWrite && rsp_ecc != EccUncorrectable
+            && unsure[index+1] && watching[index] && pending[index+1] == watched[index]
+            && answered.table_sel == plan_table[index+1]
+            && answered.bucket == plan_bucket[index+1]
+            && carries(
+                plan_slot[index+1], answered.slot
+            )) begin
+          moved[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Note an uncorrectable read, or slot write before the mover has stopped
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      alarm <= 1'b0;
+    end else if (answer && rsp_ecc == EccUncorrectable && (answered.op == MaintRead
+                 || SLICED && answered.op == MaintWrite && !error)) begin
+      alarm <= 1'b1;
+    end
+  end
+
   // Find each watched entry at its old slot or its new one
   always_comb begin
     for (int index = 0; index < Positions; index++) begin
-      present[index] = known[index] && !unsure[index] && content[index] == watched[index];
+      holds[index]   = known[index] && !unsure[index] && content[index] == watched[index];
+      arrived[index] = 1'b0;
       if (index < MAX_MOVES) begin
-        present[index] |= known[index+1] && !unsure[index+1] && content[index+1] == watched[index];
+        arrived[index] = known[index+1] && !unsure[index+1] && content[index+1] == watched[index];
       end
+      present[index] = holds[index] || arrived[index];
     end
   end
 
@@ -144,6 +182,24 @@ module apl_mover_visible_chk
   for (genvar index = 0; index < MAX_MOVES; index++) begin : gen_visible
     assert property (busy && watching[index] |-> present[index])
     else $error("cuckoo mover: entry at chain position %0d is in neither of its slots", index);
+  end
+
+  // Report an uncorrectable answer as an error of the chain
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy_past <= 1'b0;
+    else busy_past <= busy;
+  end
+
+  assign ended = busy_past && !busy;
+
+  assert property (ended && alarm |-> error)
+  else $error("cuckoo mover: chain ended without error after an uncorrectable answer");
+
+  // Leave every watched entry in exactly one slot, the new one only once its move is acknowledged
+  for (genvar index = 0; index < MAX_MOVES; index++) begin : gen_placed
+    assert property (ended && watching[index] |-> holds[index] != moved[index]
+                     && arrived[index] == moved[index])
+    else $error("cuckoo mover: chain left the entry of position %0d in the wrong slots", index);
   end
 
 endmodule
