@@ -276,7 +276,7 @@ mutants:
 
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass
-FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover mover:acl_prove mover:acl_cover
+FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover mover:unbounded mover:acl_prove mover:acl_cover mover:acl_unbounded
 
 formal:
 	@mkdir -p build/formal

@@ -1,18 +1,22 @@
 [tasks]
 prove host prove_mode
 cover host cover_mode
+unbounded host pdr_mode
 acl_prove acl prove_mode
 acl_cover acl cover_mode
+acl_unbounded acl pdr_mode
 
 [options]
 prove_mode: mode bmc
 host: depth 20
 acl: depth 21
 cover_mode: mode cover
+pdr_mode: mode prove
 
 [engines]
 prove_mode: abc bmc3
 cover_mode: smtbmc yices
+pdr_mode: abc pdr
 
 [script]
 host: read_slang -G MAX_MOVES=2 -G SLOTS=2 -G BUCKET_W=1 -G ENTRY_W=3 --top apl_mover_formal apl_pkg.sv apl_mover.sv apl_mover_formal.sv
