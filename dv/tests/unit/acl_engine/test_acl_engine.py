@@ -15,6 +15,7 @@ sys.path[:0] = [str(HERE), str(REPO / "dv"), str(REPO / "dv" / "model"), str(REP
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 from acl_engine_bench import (  # noqa: E402
+    SLOTS,
     TABLE_BUCKET0,
     TABLE_DST_RANGE,
     TABLE_OVERFLOW,
@@ -29,6 +30,7 @@ ZERO_LANES = 1
 CHANGE_TARGET_CYCLES = 18000
 UNUSED_KEY_BIT = 1 << 319
 MAX_MOVES = 8
+LANES_PER_SLOT = 6
 RULE_BANK = 0
 
 
@@ -424,6 +426,36 @@ async def acl_move_error_after_two_moves(dut):
 async def acl_move_error_repeated_bucket(dut):
     bench = await start(dut, seed=14)
     await break_chain(dut, bench, 141, at_repeated_bucket)
+
+
+@cocotb.test()
+async def acl_move_write_error(dut):
+    bench = await start(dut, seed=16)
+    rng = random.Random(161)
+    placement = bench.placement
+    chain_rule, positions, victims, _ = await fill_until_chain(bench, rng, lambda positions: len(positions) >= 2)
+    moves = len(positions) - 1
+    group, table, bucket, slot = positions[moves]
+    other_slot = (slot + 1) % SLOTS
+    bench.log(f"chain {positions} moving rules {victims[:-1]}, slot {other_slot} of the free end's bucket to break")
+
+    # Hold the first source's bank until the free end has been read, then break another slot of
+    # the free end's word, so that only the acknowledgement of the first move's write finds it
+    seq = bench.submit(insert_command(chain_rule))
+    await chain_planned(dut)
+    bench.force_busy(1 + 2 * group + 1 - table, 200)
+    while dut.u_engine.u_mover.target_loaded.value != 1:
+        await FallingEdge(dut.clk)
+    await inject_double(bench, TABLE_BUCKET0 + 2 * group + table, bucket, LANES_PER_SLOT * other_slot)
+    completion, _ = await bench.wait(seq)
+    assert completion.status == model.STATUS_ECC_ERROR, f"status {completion.status}, expected ECC_ERROR"
+
+    # Find every rule where it was and the free slot empty again
+    placement.broken.add((group, table, bucket))
+    await bench.settle()
+    bench.check_tables()
+    assert chain_rule.rule_id not in placement.locations, "the failed rule was placed"
+    bench.log(f"{moves}-move chain stopped at its first write, rule {victims[moves - 1]} left in its old slot")
 
 
 @cocotb.test()
