@@ -14,7 +14,7 @@ MAKEFLAGS += --no-print-directory
 # reports on the runs of make test. Set APL_COVERAGE to nothing to build without it.
 export APL_COVERAGE ?= 1
 
-.PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal synth synth-units format sv-files
+.PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal formal-unbounded synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
 .PHONY: synth-small synth-sta-small
 
@@ -277,10 +277,14 @@ mutants:
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass
 FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover mover:unbounded mover:acl_prove mover:acl_cover mover:acl_unbounded
+FORMAL_LONG_TASKS := mover:acl_cover_3 mover:acl_unbounded_3
 
-formal:
+formal: FORMAL_JOBS = $(FORMAL_TASKS)
+formal-unbounded: FORMAL_JOBS = $(FORMAL_LONG_TASKS)
+
+formal formal-unbounded:
 	@mkdir -p build/formal
-	@for job in $(FORMAL_TASKS); do \
+	@for job in $(FORMAL_JOBS); do \
 	  proof=$${job%%:*}; task=$${job##*:}; dir=build/formal/$${proof}_$$task; \
 	  echo "formal: $$proof $$task"; rm -rf $$dir; \
 	  (cd dv/formal && sby -f -d ../../$$dir apl_$$proof.sby $$task > /dev/null) || true; \
