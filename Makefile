@@ -277,7 +277,7 @@ mutants:
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass
 FORMAL_TASKS := epoch:prove epoch:cover ecmp:prove ecmp:cover mover:prove mover:cover mover:unbounded mover:acl_prove mover:acl_cover mover:acl_unbounded
-FORMAL_LONG_TASKS := mover:acl_cover_3 mover:acl_unbounded_3
+FORMAL_LONG_TASKS := mover:cover_3 mover:unbounded_3 mover:acl_cover_3 mover:acl_unbounded_3
 
 formal: FORMAL_JOBS = $(FORMAL_TASKS)
 formal-unbounded: FORMAL_JOBS = $(FORMAL_LONG_TASKS)
