@@ -186,7 +186,9 @@ Unit tests
        word are run with the error before any move, after one move, after two moves (at the read
        that also gives the staged word), in a chain that passes one bucket twice, and in a moved
        rule's rule table entry. The reference applies the moves written and empties the slot that
-       the last one left, and the last moved rule is then deleted from its one slot. After every
+       the last one left, and the last moved rule is then deleted from its one slot. An insert whose
+       first move's write is answered as uncorrectable, because another slot of the free end's word
+       is broken after the mover has read it, must leave every rule where it was. After every
        command the bank contents and rule table locations must equal the placement reference, and a
        checker fails the test in any cycle in which a committed rule is in no slot. The bound
        checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule still held in the
@@ -624,10 +626,10 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Yosys reads the RTL through its
 slang front end, and each property is an immediate assertion in a clocked block, because the proof
 flow takes no SVA sequences or implications. The target fails unless every task reports PASS, so a
-missing tool, an elaboration error, a counterexample or an undecided proof fails it. The eight
-tasks run one after another. On the tree of ``d5873f7`` they took 52 seconds (49 seconds of CPU
-time) on an 8-core machine shared with other jobs, 30 of them in the two visibility checks. Run
-directories are written to ``build/formal``.
+missing tool, an elaboration error, a counterexample or an undecided proof fails it. The ten
+tasks run one after another. On the tree of ``3f32e44`` they took 80 seconds (79 seconds of CPU
+time) on one core of an 8-core machine shared with other jobs, 52 of them in the two unbounded
+visibility proofs. Run directories are written to ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -644,10 +646,11 @@ directories are written to ``build/formal``.
      - ``apl_ecmp_formal``
      - smtbmc yices, k-induction
      - Proven (unbounded, induction at depth 3)
-   * - Make-before-break visibility
+   * - Make-before-break visibility, error report and placement of a cuckoo chain
      - ``apl_mover_formal``
-     - abc bmc3
-     - Bounded, depth 20 (host) and 21 (ACL), a whole chain of two moves
+     - abc pdr, and abc bmc3
+     - Proven (unbounded) at chains of two moves, and of three with ``make formal-unbounded``.
+       Bounded at depth 20 (host) and 21 (ACL)
 
 Reclamation safety
 ~~~~~~~~~~~~~~~~~~
@@ -734,8 +737,9 @@ bucket, two buckets per table and chains of up to two moves. The copying does no
 entry's contents, so the narrow entry loses nothing. The harness drives the mover from an
 abstract bank and watches one entry of the chain, chosen at the start, in its two homes: its slot
 at the start and the next position of the chain. The bank keeps the two watched slots and answers
-every other slot of a word with free data. With ``SLICED`` set, as the ACL engine builds the mover,
-every request carries one slot (``req_slot``), a read returns that slot only, and a write or stage
+every other slot of a word with free data. That data never equals the watched entry, because a
+rule is held in one slot only. With ``SLICED`` set, as the ACL engine builds the mover, every
+request carries one slot (``req_slot``), a read returns that slot only, and a write or stage
 changes only the addressed slot at its RAM access, which is how the bank merges a slot into the
 stored word. These are free inputs:
 
@@ -743,58 +747,147 @@ stored word. These are free inputs:
 * The grant of a free slot to a request, with at most two requests open.
 * The cycle of each request's RAM access, in order, and the cycle of its answer, in order and
   strictly after its access. A write acknowledge therefore always follows the RAM write.
-* The ECC status of every answer. An uncorrectable answer carries free data in every slot.
+* The ECC status of every answer. An uncorrectable answer to a read carries free data in every
+  slot. In the ACL build a slot write or stage can also be answered as uncorrectable, which is how
+  the bank reports a double-bit error kept in the lanes of another slot. In the host build a write
+  or stage replaces every lane of the word, so its answer is never uncorrectable.
 
 A stage is counted as committed at its RAM access, which is the earliest that the commit can
 overwrite the old copy. The plan keeps the planner's rules, which ``apl_cuckoo_plan_chk`` asserts
 in simulation: consecutive positions lie in different tables and no position repeats. The plan
-is held while the mover is busy. The watched entry is never zero, because the clear writes zero.
+is held while the mover is busy. The watched entry is never zero, because the clear writes zero,
+and it differs from the entry in its new home and from the item.
 
-The checked assertion is that, on every cycle from the start of a chain to the next start, the
-watched entry is in one of its two homes. A lookup reads both homes in the same cycle, so this is
-what keeps the entry visible to every lookup. The run covers chains that finish and chains
-stopped by an uncorrectable read after a move, with the clear of the stale copy. The mover is
-checked as the host table builds it (``RELOCATE`` and ``SLICED`` clear) and as the ACL engine
-builds it (both set). In the ACL build the relocations' done and error inputs are free as well,
-so the check also covers the clear after a relocation error and after a slot write answered as
-uncorrectable. Both are bounded checks with abc bmc3:
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Assertion
+     - Rule
+   * - Visibility
+     - On every cycle from the start of a chain to the next start, the watched entry is in one of
+       its two homes.
+   * - Error report
+     - A chain in which a read, or a slot write other than a clear, was answered as uncorrectable
+       ends with ``error`` set, which the engines complete as ECC_ERROR.
+   * - Placement
+     - When the chain ends, the watched entry is in exactly one home. It is in its new home if and
+       only if the write of its move was answered without an uncorrectable error, and a chain that
+       ends without error has moved it.
+
+A lookup reads both homes in the same cycle, so the visibility assertion keeps the entry visible
+to every lookup. It counts a copy in an uncorrectable word as well, because a lookup that reads
+such a word traps whatever either home holds. A mover that ignored the uncorrectable answer of a
+slot write therefore keeps the entry visible, but it leaves the entry in the wrong home, which the
+placement assertion finds. The placement rule is the table of uncorrectable words in
+:doc:`architecture` (section ACL update engine) as seen from one entry. A move whose write was
+answered as uncorrectable is undone by clearing its new slot, and a move that was acknowledged is
+kept while its stale copy is cleared.
+
+The mover is checked as the host table builds it (``RELOCATE`` and ``SLICED`` clear) and as the
+ACL engine builds it (both set). In the ACL build the relocations' done and error inputs are free
+as well, so the check also covers the clear after a relocation error. Each build has a bounded
+task with abc bmc3 at a depth that holds a whole chain, an unbounded task with abc pdr and a cover
+task. The pdr tasks prove every assertion for every depth at this size.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Depth
+     - Engine
+     - Result
+     - CPU time
+   * - ``prove`` (host)
+     - abc bmc3
+     - Pass, depth 20
+     - 10 s
+   * - ``unbounded`` (host)
+     - abc pdr
+     - Proven (unbounded)
+     - 35 s
+   * - ``acl_prove``
+     - abc bmc3
+     - Pass, depth 21
+     - 5 s
+   * - ``acl_unbounded``
+     - abc pdr
+     - Proven (unbounded)
+     - 17 s
+
+The CPU times are those of ``make formal`` on the tree of ``3f32e44``. In four runs of the same
+harness, the host pdr task took between 35 and 51 seconds. The chain steps below come from the cover tasks (``cover`` and
+``acl_cover``), so each bounded depth covers a whole chain at this size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
      - Longest chain finished at
      - Stopped chain cleared at
      - Planted fault
      - Found at
    * - ``prove`` (host)
-     - 20
      - step 19
      - step 16
      - The mover copies from the target word instead of the source word.
      - step 12
    * - ``acl_prove``
-     - 21
      - step 20
      - step 16
      - The mover leaves the write wait in the cycle after a write's grant, without the
        acknowledgement, and goes on to overwrite or clear the old copy.
      - step 16
 
-The chain steps come from the cover tasks (``cover`` and ``acl_cover``), so each depth covers a
-whole chain at this size. ``acl_cover`` also reaches, at step 13, the clear of a new copy whose
-slot write was answered as uncorrectable. Each fault was applied once to a copy of the mover. In
-the ACL build, the target-word fault of the host row and a slot index that picks the slot instead
-of the one slot on the port were also found, both at step 13. No unbounded proof was found. With
-four slots and four buckets per table, abc pdr had not closed after four minutes, and the SMT
-bounded run took over a minute a step beyond step 17.
+``acl_cover`` also reaches, at step 13, the clear of a new copy whose slot write was answered as
+uncorrectable. Each fault was applied once to a copy of the mover, before the error report and
+placement assertions were added. In the ACL build, the target-word fault of the host row and a slot
+index that picks the slot instead of the one slot on the port were also found, both at step 13.
+
+Two faults that ignore an uncorrectable answer were then applied to a copy of the mover, one at a
+time. The first touches only the ACL build, because the host build takes no error from a write
+answer. The tasks fail on them as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Bounded task
+     - Unbounded task
+   * - The write answer is never taken as lost (``write_lost`` tied low), so the chain goes on
+       after a slot write answered as uncorrectable
+     - ``acl_prove``: error report and placement fail at step 14
+     - ``acl_unbounded``: error report fails at step 20
+   * - The wait for the reads tests only the flag of earlier answers (``fault``), so the last
+       read's own uncorrectable answer is ignored
+     - ``prove`` and ``acl_prove``: visibility fails at steps 12 and 13
+     - ``unbounded`` and ``acl_unbounded``: visibility, error report and placement fail at
+       steps 13 and 14
+
+Before the error report and placement assertions were added, ``acl_prove`` passed at depth 21
+with the first fault in place.
+
+``make formal-unbounded`` runs both builds with chains of up to three moves, outside ``make ci``
+(tasks ``cover_3``, ``unbounded_3``, ``acl_cover_3`` and ``acl_unbounded_3``). The host build uses a
+2-bit entry there, which still leaves zero, the watched entry and two other values, because with
+the 3-bit entry abc pdr was stopped after 15 minutes on a shared core, at frame 47. The covers
+finish the longest chain at step 25 (host) and 26 (ACL). On the tree of ``3f32e44``, abc pdr
+proved every assertion in 294 seconds of CPU time for the host build and 68 seconds for the ACL
+build, and the target took 6 minutes. Both faults above were also applied to these tasks.
+``unbounded_3`` fails on the read fault at step 13, and ``acl_unbounded_3`` fails on the write
+fault at step 14. With four slots and four buckets per table, abc pdr had not closed after four
+minutes, and the SMT bounded run took over a minute a step beyond step 17.
 
 In simulation, ``apl_mover_visible_chk`` is bound to every mover instance and checks the same
-rule as concurrent SVA during the unit and top-level tests. It shadows each chain position from
+rules as concurrent SVA during the unit and top-level tests. It shadows each chain position from
 the words that the mover reads and writes, counts a position as unknown while a write to it is
 open or a stage waits for its commit, and asserts on every busy cycle that each entry it has read
-from the chain is in its old slot or its new one.
+from the chain is in its old slot or its new one. When the chain ends, it asserts the error report
+and the placement of every entry it has read. The ACL engine unit test answers a move's slot write
+as uncorrectable in ``acl_move_write_error``, where it breaks another slot of the free end's word
+after the mover has read it. With the first fault above, that test fails on the error report
+assertion, and also on the placement assertion when the error report assertion is taken out of a
+copy of the checker. With the second fault, the test fails in ``acl_move_read_error`` on the error
+report assertion.
 
 Synthesis and timing
 --------------------

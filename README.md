@@ -96,7 +96,7 @@ The test command is `make ci`, which `.ci/run` calls after installing the pinned
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the five builds, and a Verible format check |
-| `make formal` | SymbiYosys at small sizes: reclamation safety, bucket-only ECMP member commands and make-before-break visibility of the cuckoo mover (bounded) |
+| `make formal` | SymbiYosys at small sizes: reclamation safety, bucket-only ECMP member commands and make-before-break visibility of the cuckoo mover, bounded and unbounded |
 | `make elab` | Yosys (`read_slang`) reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every cocotb unit and top-level test under `dv/tests` on Verilator, fixed seeds, bound checkers on, the 1/16-scale top-level tests included (`make test-scale16` runs those alone). Tests marked `long`, `capacity` or `netlist` are skipped |
 | `make coverage` | line and branch coverage of `rtl/` over the `make test` runs with the exclusions of `doc/coverage_waivers.txt`, and every cover point of the test plan. `make coverage-check` then fails below 90% of lines or of branches |
@@ -108,6 +108,7 @@ Formal proofs). These run outside `make ci`:
 | Target | What it does | Why it is outside CI |
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
+| `make formal-unbounded` | the unbounded make-before-break proofs of both builds of the cuckoo mover with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | about an hour with three units at a time |
 | `make synth`, `make synth-small` | the whole 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip | 65 minutes for the module runs of the default build three at a time |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit at 1/16 scale | 14 to 18 minutes for a walk stage on two cores |
@@ -283,11 +284,13 @@ a review, with its reason.
   were in constant functions that run while the model is built, and the report drops those.
   Their logic is checked by the primitive tests under `dv/tests/unit/common`, which add no
   coverage.
-- Make-before-break visibility is a bounded check (abc bmc3, depth 20 for the host build of the
-  mover and 21 for the ACL build, at two slots per bucket and chains of two moves). An unbounded
-  pdr run did not close in about 4 minutes. The abstract bank does not make a lookup trap on a
-  word with a double-bit error, so a mover that ignored an uncorrectable answer to a slot write
-  is reached only by a cover.
+- Make-before-break visibility, with the error report and placement of a chain stopped by an
+  uncorrectable answer, is proven unbounded (abc pdr) only at two slots per bucket and two
+  buckets per table. `make formal` proves chains of two moves (35 seconds of CPU time for the host
+  build and 17 for the ACL build on `3f32e44`) and keeps the bounded abc bmc3 runs at depths 20
+  and 21. `make formal-unbounded` proves chains of three moves (294 and 68 seconds), where the host
+  build needs a 2-bit entry because pdr with the 3-bit entry was stopped after 15 minutes at frame
+  47. With four slots and four buckets per table, pdr did not close in about 4 minutes.
 - An ECMP member command on a 256-bucket group takes up to about 2,200 cycles (bounds in the
   interface specification) and holds the commit order meanwhile, so route and ACL commands queued
   behind it commit that much later. The requirements set no rate for member commands. With one
