@@ -155,7 +155,6 @@ class Scoreboard(uvm_scoreboard):
         self.first_offer = None
         self.first_accept = None
         self.first_ready = None
-        self.left_before = False
 
     # Errors
     def error(self, text):
@@ -212,7 +211,8 @@ class Scoreboard(uvm_scoreboard):
         self.since_reset += 1
         init_depth = self.build.init_depth
 
-        # Check tready against init and A(t) - L(t - 1), the credits not yet returned
+        # Check tready against init and A(t) - L(t), the credits taken, where a result leaving in
+        # this cycle gives its credit back in the same cycle
         if self.since_reset <= init_depth:
             if sample.request_ready:
                 self.reset_errors.append(
@@ -221,32 +221,36 @@ class Scoreboard(uvm_scoreboard):
                 )
                 self.logger.warning(self.reset_errors[-1])
         else:
-            credits_out = self.in_flight + self.left_before
-            expected = credits_out < self.build.output_fifo_depth
+            credits_taken = self.in_flight
+            leaving = bool(sample.result_taken)
+            expected = credits_taken < self.build.output_fifo_depth or leaving
             if bool(sample.request_ready) != expected and sample.reset_follows:
                 figures.ready_low_before_reset += 1
                 self.logger.warning(
                     f"cycle {sample.cycle}: s_axis_req_tready {sample.request_ready} with "
-                    f"A(t) - L(t - 1) = {credits_out} in the last cycle before reset"
+                    f"A(t) - L(t) = {credits_taken} in the last cycle before reset"
                 )
             elif bool(sample.request_ready) != expected:
                 figures.ready_rule_violations += 1
-                key = (credits_out, self.left_before)
+                key = (credits_taken, leaving)
                 figures.ready_rule_cases[key] = figures.ready_rule_cases.get(key, 0) + 1
                 self.error(
                     f"cycle {sample.cycle}: s_axis_req_tready {sample.request_ready} with "
-                    f"A(t) - L(t - 1) = {credits_out}, a result left in the cycle before: {self.left_before}"
+                    f"A(t) - L(t) = {credits_taken}, a result leaving in this cycle: {leaving}"
                 )
-            if sample.result_ready and not sample.request_ready:
+
+            # Count request tready low with the output ready, outside the cycle that reset follows
+            if sample.result_ready and not sample.request_ready and not sample.reset_follows:
                 figures.tready_low_while_ready += 1
+                self.error(f"cycle {sample.cycle}: s_axis_req_tready low while m_axis_res_tready is high")
             if not sample.result_ready:
                 self.ready_since_init = False
-            if self.ready_since_init and credits_out > self.build.lookup_latency + 1:
+            if self.ready_since_init and credits_taken > self.build.lookup_latency:
                 self.error(
-                    f"cycle {sample.cycle}: A(t) - L(t - 1) = {credits_out} with m_axis_res_tready "
+                    f"cycle {sample.cycle}: A(t) - L(t) = {credits_taken} with m_axis_res_tready "
                     f"held high"
                 )
-            figures.max_credits_out = max(figures.max_credits_out, credits_out)
+            figures.max_credits_out = max(figures.max_credits_out, credits_taken)
             figures.active_cycles += 1
             figures.accepted_cycles += bool(sample.request_taken)
 
@@ -273,7 +277,6 @@ class Scoreboard(uvm_scoreboard):
         if sample.result_taken:
             self._leave(sample)
             self.first_valid = None
-        self.left_before = bool(sample.result_taken)
         figures.max_in_flight = max(figures.max_in_flight, self.in_flight)
 
     def _reset_cycle(self, sample):
@@ -451,7 +454,7 @@ class Scoreboard(uvm_scoreboard):
             f"tready low while ready {figures.tready_low_while_ready} cycles, "
             f"ready rule violations {figures.ready_rule_violations}{self._ready_cases()}, "
             f"ready low in the cycle before reset {figures.ready_low_before_reset}, "
-            f"most in flight {figures.max_in_flight}, most A(t) - L(t - 1) {figures.max_credits_out}, "
+            f"most in flight {figures.max_in_flight}, most A(t) - L(t) {figures.max_credits_out}, "
             f"requests accepted in {100 * load:.1f}% of cycles, "
             f"first ready in cycle {figures.init_cycles}, version steps {figures.version_steps}"
         )
@@ -461,8 +464,8 @@ class Scoreboard(uvm_scoreboard):
         if not cases:
             return ""
         text = ", ".join(
-            f"{count} with A(t) - L(t - 1) = {credits_out}{' after a result left' if left else ''}"
-            for (credits_out, left), count in sorted(cases.items())
+            f"{count} with A(t) - L(t) = {credits_taken}{' and a result leaving' if leaving else ''}"
+            for (credits_taken, leaving), count in sorted(cases.items())
         )
         return f" ({text})"
 

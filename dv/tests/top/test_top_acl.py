@@ -394,6 +394,8 @@ class AclChurnTest(AclTest):
             strict=True,
         )
         churn = route_stimulus.Churn(rng, build, self.route_traffic, 16)
+        figures = self.scoreboard.figures
+        low_before = figures.tready_low_while_ready
         present = set()
         start = self.cycle
         submitted = 0
@@ -430,12 +432,19 @@ class AclChurnTest(AclTest):
                 )
         await self.runner.settle()
         count = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
-        figures = self.scoreboard.figures
         accepted = 100 * figures.accepted_cycles / max(1, figures.active_cycles)
+        low = figures.tready_low_while_ready - low_before
         self.logger.info(
             f"targets: {count} successful rule changes of {len(tickets)} in {self.cycle - start} cycles, "
-            f"requests accepted in {accepted:.1f}% of cycles, lost {figures.lost}"
+            f"requests accepted in {accepted:.1f}% of cycles, lost {figures.lost}, "
+            f"s_axis_req_tready low while m_axis_res_tready high in {low} cycles"
         )
+        if low:
+            self.runner.fail(
+                f"rule churn with the output ready on {self.ready:.0%} of cycles",
+                "s_axis_req_tready never low while the output is ready",
+                f"low in {low} cycles",
+            )
 
 
 @pyuvm.test()

@@ -562,6 +562,8 @@ class HostChurnTest(HostTest):
         covers = set()
         recent = []
         stash_peak = 0
+        figures = self.scoreboard.figures
+        low_before = figures.tready_low_while_ready
         start = self.cycle
 
         for number in range(self.host_commands):
@@ -598,11 +600,18 @@ class HostChurnTest(HostTest):
 
         moves = placement.moves
         chains = {length: moves.count(length) for length in sorted(set(moves))}
-        figures = self.scoreboard.figures
+        low = figures.tready_low_while_ready - low_before
         self.logger.info(
             f"host churn: {self.host_commands} /128 commands and the route churn in {self.cycle - start} cycles, "
-            f"chain lengths {chains}, stash peak {stash_peak}, lost {figures.lost}, checked {figures.checked}"
+            f"chain lengths {chains}, stash peak {stash_peak}, lost {figures.lost}, checked {figures.checked}, "
+            f"s_axis_req_tready low while m_axis_res_tready high in {low} cycles"
         )
+        if low:
+            runner.fail(
+                f"/128 churn with the output ready on {self.ready:.0%} of cycles",
+                "s_axis_req_tready never low while the output is ready",
+                f"low in {low} cycles",
+            )
         await self.audit_host_table("after the churn")
 
 

@@ -304,13 +304,13 @@ class RandomTrafficTest(LookupTest):
             self.logger.info(
                 f"{name}: {count} lookups in {self.cycle - start} cycles, "
                 f"{figures.idle_results - before_idle} with the output idle, "
-                f"tready low while ready in {low} cycles"
+                f"tready low while ready in {low} cycles, lost {figures.lost}, mismatches {figures.mismatches}"
             )
-            if ready == 1 and low:
+            if low:
                 raise AssertionError(f"{name}: s_axis_req_tready low in {low} cycles with the output ready")
         if figures.max_credits_out != self.build.output_fifo_depth:
             raise AssertionError(
-                f"backpressure never took every credit (A(t) - L(t - 1) at most {figures.max_credits_out})"
+                f"backpressure never took every credit (A(t) - L(t) at most {figures.max_credits_out})"
             )
         for family in (IPV4, IPV6):
             if figures.idle_latency.get(family) != (self.build.lookup_latency,) * 2:

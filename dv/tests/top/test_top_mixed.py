@@ -204,8 +204,8 @@ class MixedRateTest(AclTest):
         if rule_rate < 1:
             budget = f"at least one rule change per {RULE_CHANGE_BUDGET} cycles"
             self.runner.fail(stimulus, budget, f"{rule_rate:.2f} per {RULE_CHANGE_BUDGET} cycles")
-        if ready == 1 and low:
-            self.runner.fail(stimulus, "s_axis_req_tready never low", f"low in {low} cycles")
+        if low:
+            self.runner.fail(stimulus, "s_axis_req_tready never low while the output is ready", f"low in {low} cycles")
 
     @staticmethod
     def latency_text(figures):
@@ -213,9 +213,7 @@ class MixedRateTest(AclTest):
         return f"{count}, {mean:.0f}, {worst}"
 
     async def drain_backlog(self):
-        """Wait with the output held ready until the backpressure run's backlog has left.
-
-        From then on A(t) - L(t - 1) stays at 42 or less, so the request port must stay ready."""
+        """Wait with the output held ready until the backpressure run's backlog has left"""
         limit = self.build.lookup_latency + 1
         for _ in range(DRAIN_LIMIT):
             if self.scoreboard.in_flight <= limit:

@@ -198,6 +198,8 @@ class RouteChurnTest(RouteTest):
         live_target = 26 if self.build.name == "small" else 80
         count = self.commands_small if self.build.name == "small" else 200
         churn = stimulus.Churn(self.rng, self.build, self.traffic, live_target)
+        figures = self.scoreboard.figures
+        low_before = figures.tready_low_while_ready
         start = self.cycle
         for number in range(count):
             self.runner.submit(churn())
@@ -206,10 +208,18 @@ class RouteChurnTest(RouteTest):
                 self.logger.info(f"churn: {number + 1} commands submitted, {intended} routes intended")
                 await self.runner.settle()
         await self.runner.settle()
+        low = figures.tready_low_while_ready - low_before
         self.logger.info(
             f"churn: {count} commands in {self.cycle - start} cycles, "
-            f"{len(list(self.model.present()))} routes present"
+            f"{len(list(self.model.present()))} routes present, lost {figures.lost}, "
+            f"s_axis_req_tready low while m_axis_res_tready high in {low} cycles"
         )
+        if low:
+            self.runner.fail(
+                f"route churn with the output ready on {self.ready:.0%} of cycles",
+                "s_axis_req_tready never low while the output is ready",
+                f"low in {low} cycles",
+            )
 
 
 @pyuvm.test()
