@@ -3,6 +3,7 @@
 import logging
 import random
 
+import cocotb
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 from pyuvm import ConfigDB, uvm_component, uvm_driver, uvm_sequence, uvm_sequence_item
 
@@ -121,6 +122,20 @@ class ResultConsumer(uvm_component):
     def set_ready(self, fraction, mean_run=6):
         """Hold tready high on about fraction of the cycles; 1 holds it high"""
         self.sink.set_pause_generator(busy_pattern(self.rng, fraction, mean_run))
+
+    def take_ready(self):
+        """Stop the sink, so that the test drives m_axis_res_tready itself"""
+        # The sink's loop writes tready in every cycle it runs, and cocotbext-axi has no call that
+        # stops it short of a reset, so its coroutine is ended here and started again in give_ready
+        if self.sink._run_cr is not None:
+            self.sink._run_cr.kill()
+            self.sink._run_cr = None
+
+    def give_ready(self, fraction=1):
+        """Hand m_axis_res_tready back to the sink with a ready pattern"""
+        self.set_ready(fraction)
+        if self.sink._run_cr is None:
+            self.sink._run_cr = cocotb.start_soon(self.sink._run())
 
     async def run_phase(self):
         while True:
