@@ -211,8 +211,7 @@ class Scoreboard(uvm_scoreboard):
         self.since_reset += 1
         init_depth = self.build.init_depth
 
-        # Check tready against init and A(t) - L(t), the credits taken, where a result leaving in
-        # this cycle gives its credit back in the same cycle
+        # Check tready against init, A(t) - L(t) and a result leaving in this cycle
         if self.since_reset <= init_depth:
             if sample.request_ready:
                 self.reset_errors.append(
@@ -221,22 +220,22 @@ class Scoreboard(uvm_scoreboard):
                 )
                 self.logger.warning(self.reset_errors[-1])
         else:
-            credits_taken = self.in_flight
+            credits_out = self.in_flight
             leaving = bool(sample.result_taken)
-            expected = credits_taken < self.build.output_fifo_depth or leaving
+            expected = credits_out < self.build.output_fifo_depth or leaving
             if bool(sample.request_ready) != expected and sample.reset_follows:
                 figures.ready_low_before_reset += 1
                 self.logger.warning(
                     f"cycle {sample.cycle}: s_axis_req_tready {sample.request_ready} with "
-                    f"A(t) - L(t) = {credits_taken} in the last cycle before reset"
+                    f"A(t) - L(t) = {credits_out} in the last cycle before reset"
                 )
             elif bool(sample.request_ready) != expected:
                 figures.ready_rule_violations += 1
-                key = (credits_taken, leaving)
+                key = (credits_out, leaving)
                 figures.ready_rule_cases[key] = figures.ready_rule_cases.get(key, 0) + 1
                 self.error(
                     f"cycle {sample.cycle}: s_axis_req_tready {sample.request_ready} with "
-                    f"A(t) - L(t) = {credits_taken}, a result leaving in this cycle: {leaving}"
+                    f"A(t) - L(t) = {credits_out}, a result leaving: {leaving}"
                 )
 
             # Count request tready low with the output ready, outside the cycle that reset follows
@@ -245,12 +244,12 @@ class Scoreboard(uvm_scoreboard):
                 self.error(f"cycle {sample.cycle}: s_axis_req_tready low while m_axis_res_tready is high")
             if not sample.result_ready:
                 self.ready_since_init = False
-            if self.ready_since_init and credits_taken > self.build.lookup_latency:
+            if self.ready_since_init and credits_out > self.build.lookup_latency:
                 self.error(
-                    f"cycle {sample.cycle}: A(t) - L(t) = {credits_taken} with m_axis_res_tready "
+                    f"cycle {sample.cycle}: A(t) - L(t) = {credits_out} with m_axis_res_tready "
                     f"held high"
                 )
-            figures.max_credits_out = max(figures.max_credits_out, credits_taken)
+            figures.max_credits_out = max(figures.max_credits_out, credits_out)
             figures.active_cycles += 1
             figures.accepted_cycles += bool(sample.request_taken)
 
@@ -464,8 +463,8 @@ class Scoreboard(uvm_scoreboard):
         if not cases:
             return ""
         text = ", ".join(
-            f"{count} with A(t) - L(t) = {credits_taken}{' and a result leaving' if leaving else ''}"
-            for (credits_taken, leaving), count in sorted(cases.items())
+            f"{count} with A(t) - L(t) = {credits_out}{' and a result leaving' if left else ''}"
+            for (credits_out, left), count in sorted(cases.items())
         )
         return f" ({text})"
 

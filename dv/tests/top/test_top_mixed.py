@@ -213,8 +213,10 @@ class MixedRateTest(AclTest):
         return f"{count}, {mean:.0f}, {worst}"
 
     async def drain_backlog(self):
-        """Wait with the output held ready until the backpressure run's backlog has left"""
-        limit = self.build.lookup_latency + 1
+        """Wait with the output held ready until the backpressure run's backlog has left.
+
+        From then on A(t) - L(t) stays at the latency or less."""
+        limit = self.build.lookup_latency
         for _ in range(DRAIN_LIMIT):
             if self.scoreboard.in_flight <= limit:
                 return
