@@ -254,7 +254,8 @@ class Scoreboard(uvm_scoreboard):
             figures.accepted_cycles += bool(sample.request_taken)
 
         # Check that a stalled result holds
-        if self.stalled is not None:
+        # rst_n gates m_axis_res_tvalid, so a stalled result may drop in the cycle that reset follows.
+        if self.stalled is not None and not sample.reset_follows:
             if not sample.result_valid or sample.result_data != self.stalled:
                 self.error(f"cycle {sample.cycle}: m_axis_res changed while stalled")
         self.stalled = (
