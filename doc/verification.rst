@@ -67,6 +67,17 @@ specification once init is done, and that the latency is 41 cycles whenever the 
 The monitor samples the lookup ports, ``irq`` and the reset in every cycle. A test that times a
 register write against lookups also has it record the AXI4-Lite AW and W transfers.
 
+The ready rule is checked against A(t) - L(t), counted from the monitor's handshakes, so that a
+result leaving in cycle t returns its credit in cycle t. With the output held ready since init,
+A(t) - L(t) must stay at 41 or less. The scoreboard also counts every cycle after init in which
+``s_axis_req_tready`` is low while ``m_axis_res_tready`` is high. Each such cycle is an error that
+fails the test, and the count is the figure of the first target. It is taken in the testbench
+alone, independent of the bound checker that asserts the same rule inside the design. The random
+traffic phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed churn tests print it
+for each run and fail when it is not 0. Because ``rst_n`` gates every valid and ready output, the
+cycle in which ``rst_n`` falls is left out of the count, and a result waiting on the output may
+drop in that cycle.
+
 The command runner dates each completion by the first ``CPL_NEXT_SEQ`` read that shows it. It
 reads that register back to back while a command is open, so a completion is dated within one
 register read of its count and not behind the record reads of the commands before it. A read that
@@ -207,7 +218,23 @@ Top-level tests
    * - ``top/test_top_lookup.py``
      - lookups of both families at every prefix depth, outcomes and ECMP, ECC traps from
        backdoor corruption, random traffic at 83% load with backpressure, the miss and default
-       ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic
+       ACL registers, NOP, FENCE and unknown commands, reset in mid-traffic. The random traffic
+       runs four phases (83% load with the output ready on 70% of cycles, 83% load and back to back
+       with the output held ready, and 83% load with it ready on 25% of cycles), and every phase
+       must show no cycle of ``s_axis_req_tready`` low while ``m_axis_res_tready`` is high.
+       Backpressure must take all 64 credits at least once
+   * - ``top/test_top_backpressure.py``
+     - request tready in the cycles in which the output resumes, on the small and 1/16-scale
+       builds. A request is offered in every cycle while ``m_axis_res_tready`` is held low until
+       intake stops with all 64 credits taken, and for 60 cycles more. The test then drives
+       ``m_axis_res_tready`` itself with 200 one-cycle pulses and 200 two-cycle pulses, each
+       followed by 1 to 6 cycles low, and then 2,000 cycles ready at random on half of them. The
+       pattern is fixed before it is driven, so neither port depends on ``s_axis_req_tready`` in
+       the same cycle. In every cycle with the output ready, ``s_axis_req_tready`` must be high and
+       a request must be taken, and a request must have been offered in every cycle of the
+       pulses. After the output is handed back held ready, 32 lookups of both families are sent one
+       at a time, and each must show its first valid result 41 cycles after its request. Every
+       result is checked by the scoreboard for order, loss and the model's answer
    * - ``top/test_acl_model.py``
      - the ACL part of the model and the placement procedure against hand-worked cases, the
        laid-out chain of 8 moves on the small and 1/16-scale geometry, and the generated rule set on
@@ -617,6 +644,17 @@ model changes its class header, which the precompiled header includes, so every 
 mutant is compiled again. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
 target. One row (m010) is waived as equivalent, with its reason in the table.
+
+Rows m053 and m054 were not drawn. They are placed by hand on the credit bypass of the intake,
+and both name the output pulse case of ``top/test_top_backpressure.py``. m053 takes
+``s_axis_req_tready`` from the registered credit check alone. m054 adds the credit of a leaving
+result twice. Run by hand through the runner's own functions on the tree of ``ecda266``, both are
+killed in the first output pulse after intake stops, m053 by the scoreboard's count and the flow
+checker's ready assertion, and m054 by the scoreboard's ready rule and the intake checker's
+assertion that a leaving credit counts once. Each was also run on a copy without the bound
+checkers, where the testbench alone must catch it. m053 then takes a request in none of the 200
+one-cycle pulses. m054 lets A(t) - L(t) reach 1,641 against the 64 entries of the output FIFO,
+and 1,539 lookups never come out, so the test fails on lost results.
 
 Formal proofs
 -------------
