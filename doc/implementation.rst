@@ -38,9 +38,14 @@ cells as a whole is laid out in parts along its module boundaries: its row names
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. Every layout unit that `make synth-units` ran is under 40,000
 cells. The figures below were printed by `make synth-units` on the RTL of `7168429` (worst setup
-slack at the slow corner against the port budget of the unit timing script). The RTL of
-`acl_engine_ports`, `acl_engine_sequencer` and `control` has changed since, and those rows have
-not been run again.
+slack at the slow corner against the port budget of the unit timing script). The front end and the
+result stage were run again on `37197eb`, which adds the credit bypass. The front end's worst path
+now runs from the returned credit to the commit token's taken output (7 logic levels), and the
+result stage's is the bypass arc from `m_axis_res_tready` to the returned credit (1 level) against
+its 100 ps budget. The RTL of `acl_engine_ports`, `acl_engine_sequencer` and `control` has changed
+since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
+ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
+path report. The whole-chip run times it.
 
 .. list-table::
    :header-rows: 1
@@ -53,9 +58,9 @@ not been run again.
      - Worst setup slack (ps)
    * - `front_end`
      - `src_range`, `dst_range`
-     - 2,210
+     - 2,214
      - 993
-     - 875.5
+     - 860.6
    * - `src_range` (`dst_range` is the same module)
      -
      - 22,452
@@ -78,9 +83,9 @@ not been run again.
      - 885.5
    * - `result_stage`
      -
-     - 11,114
-     - 1,850
-     - 737.5
+     - 11,096
+     - 1,849
+     - 45.2
    * - `host_table`
      - `host_way_0`, `host_way_1`
      - 14,885
@@ -399,6 +404,13 @@ The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the
      - 834 ps (30%)
      - 0
 
+The credit bypass from ``m_axis_res_tready`` to ``s_axis_req_tready`` is the one path that runs
+through two units without a flop. The result stage times ``m_axis_res_tready`` from the chip's
+input delay (556 ps, 20%) and must deliver ``credit.release_credit`` 100 ps later, which leaves
+178 ps of wire before the front end's logic budget of 834 ps for that input. The chip constraints
+of `make synth` time the whole path from the same 556 ps to the same delay on
+``s_axis_req_tready``.
+
 The port delays are measured from the clock pin of one flop of the unit, because the flops of the
 neighbouring units sit on the same balanced clock tree. From an ideal clock, every input would
 miss hold by the whole insertion delay, which is about 120 ps at the fast corner. The 20 ps
@@ -451,6 +463,8 @@ names the commit of the run.
    `root_bank`, `3551a68`, "4,428", "13,855", 40.5%, 720.0, 89.3, 935.6, 29.3, 0, 42 min, 7.5 GB, pass
    `acl_lookup`, "`3fb971f`, die sized for pins", "11,022", "1,824", 17.6%, 882.7, 44.9, "1,001.1", 9.9, 0, 39 min, 5.8 GB, pass
    `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
+   `short_b_bank`, `ed7199a`, "2,635", "1,726", 41.3%, 750.7, 47.9, 956.7, 19.6, 0, 7 min, 1.9 GB, pass
+   `alloc_result`, `ed7199a`, "11,427", "3,557", 40.0%, 471.4, 52.5, 823.8, 18.5, 0, 29 min, 4.8 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes

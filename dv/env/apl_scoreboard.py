@@ -253,8 +253,7 @@ class Scoreboard(uvm_scoreboard):
             figures.active_cycles += 1
             figures.accepted_cycles += bool(sample.request_taken)
 
-        # Check that a stalled result holds
-        # rst_n gates m_axis_res_tvalid, so a stalled result may drop in the cycle that reset follows.
+        # Check that a stalled result holds, unless reset closes the output in this cycle
         if self.stalled is not None and not sample.reset_follows:
             if not sample.result_valid or sample.result_data != self.stalled:
                 self.error(f"cycle {sample.cycle}: m_axis_res changed while stalled")
