@@ -237,8 +237,11 @@ class Scoreboard(uvm_scoreboard):
                     f"cycle {sample.cycle}: s_axis_req_tready {sample.request_ready} with "
                     f"A(t) - L(t) = {credits_out}, a result leaving: {leaving}"
                 )
-            if sample.result_ready and not sample.request_ready:
+
+            # Count request tready low with the output ready, outside the cycle that reset follows
+            if sample.result_ready and not sample.request_ready and not sample.reset_follows:
                 figures.tready_low_while_ready += 1
+                self.error(f"cycle {sample.cycle}: s_axis_req_tready low while m_axis_res_tready is high")
             if not sample.result_ready:
                 self.ready_since_init = False
             if self.ready_since_init and credits_out > self.build.lookup_latency:

@@ -304,9 +304,9 @@ class RandomTrafficTest(LookupTest):
             self.logger.info(
                 f"{name}: {count} lookups in {self.cycle - start} cycles, "
                 f"{figures.idle_results - before_idle} with the output idle, "
-                f"tready low while ready in {low} cycles"
+                f"tready low while ready in {low} cycles, lost {figures.lost}, mismatches {figures.mismatches}"
             )
-            if ready == 1 and low:
+            if low:
                 raise AssertionError(f"{name}: s_axis_req_tready low in {low} cycles with the output ready")
         if figures.max_credits_out != self.build.output_fifo_depth:
             raise AssertionError(

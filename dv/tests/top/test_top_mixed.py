@@ -204,8 +204,8 @@ class MixedRateTest(AclTest):
         if rule_rate < 1:
             budget = f"at least one rule change per {RULE_CHANGE_BUDGET} cycles"
             self.runner.fail(stimulus, budget, f"{rule_rate:.2f} per {RULE_CHANGE_BUDGET} cycles")
-        if ready == 1 and low:
-            self.runner.fail(stimulus, "s_axis_req_tready never low", f"low in {low} cycles")
+        if low:
+            self.runner.fail(stimulus, "s_axis_req_tready never low while the output is ready", f"low in {low} cycles")
 
     @staticmethod
     def latency_text(figures):
