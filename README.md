@@ -31,8 +31,8 @@ the block through `sw/apl_regs.h`.
 
 - One lookup per cycle, 41 cycles from request handshake to result for both families, results in
   request order. Credit-based intake against a 64-entry output FIFO, so output backpressure stops
-  intake and never loses a lookup, and `s_axis_req_tready` stays high while `m_axis_res_tready`
-  is held high.
+  intake and never loses a lookup. A result's credit comes back in the cycle it leaves, so
+  `s_axis_req_tready` is high in every cycle after init in which `m_axis_res_tready` is high.
 - Per-VRF route trie: a 256-entry root block on the first 8 address bits, short nodes for /0 to
   /7, and 14 stride-4 stages (one node bank each) with popcount addressing. IPv4 uses stages 1 to
   6 and passes 7 to 14 without reading them. IPv6 goes to /64.
@@ -142,8 +142,9 @@ Targets are the requirements' figures.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 41 cycles for IPv4 and IPv6 on every result taken with the output idle | `dv/tests/top/test_top_lookup.py` (random traffic, tree `a89a319`) |
-| Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` (tree `a89a319`) |
-| Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 in the phases with the output held ready (9,000 lookups small, 4,500 at 1/16 scale) | `dv/tests/top/test_top_lookup.py` (tree `a89a319`) |
+| Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `dv/tests/top/test_top_lookup.py` (tree `b7e00ad`) |
+| Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 in every phase, with random and heavy output backpressure as well as with the output held ready (24,000 lookups small, 12,000 at 1/16 scale), and 0 in every top-level churn test with backpressure (routes, rules, /128 routes, mixed commands, AXI handshakes) | `dv/tests/top/test_top_lookup.py` and the churn tests (tree `b7e00ad`), and `apl_flow_chk` on every top-level test |
+| Requests taken on output pulses after intake stopped with all 64 credits taken, a request offered in every cycle | one in every cycle the output is ready | 200 of 200 one-cycle pulses, 400 of 400 two-cycle pulse cycles and 1,005 of 1,005 ready cycles with random gaps, at both builds; 1,706 lookups, 0 lost, 0 mismatches, latency 41 cycles afterwards. The same test on the RTL before the credit bypass took 39, 35 and 502 | `dv/tests/top/test_top_backpressure.py` (tree `b7e00ad`) |
 | The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 18,079 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
 | The same with 1,200 ACL rule commands (1,088 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 60,991, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`, tree `a89a319`) |
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.96 per 1,800 cycles; one at a time, push to completion mean 77, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
@@ -164,7 +165,7 @@ Targets are the requirements' figures.
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 5,083 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits, tree `a89a319`) |
 | Scrub correction deferred by a staged word in node bank 10, `SCRUB_INTERVAL` 2, IPv4 lookups at 83% load | corrected after the commit, counted, no log entry; dropped when scrubbing is turned off | `ECC_SINGLE_COUNT` 1 and the sweep address held on the word for six bank passes while the insert waited behind a full completion queue, the word rewritten clean after the insert's commit, count 2, log empty; with `SCRUB_INTERVAL` written 0 during the deferral the word kept its error past the commit and was corrected in the next pass once scrubbing resumed; 18,733 lookups, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`test_top_scrub_deferred_small`, tree `a89a319`) |
 | Default build at the top level, one core (`taskset`), tree `a89a319` | none stated | model build 723 s CPU (846 s wall beside other runs on the same core), peak 1.08 GB over the build and the run with one compile job at a time (the cocotb runner starts four by default); run 521 s wall, 383 s CPU, of which the init sweep is 262,144 cycles; 389 route inserts of both families in 32,907 cycles, 128 overflow entries filled and the 129th rule refused with TABLE_FULL, 68,493 lookups checked, 0 mismatches, free counts back at their reset values | `pytest -m long dv/tests/top/test_top_default.py` |
-| Mutants killed | 30 rows or more, at most two waived | 47 rows, 46 killed and 1 waived, tree `a89a319` (1,727 s on 2 cores of a loaded machine, one of them shared with the default-build run for the first 16 minutes). An earlier tree took 289 s on 8 cores | `make mutants` (in `make ci`) |
+| Mutants killed | 30 rows or more, at most two waived | 49 rows with the two credit bypass rows (m053 and m054, each killed by the output pulse test, run by hand on `ecda266`); 47 rows, 46 killed and 1 waived, tree `a89a319` (1,727 s on 2 cores of a loaded machine, one of them shared with the default-build run for the first 16 minutes). An earlier tree took 289 s on 8 cores | `make mutants` (in `make ci`) |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes, tree `a89a319`) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 58,329 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`, tree `a89a319`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
@@ -203,11 +204,6 @@ a review, with its reason.
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
   13.8% of the routing resources, so it was slow rather than stuck.
-- `host_way_0` stopped in clock tree synthesis on `3551a68`, when hold repair of its 1,186 macro
-  write inputs to the 60 ps margin reached the stock limit of 20% added buffers (3,258). The
-  configuration now lets a unit with the 60 ps margin add up to 40% (`syn/pnr/hold_buffers.tcl`),
-  which a clock tree synthesis step rerun on the root bank's placement passed to hold repair.
-  `host_way_0` has not been run again.
 - A die sized for the cell area leaves too little edge for the pins of many units. The extracted
   units of `47c55fa` count `acl_engine` 9,698 pins, `control` 9,561, `acl_engine_sequencer` 8,511,
   `host_update` 7,521, `route_engine` 6,362, `acl_lookup` 6,053, `acl_bucket_bank` 4,229,
@@ -224,15 +220,6 @@ a review, with its reason.
   copy inputs to the routing between units (13,243 pins on a 228 µm die) was still in global
   placement after 18 minutes and was stopped. It is not adopted, because no unit would then time
   the 17-way fan-out of the 670-bit request bus.
-- Under output backpressure, `s_axis_req_tready` can be low in a cycle in which
-  `m_axis_res_tready` is high. Once 64 lookups are in flight or waiting in the output FIFO, the
-  credit of a result comes back in the cycle after it leaves, so intake resumes one cycle after
-  the output does. `test_top_lookup.py` counted 1,558 and 815 such cycles on the small build and
-  781 and 411 at 1/16 scale in its phases with random output backpressure (tree `a89a319`), and
-  none with the output held ready. The requirements ask that request tready is never low while
-  the output is ready. Meeting that in every cycle needs the credit back in the cycle the result
-  leaves, a combinational path from `m_axis_res_tready` to `s_axis_req_tready`, which the interface
-  does not have.
 - `node_bank_5` misses hold after two attempts, and its best run stands as the result. With the
   10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
   one. With the 60 ps margin on `3551a68` (9,889 cells, 27,772 µm², 264 µm die, no DRC, every net
