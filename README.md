@@ -246,7 +246,10 @@ a review, with its reason.
   at a load of about 20 took 11 minutes for the same step, and the run that passed, at a load of
   about 12, took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438
   violations. `alloc_set`, which contains it, passes on `47c55fa`.
-- The netlist checks have run on the small netlist only (implementation document, Netlist checks).
+- The netlist checks have run on the small netlist of `47c55fa` only (implementation document,
+  Netlist checks), which predates the credit bypass. The top-level testbench now fails a cycle of
+  `s_axis_req_tready` low while `m_axis_res_tready` is high, so `make netlist-sim` fails on that
+  netlist until `make synth-small` is run again on the present RTL, which was not done.
   Neither has been run on the 1/16-scale netlist, because its libraries alone would take about 150
   minutes of library runs (the small build's 104 minutes scaled by cell count), after a `make
   synth-scale16` of its own. `make netlist-reset` needs 10.8 GB for the Icarus compile of the
