@@ -323,13 +323,12 @@ def bound_setup(seed, build, pattern, limit):
     return None
 
 
-def longest_chain(build, pattern):
-    """Host rules, in insert order, whose last insert needs a chain of the bound's eight moves.
+def chain_layout(build, pattern, assign, order, base):
+    """Placement model and host rules of a cuckoo chain layout, all but the last placed in order.
 
-    The rules follow the bucket layout of the cuckoo chain case. Only group 0 is eligible, and its
-    pattern must select the protocol, whose value alone places a rule, so the rules share four
-    protocols and differ in their destination host. Returns the rules and the planned writes of the
-    last insert, or None when the placement model does not give that chain."""
+    Only group 0 is eligible, and its pattern must select the protocol, whose value alone places a
+    rule, so the rules share one protocol per home pair and differ in their destination host.
+    Returns None when the placement model does not give the layout."""
     patterns = (pattern,) + (PATTERN_UNUSED,) * (build.acl_groups - 1)
     work = placement.Placement(patterns, placement.BUCKETS[build.name], build.acl_overflow)
 
@@ -338,22 +337,32 @@ def longest_chain(build, pattern):
     for protocol in range(256):
         value = field_value("protocol", protocol)
         homes[protocol] = (work.home_of(0, 0, value), work.home_of(0, 1, value))
-    assigned = cuckoo_chain.assign(homes)
+    assigned = assign(homes)
     if assigned is None:
         return None
     _, protocols = assigned
 
-    # Place the rules in layout order and check that only the last one moves others
+    # Place the rules in layout order, none of them moving another
     mask = pattern | field_mask("dst_addr", 32) | field_mask("family")
     rules = []
-    for rule_id, pair in enumerate(cuckoo_chain.homes_in_order()):
-        value = field_value("dst_addr", 0x0A000100 + rule_id) | field_value("protocol", protocols[pair])
+    for rule_id, pair in enumerate(order()):
+        value = field_value("dst_addr", base + rule_id) | field_value("protocol", protocols[pair])
         rules.append(placement.Slot(rule_id, rule_id % 8, value & mask, mask))
     for item in rules[:-1]:
         writes = work.place(item)
         if writes is None or len(writes) > 1:
             return None
         work.apply(writes)
+    return work, rules
+
+
+def longest_chain(build, pattern):
+    """Host rules, in insert order, whose last insert needs a chain of the bound's eight moves from
+    its second home, with the planned writes of that insert, or None"""
+    layout = chain_layout(build, pattern, cuckoo_chain.assign, cuckoo_chain.homes_in_order, 0x0A000100)
+    if layout is None:
+        return None
+    work, rules = layout
     writes = work.place(rules[-1])
     if work.chain_ends != ["repeat", cuckoo_chain.MOVES] or len(writes) != cuckoo_chain.MOVES + 1:
         return None
@@ -362,32 +371,13 @@ def longest_chain(build, pattern):
 
 def first_home_chain(build, pattern):
     """Host rules in insert order, the rule deleted before the last insert, and the planned writes
-    of that insert, which needs eight moves from its first home.
-
-    The rules follow the first-home layout of the cuckoo chain case, with one protocol per home
-    pair as in longest_chain. Returns None when the placement model does not give that chain."""
-    patterns = (pattern,) + (PATTERN_UNUSED,) * (build.acl_groups - 1)
-    work = placement.Placement(patterns, placement.BUCKETS[build.name], build.acl_overflow)
-    homes = {}
-    for protocol in range(256):
-        value = field_value("protocol", protocol)
-        homes[protocol] = (work.home_of(0, 0, value), work.home_of(0, 1, value))
-    assigned = cuckoo_chain.first_home_assign(homes)
-    if assigned is None:
+    of that insert, which needs eight moves from its first home, or None"""
+    layout = chain_layout(
+        build, pattern, cuckoo_chain.first_home_assign, cuckoo_chain.first_home_order, 0x0A000200
+    )
+    if layout is None:
         return None
-    _, protocols = assigned
-
-    # Place the rules in layout order, none of them moving another
-    mask = pattern | field_mask("dst_addr", 32) | field_mask("family")
-    rules = []
-    for rule_id, pair in enumerate(cuckoo_chain.first_home_order()):
-        value = field_value("dst_addr", 0x0A000200 + rule_id) | field_value("protocol", protocols[pair])
-        rules.append(placement.Slot(rule_id, rule_id % 8, value & mask, mask))
-    for item in rules[:-1]:
-        writes = work.place(item)
-        if writes is None or len(writes) > 1:
-            return None
-        work.apply(writes)
+    work, rules = layout
 
     # Delete the first rule of E, then plan the last insert
     removed = rules[cuckoo_chain.FIRST_REMOVED]

@@ -78,22 +78,30 @@ def addresses_with_homes(rng, vrf, buckets, home0=None, home1=None, count=1, bas
     raise AssertionError(f"stimulus: found {len(found)} of {count} addresses for buckets {home0}, {home1}")
 
 
-def longest_chain_hosts(rng, build, vrf):
-    """Host routes, in insert order, whose last insert needs a chain of the bound's eight moves.
-
-    The routes follow the bucket layout of the cuckoo chain case, on buckets drawn at random.
-    Returns None when the placement model does not give that chain."""
-    buckets = build.host_buckets
-    names = dict(zip(cuckoo_chain.NAMES0, rng.sample(range(buckets), len(cuckoo_chain.NAMES0))))
-    names.update(zip(cuckoo_chain.NAMES1, rng.sample(range(buckets), len(cuckoo_chain.NAMES1))))
+def layout_addresses(rng, vrf, buckets, names0, names1, order):
+    """One address for each home pair of a cuckoo chain layout, its named buckets drawn at random"""
+    names = dict(zip(names0, rng.sample(range(buckets), len(names0))))
+    names.update(zip(names1, rng.sample(range(buckets), len(names1))))
     addresses = []
-    for home0, home1 in cuckoo_chain.homes_in_order():
+    for home0, home1 in order:
         fresh = [
             address
             for address in addresses_with_homes(rng, vrf, buckets, names[home0], names[home1], count=4)
             if address not in addresses
         ]
         addresses.append(fresh[0])
+    return addresses
+
+
+def longest_chain_hosts(rng, build, vrf):
+    """Host routes, in insert order, whose last insert needs a chain of the bound's eight moves.
+
+    The routes follow the bucket layout of the cuckoo chain case, on buckets drawn at random.
+    Returns None when the placement model does not give that chain."""
+    buckets = build.host_buckets
+    addresses = layout_addresses(
+        rng, vrf, buckets, cuckoo_chain.NAMES0, cuckoo_chain.NAMES1, cuckoo_chain.homes_in_order()
+    )
 
     # Check the placement: no move before the last insert, then eight moves after a repeat
     table = host_table.HostTable(buckets)
@@ -114,16 +122,14 @@ def first_home_chain_hosts(rng, build, vrf):
     The routes follow the first-home layout of the cuckoo chain case, on buckets drawn at random.
     Returns None when the placement model does not give that chain."""
     buckets = build.host_buckets
-    names = dict(zip(cuckoo_chain.FIRST_NAMES0, rng.sample(range(buckets), len(cuckoo_chain.FIRST_NAMES0))))
-    names.update(zip(cuckoo_chain.FIRST_NAMES1, rng.sample(range(buckets), len(cuckoo_chain.FIRST_NAMES1))))
-    addresses = []
-    for home0, home1 in cuckoo_chain.first_home_order():
-        fresh = [
-            address
-            for address in addresses_with_homes(rng, vrf, buckets, names[home0], names[home1], count=4)
-            if address not in addresses
-        ]
-        addresses.append(fresh[0])
+    addresses = layout_addresses(
+        rng,
+        vrf,
+        buckets,
+        cuckoo_chain.FIRST_NAMES0,
+        cuckoo_chain.FIRST_NAMES1,
+        cuckoo_chain.first_home_order(),
+    )
     routes = [host_route(vrf, address) for address in addresses]
     removed = routes[cuckoo_chain.FIRST_REMOVED]
 
