@@ -132,10 +132,12 @@ $(SYNTH_BUILDS:%=synth-sta-%) synth-sta-small: synth-sta-%:
 	  table == 3 && /^failing endpoints/ { table = 0; failing = $$NF; print; next } \
 	  table == 3 { if (!/^[^ ]+ +(-?[0-9.]+|INF)$$/) bad = bad "\n" $$0; slacks++; print; next } \
 	  /^worst setup slack/ { slack = $$(NF - 1); print } \
+	  /^credit bypass slack/ { bypass = $$(NF - 1); print } \
 	  END { if (bad != "") { print "synth: unparsed report lines" bad; exit 1 } \
-	    if (rows < 2 || paths < 3 || macros == "" || slacks < 1 || failing == "" || slack == "") { \
+	    if (rows < 2 || paths < 3 || macros == "" || slacks < 1 || failing == "" || slack == "" || \
+	      bypass == "") { \
 	      print "synth: the " build " report is missing a section"; exit 1 } \
-	    if (slack + 0 < 0) { print "synth: the " build " build misses 360 MHz"; exit 1 } \
+	    if (slack + 0 < 0 || bypass + 0 < 0) { print "synth: the " build " build misses 360 MHz"; exit 1 } \
 	    print "synth: the " build " build meets 360 MHz" }' $(APL_SYNTH_DIR)/$*.sta
 
 # Units synthesized alone, three at a time

@@ -236,3 +236,11 @@ foreach {unit instance} $unit_paths {
 }
 puts "failing endpoints ($build): $failing"
 puts [format "worst setup slack (%s): %.1f ps" $build $worst]
+
+# Report the credit bypass, the one path from an input to an output
+set bypass [find_timing_paths -path_delay max -from [get_ports m_axis_res_tready] \
+  -to [get_ports s_axis_req_tready]]
+if {![llength $bypass]} {
+  error "no timed path from m_axis_res_tready to s_axis_req_tready"
+}
+puts [format "credit bypass slack (%s): %.1f ps" $build [get_property [lindex $bypass 0] slack]]

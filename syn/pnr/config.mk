@@ -88,14 +88,30 @@ APL_PIN_SPARE := 0.25
 # overflows on an 83 µm die.
 APL_PIN_DIE_LIMIT := 100
 APL_DENSE_PIN_EDGE := 0.0549
+
+# Fit the macros in the core
+# A core sized by area alone can be narrower than a tall macro (fakeram7_2048x39 is 166.6 µm high)
+# or too small to tile the macros with their halos (eight fakeram7_256x34 in a 91 µm core), which
+# stops the floorplan (IFP-0002) or the macro placer (MPL-0003). The die side is at least the
+# longer side of any macro with its halo and 10 µm of rows beside it, and at least the side at
+# which the macros with their halos fill half the core.
+APL_MACRO_SIDE := $(shell for lef in $(ADDITIONAL_LEFS); do \
+  count=$$(cat $(VERILOG_FILES) | grep -c -E "^ *$$(basename $$lef .lef) "); \
+  test $$count -gt 0 && awk -v count=$$count '$$1 == "SIZE" { print count, $$2, $$4; exit }' $$lef; \
+  done | awk '{ width = $$2 + 4; height = $$3 + 4; area += $$1 * width * height; \
+  long = width > height ? width : height; if (long > longest) longest = long } \
+  END { if (area > 0) { side = sqrt(area / 0.5) + 2; if (longest + 12 > side) side = longest + 12; \
+  print side } }')
+
 APL_DIE_FIT := $(if $(APL_SYNTH_AREA),$(shell awk -v area=$(APL_SYNTH_AREA) \
   -v pins=$(APL_PIN_COUNT) -v utilization=$(APL_UTILIZATION) -v small=$(APL_SMALL_SIDE) \
   -v edge=$(APL_PIN_EDGE) -v dense_edge=$(APL_DENSE_PIN_EDGE) -v spare=$(APL_PIN_SPARE) \
-  -v limit=$(APL_PIN_DIE_LIMIT) 'BEGIN { \
+  -v limit=$(APL_PIN_DIE_LIMIT) -v macro=$(APL_MACRO_SIDE) 'BEGIN { \
   fixed = area * 100 < utilization * (small - 2) ^ 2; \
   side = fixed ? small : sqrt(area * 100 / utilization) + 2; \
   need = pins * edge * (1 + spare) / 4; dense = ""; \
   if (need > limit) { need = pins * dense_edge * (1 + spare) / 4; dense = " dense" } \
+  if (macro + 0 > need) need = macro; \
   if (need > side) print int(need) + 1 dense; else if (fixed) print small dense; \
   else if (dense != "") print "utilization" dense }'))
 APL_DIE_SIDE := $(filter-out utilization dense,$(APL_DIE_FIT))
