@@ -227,10 +227,10 @@ rows include their stages, banks and groups.
      - 0
      - `make synth-small`
    * - 1/16 scale
-     - `39d2ce0`
-     - 1,605,865
-     - 142,161
-     - +630.6
+     - `37197eb`
+     - 1,605,859
+     - 142,160
+     - +632.4
      - 0
      - `make synth` (`synth-scale16`)
    * - default
@@ -256,6 +256,12 @@ from scratch with `SYNTH_JOBS=2`, which took 27 minutes. In the 1/16-scale chip 
 (+630.6 ps, 56 levels) stays inside the control unit, from the command queue's register file to its
 head register, and the worst path that crosses a unit port (+771.5 ps) runs from the ACL engine's
 sequencer through its port block to the completion queue.
+
+The 1/16-scale row was run again on the RTL of `37197eb`, which adds the credit bypass, with its
+152 module runs one at a time on one core of a loaded machine. Its worst path is the same control
+unit path (+632.4 ps), and the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`, which
+the report now gives on a line of its own, has +1,537.9 ps against the chip's 556 ps input and
+output delays. The default build and the small build have not been run again on that RTL.
 
 The default build was synthesized whole on the RTL of `39d2ce0`, the 128-entry flop overflow array
 included (711,653 cells and 90,985 flops after buffering). Its 152 module runs took 65 minutes three
@@ -448,7 +454,7 @@ names the commit of the run.
    `walk_stage_5`, earlier, "1,261", 180, 46.9%, 766.6, 12.3, "1,023.3", 17.4, 0, 18 min, 1.2 GB, pass
    `root_stage`, earlier, "1,242", 170, 48.4%, 738.8, 13.7, "1,009.0", 17.2, 0, 26 min, 1.2 GB, pass
    `acl_rule_bank`, `7168429`, "3,615", "2,482", 41.0%, 740.7, 59.3, 952.7, 4.5, 0, 23 min, 2.4 GB, pass
-   `front_end`, `7168429`, "3,749", 586, 46.0%, 774.5, 26.6, 960.1, 23.1, 0, 10 min, 1.8 GB, pass
+   `front_end`, `b621b03`, "3,780", 589, 46.1%, 720.1, 26.6, 951.1, 23.1, 0, 13 min, 1.5 GB, pass
    `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
    `top`, `7168429`, 132, 7, 7.6%, "1,491.0", 65.1, "1,587.9", 40.0, 0, 2 min, 0.9 GB, pass
    `walk`, `7168429`, 141, 8, 7.9%, 832.4, 97.6, 988.7, 57.6, 0, 34 min, 0.9 GB, pass
@@ -470,8 +476,9 @@ names the commit of the run.
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
 of `7168429`, which do not touch the walk stage module, and the root stage on a tree shortly before
-it. The front end and the ACL group, units with parts, were laid out on the RTL of `7168429` with
-the extraction described above. The epoch unit was laid out alone from its own row of
+it. The ACL group, a unit with parts, was laid out on the RTL of `7168429` with the extraction
+described above, and the front end on the RTL of `37197eb` (tree `b621b03`), which adds the credit
+bypass. The epoch unit was laid out alone from its own row of
 `syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed routing took
 seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL lookup wrapper ended
 global routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739,
