@@ -129,7 +129,7 @@ each run, and the netlist checks.
 | Run | Status | Key figure | Target |
 |---|---|---|---|
 | Layout units alone, 1/16 scale, RTL of `7168429` | every unit run under 40,000 cells and meeting 360 MHz at the slow corner. `acl_engine_ports`, `acl_engine_sequencer` and `control` have changed since | worst setup slack +100.8 ps in walk stage 8, the least margin | `make synth-units` |
-| Whole chip, 1/16-scale and default builds, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +630.6 ps (1/16 scale) and +448.9 ps (default) | `make synth` |
+| Whole chip, 1/16-scale build, RTL of `37197eb` (with the credit bypass), and default build, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +632.4 ps (1/16 scale, credit bypass +1,537.9 ps) and +448.9 ps (default, not run again with the credit bypass) | `make synth` |
 | Whole chip, small build, RTL of `47c55fa` | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps | `make synth-small` |
 | Layout, 1/16 scale | 19 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
 | Linked small-build netlist, RTL of `47c55fa` | the route churn test and the reset from unknown state pass | 8,912 lookups checked against the model, 0 mismatches; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
@@ -170,7 +170,7 @@ Targets are the requirements' figures.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 58,329 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`, tree `a89a319`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` on the RTL of `7168429` |
-| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,812 cells, 138,652 flops) on the RTL of `47c55fa`; 1/16 scale +630.6 ps, 0 failing endpoints (1,605,865 cells, 142,161 flops); default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops); the 1/16-scale and default builds on the RTL of `39d2ce0` | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
+| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,812 cells, 138,652 flops) on the RTL of `47c55fa`; 1/16 scale +632.4 ps, 0 failing endpoints (1,605,859 cells, 142,160 flops) on the RTL of `37197eb`, with +1,537.9 ps on the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`; default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops) on the RTL of `39d2ce0`, before the credit bypass | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
 | Route churn on the linked small-build netlist in Verilator, RTL of `47c55fa` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,912 lookups checked, 0 mismatches, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `47c55fa` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.0% of lines (3,924 of 3,964) and 98.8% of branches (4,750 of 4,810), tree `327b9a5`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
