@@ -181,17 +181,21 @@ Targets are the requirements' figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- `make pnr` has passed 19 of the 37 layout units (implementation document, Layout): walk stages 8,
-  6 and 5 (standing for all 14), the root stage, the root bank, the first short-node bank, the ACL
-  rule bank, the front end, `top`, `walk`, the ACL lookup wrapper, the ACL group (standing for all
-  8, without their bucket tables), the ACL priority unit, the ACL bucket table (standing for all 16,
-  without their banks), the allocator set with the epoch unit, and the node allocators of 1,024,
-  2,048 and 8,192 nodes and the bucket allocator (standing for 15 of the 16 allocators). The epoch
-  unit also passes when laid out alone. `node_bank_5` fails hold as listed below. The others have
-  not been run to the end, so release 1.0 is not made: `src_range`, `short_b_bank`, `node_bank_8`,
-  `node_bank_6`, `result_stage`, `host_table`, `host_way_0`, `acl_bucket_bank`, `acl_overflow`,
-  `control`, `route_engine`, `host_update`, `ecmp_manager`, `acl_engine`, `acl_engine_ports`,
-  `acl_engine_sequencer` and `alloc_result`.
+- `make pnr` has passed 23 of the 37 layout units (implementation document, Layout): walk stages 8,
+  6 and 5 (standing for all 14), the root stage, the root bank, both short-node banks, node bank 8
+  (standing for the eleven 1,024-node banks), the ACL rule bank, the front end, `top`, `walk`, the
+  ACL lookup wrapper, the ACL group (standing for all 8, without their bucket tables), the ACL
+  priority unit, the ACL bucket table (standing for all 16, without their banks), both host way
+  banks, the allocator set with the epoch unit, and all five distinct allocators. The epoch unit
+  also passes when laid out alone. `node_bank_5` fails hold as listed below. The others have not
+  been run to the end, so release 1.0 is not made: `src_range`, `node_bank_6`, `result_stage`,
+  `host_table`, `acl_bucket_bank`, `acl_overflow`, `control`, `route_engine`, `host_update`,
+  `ecmp_manager`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`. `acl_overflow`
+  (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of
+  detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for
+  other runs. The result stage and the front end changed with the credit bypass, and the front end
+  was laid out again on it. The die rule for macros (implementation document, Layout) came after
+  the short-node bank B and ACL rule bank rows, and would give them dies 2 and 4 µm wider.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer, on a 252 µm die sized for its 8,511 pins, ended global routing with no
