@@ -131,7 +131,7 @@ each run, and the netlist checks.
 | Layout units alone, 1/16 scale, RTL of `7168429`, the front end and result stage on `37197eb` | every unit run under 40,000 cells and meeting 360 MHz at the slow corner. `acl_engine_ports`, `acl_engine_sequencer` and `control` have changed since | worst setup slack +45.2 ps in the result stage, on the credit bypass arc against its 100 ps budget, the least margin | `make synth-units` |
 | Whole chip, 1/16-scale build, RTL of `37197eb` (with the credit bypass), and default build, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +632.4 ps (1/16 scale, credit bypass +1,537.9 ps) and +448.9 ps (default, not run again with the credit bypass) | `make synth` |
 | Whole chip, small build, RTL of `47c55fa` | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps | `make synth-small` |
-| Layout, 1/16 scale | 19 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
+| Layout, 1/16 scale | 23 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
 | Linked small-build netlist, RTL of `47c55fa` | the route churn test and the reset from unknown state pass | 8,912 lookups checked against the model, 0 mismatches; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
 
 ## Measured results
