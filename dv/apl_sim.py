@@ -31,6 +31,11 @@ os.environ["MAKEFLAGS"] = " ".join([os.environ.get("MAKEFLAGS", ""), *OPTIMIZE])
 # models by 15 to 20% of CPU time, and a run on the small model took the same CPU time.
 COMPILE_FLAGS = ["-CFLAGS", "--param=sccvn-max-alias-queries-per-access=100"]
 
+# Turn off Verilator's data-flow graph pass. It folds the SECDED and hash trees of the ACL banks
+# into single expressions of up to 70,000 lines that repeat each shared term, and without it the
+# small and 1/16-scale top-level models built in 7% and 10% less CPU time with the same run time.
+VERILATOR_FLAGS = ["-fno-dfg"]
+
 # Cache the C++ objects, because most of a model is unchanged between builds and mutants. The
 # base directory makes hits independent of where the repository copy sits, and the sloppiness
 # lets ccache take the precompiled header that Verilator writes just before the compile.
@@ -180,6 +185,7 @@ def run(
         "-Wno-fatal",
         "-Wno-lint",
         "-Wno-style",
+        *VERILATOR_FLAGS,
         *COMPILE_FLAGS,
     ]
     coverage = bool(os.environ.get("APL_COVERAGE"))
