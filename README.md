@@ -172,7 +172,7 @@ Targets are the requirements' figures.
 | Route churn on the linked small-build netlist in Verilator, RTL of `47c55fa` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,912 lookups checked, 0 mismatches, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `47c55fa` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.0% of lines (3,924 of 3,964) and 98.8% of branches (4,750 of 4,810), tree `327b9a5`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
-| `make ci` on a clean clone, empty HOME | about half an hour | 4 cores of a shared machine, tree `e63d7b3`: 54 minutes, passed (lint, elaboration and formal 286 s, `make test` 2,237 s with 125 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 51 s, mutants 637 s with 46 killed and 1 waived), 198 CPU-minutes in all. Two of the four cores were shared with a layout run for the first 25 minutes. On 2 cores of a machine at a load of about 9, tree `327b9a5`: 112 minutes | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout, synthesis and simulation jobs at a load of about 10, tree `ed7199a`: 48 minutes, passed (lint, elaboration and formal 206 s, `make test` 1,950 s with 125 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 647 s with 46 killed and 1 waived), 92 CPU-minutes in all. Earlier trees took 54 minutes and 198 CPU-minutes on 4 cores of a shared machine (`e63d7b3`), and 112 minutes on 2 cores of a machine at a load of about 9 (`327b9a5`) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
