@@ -31,9 +31,10 @@ os.environ["MAKEFLAGS"] = " ".join([os.environ.get("MAKEFLAGS", ""), *OPTIMIZE])
 # models by 15 to 20% of CPU time, and a run on the small model took the same CPU time.
 COMPILE_FLAGS = ["-CFLAGS", "--param=sccvn-max-alias-queries-per-access=100"]
 
-# Turn off Verilator's data-flow graph pass. It folds the SECDED and hash trees of the ACL banks
-# into single expressions of up to 70,000 lines that repeat each shared term, and without it the
-# small and 1/16-scale top-level models built in 7% and 10% less CPU time with the same run time.
+# Turn off Verilator's data-flow graph pass. It folds the read-data logic of the ACL table banks
+# into single expressions of up to 70,000 lines that repeat each shared term. Without it make test
+# on two cores built its models in 36.9 CPU-minutes instead of 41.3, and its runs took 22.5
+# CPU-minutes against 21.4.
 VERILATOR_FLAGS = ["-fno-dfg"]
 
 # Cache the C++ objects, because most of a model is unchanged between builds and mutants. The
