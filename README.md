@@ -293,17 +293,15 @@ a review, with its reason.
   without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` needs about 198 CPU-minutes on `e63d7b3` (lint, elaboration and formal 16, `make test`
-  140, coverage 1, mutants 42), so on a two-core machine it takes at least about 100 minutes, close
-  to the two-hour limit and far over the half hour it aims at. It took 112 minutes on two cores of a
-  loaded machine on `327b9a5`. Model builds are the largest part of `make test` (87.8 CPU-minutes of
-  137.7 on `e63d7b3`, against 101.5 on `327b9a5` before gcc's value-numbering alias queries were
-  bounded), and the two-core time of `e63d7b3` was not measured. Every bucket table, bank, stage and
-  group instance carries its own parameter (`TABLE_ID`, `GROUP`, `STAGE`), so Verilator specializes
-  each instance and compiles no repeated module once. Making those parameters ports is the next step
-  and changes the RTL of the layout units. A mutant whose fault adds or removes a model variable
-  changes the model's class header, which the precompiled header includes, so every file of such a
-  mutant is compiled again.
+- `make ci` takes longer than the half hour it aims at. Two cores of a machine whose other cores
+  ran other jobs took 48 minutes and 92 CPU-minutes on `ed7199a`, before the model builds dropped
+  Verilator's data-flow graph pass (see Measured results for the present tree). CPU times on that
+  machine varied by up to 15% between runs of the same build, and a loaded machine took 112 minutes
+  on `327b9a5`, so a slow two-core machine has less margin to the two-hour limit than these figures
+  suggest. Every bucket table, bank, stage and group instance carries its own parameter
+  (`TABLE_ID`, `GROUP`, `STAGE`), so Verilator specializes each instance and compiles no repeated
+  module once. Making those parameters ports would cut the top-level builds, which are 58% of the
+  build time, and changes the RTL of the layout units.
 - One top-level test runs on the default build (`test_top_default.py`), and only with
   `pytest -m long`, outside `make test` and CI. A full-size capacity run is not simulated, and the
   whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
