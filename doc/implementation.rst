@@ -315,9 +315,9 @@ any macro with its 2 µm halo and 10 µm of rows beside it, and at least the sid
 with their halos fill half the core. A core sized by area alone was narrower than the 166.6 µm
 height of the `fakeram7_2048x39` of node banks 6 and 11, which stopped the floorplan, and the eight
 `fakeram7_256x34` of the other 1,024-node banks could not be tiled with their halos in a 91 µm
-core, which stopped the macro placer. Node bank 8 gets a 100 µm die this way. Of the units laid out
-before this rule, it would give `short_b_bank` a 68 µm die in place of 66 µm and `acl_rule_bank`
-85 µm in place of 81 µm.
+core, which stopped the macro placer. Node bank 8 gets a 100 µm die this way and node bank 6 a
+183 µm die. Of the units laid out before this rule, it gives `short_b_bank` a 68 µm die in place of
+66 µm, and that unit was laid out again, and `acl_rule_bank` 85 µm in place of 81 µm.
 
 The macro placer is left to place the macros of every unit but one. The ACL lookup wrapper
 (`acl_lookup`, 6,053 pins on a 104 µm die) places its seven key delay register files with
@@ -478,10 +478,11 @@ names the commit of the run.
    `root_bank`, `3551a68`, "4,428", "13,855", 40.5%, 720.0, 89.3, 935.6, 29.3, 0, 42 min, 7.5 GB, pass
    `acl_lookup`, "`3fb971f`, die sized for pins", "11,022", "1,824", 17.6%, 882.7, 44.9, "1,001.1", 9.9, 0, 39 min, 5.8 GB, pass
    `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
-   `short_b_bank`, `ed7199a`, "2,635", "1,726", 41.3%, 750.7, 47.9, 956.7, 19.6, 0, 7 min, 1.9 GB, pass
+   `short_b_bank`, "`603ac63`, die sized for macros", "2,566", "1,721", 39.6%, 745.6, 47.7, 953.5, 12.1, 0, 6 min, 2.0 GB, pass
    `alloc_result`, `ed7199a`, "11,427", "3,557", 40.0%, 471.4, 52.5, 823.8, 18.5, 0, 29 min, 4.8 GB, pass
    `host_way_0`, `ed7199a`, "21,087", "6,436", 43.9%, 652.5, 91.1, 897.1, 53.4, 0, 53 min, 7.9 GB, pass
    `node_bank_8`, "`603ac63`, die sized for macros", "3,958", "3,406", 35.6%, 730.9, 38.2, 936.2, 23.2, 0, 11 min, 3.5 GB, pass
+   `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
