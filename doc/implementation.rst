@@ -317,7 +317,7 @@ height of the `fakeram7_2048x39` of node banks 6 and 11, which stopped the floor
 `fakeram7_256x34` of the other 1,024-node banks could not be tiled with their halos in a 91 µm
 core, which stopped the macro placer. Node bank 8 gets a 100 µm die this way and node bank 6 a
 183 µm die. Of the units laid out before this rule, it gives `short_b_bank` a 68 µm die in place of
-66 µm, and that unit was laid out again, and `acl_rule_bank` 85 µm in place of 81 µm.
+66 µm and `acl_rule_bank` 85 µm in place of 81 µm, and both were laid out again.
 
 The macro placer is left to place the macros of every unit but one. The ACL lookup wrapper
 (`acl_lookup`, 6,053 pins on a 104 µm die) places its seven key delay register files with
@@ -462,7 +462,7 @@ names the commit of the run.
    `walk_stage_6`, earlier, "1,388", 196, 46.1%, 480.3, 12.0, "1,034.3", 17.2, 0, 14 min, 1.3 GB, pass
    `walk_stage_5`, earlier, "1,261", 180, 46.9%, 766.6, 12.3, "1,023.3", 17.4, 0, 18 min, 1.2 GB, pass
    `root_stage`, earlier, "1,242", 170, 48.4%, 738.8, 13.7, "1,009.0", 17.2, 0, 26 min, 1.2 GB, pass
-   `acl_rule_bank`, `7168429`, "3,615", "2,482", 41.0%, 740.7, 59.3, 952.7, 4.5, 0, 23 min, 2.4 GB, pass
+   `acl_rule_bank`, "`603ac63`, die sized for macros", "3,648", "2,483", 36.1%, 746.3, 55.9, 953.8, 7.3, 0, 7 min, 2.6 GB, pass
    `front_end`, `b621b03`, "3,780", 589, 46.1%, 720.1, 26.6, 951.1, 23.1, 0, 13 min, 1.5 GB, pass
    `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
    `top`, `7168429`, 132, 7, 7.6%, "1,491.0", 65.1, "1,587.9", 40.0, 0, 2 min, 0.9 GB, pass

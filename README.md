@@ -194,8 +194,7 @@ a review, with its reason.
   (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of
   detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for
   other runs. The result stage and the front end changed with the credit bypass, and the front end
-  was laid out again on it. The die rule for macros (implementation document, Layout) came after
-  the ACL rule bank's row and would give it a die 4 µm wider.
+  was laid out again on it.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer, on a 252 µm die sized for its 8,511 pins, ended global routing with no
