@@ -193,8 +193,10 @@ a review, with its reason.
   `ecmp_manager`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`. `acl_overflow`
   (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of
   detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for
-  other runs. The result stage and the front end changed with the credit bypass, and the front end
-  was laid out again on it.
+  other runs. `ecmp_manager` (135 µm die) was stopped on `ed7199a` in its first detailed routing
+  pass, 80% through with 8,828 violations open after 25 minutes at 13.1 GB, for the same reason.
+  The result stage and the front end changed with the credit bypass, and the front end was laid
+  out again on it.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer, on a 252 µm die sized for its 8,511 pins, ended global routing with no
