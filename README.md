@@ -165,7 +165,7 @@ Targets are the requirements' figures.
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 5,083 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits, tree `a89a319`) |
 | Scrub correction deferred by a staged word in node bank 10, `SCRUB_INTERVAL` 2, IPv4 lookups at 83% load | corrected after the commit, counted, no log entry; dropped when scrubbing is turned off | `ECC_SINGLE_COUNT` 1 and the sweep address held on the word for six bank passes while the insert waited behind a full completion queue, the word rewritten clean after the insert's commit, count 2, log empty; with `SCRUB_INTERVAL` written 0 during the deferral the word kept its error past the commit and was corrected in the next pass once scrubbing resumed; 18,733 lookups, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`test_top_scrub_deferred_small`, tree `a89a319`) |
 | Default build at the top level, one core (`taskset`), tree `a89a319` | none stated | model build 723 s CPU (846 s wall beside other runs on the same core), peak 1.08 GB over the build and the run with one compile job at a time (the cocotb runner starts four by default); run 521 s wall, 383 s CPU, of which the init sweep is 262,144 cycles; 389 route inserts of both families in 32,907 cycles, 128 overflow entries filled and the 129th rule refused with TABLE_FULL, 68,493 lookups checked, 0 mismatches, free counts back at their reset values | `pytest -m long dv/tests/top/test_top_default.py` |
-| Mutants killed | 30 rows or more, at most two waived | 49 rows with the two credit bypass rows (m053 and m054, each killed by the output pulse test, run by hand on `ecda266`); 47 rows, 46 killed and 1 waived, tree `a89a319` (1,727 s on 2 cores of a loaded machine, one of them shared with the default-build run for the first 16 minutes). An earlier tree took 289 s on 8 cores | `make mutants` (in `make ci`) |
+| Mutants killed | 30 rows or more, at most two waived | 49 rows, 48 killed and 1 waived (m010), tree `722a683`, 704 s on 2 cores in `make ci`. The rows m053 and m054 drop the credit bypass and count a leaving credit twice, and the output pulse test kills both | `make mutants` (in `make ci`) |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes, tree `a89a319`) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 58,329 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`, tree `a89a319`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
@@ -173,8 +173,8 @@ Targets are the requirements' figures.
 | Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,812 cells, 138,652 flops) on the RTL of `47c55fa`; 1/16 scale +632.4 ps, 0 failing endpoints (1,605,859 cells, 142,160 flops) on the RTL of `37197eb`, with +1,537.9 ps on the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`; default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops) on the RTL of `39d2ce0`, before the credit bypass | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
 | Route churn on the linked small-build netlist in Verilator, RTL of `47c55fa` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,912 lookups checked, 0 mismatches, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `47c55fa` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
-| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.0% of lines (3,924 of 3,964) and 98.8% of branches (4,750 of 4,810), tree `327b9a5`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
-| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout, synthesis and simulation jobs at a load of about 10, tree `ed7199a`: 48 minutes, passed (lint, elaboration and formal 206 s, `make test` 1,950 s with 125 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 647 s with 46 killed and 1 waived), 92 CPU-minutes in all. Earlier trees took 54 minutes and 198 CPU-minutes on 4 cores of a shared machine (`e63d7b3`), and 112 minutes on 2 cores of a machine at a load of about 9 (`327b9a5`) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804), tree `722a683`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
+| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout and simulation jobs at a load of about 7 to 10, tree `722a683`: 47 minutes, passed (lint, elaboration and formal 280 s, `make test` 1,818 s with 133 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 704 s with 48 killed and 1 waived), 91 CPU-minutes in all. Tree `ed7199a`, before the model builds dropped Verilator's data-flow graph pass and before this tree's added tests, took 48 minutes on the same two cores | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
@@ -294,9 +294,8 @@ a review, with its reason.
   without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` takes longer than the half hour it aims at. Two cores of a machine whose other cores
-  ran other jobs took 48 minutes and 92 CPU-minutes on `ed7199a`, before the model builds dropped
-  Verilator's data-flow graph pass (see Measured results for the present tree). CPU times on that
+- `make ci` takes longer than the half hour it aims at: 47 minutes and 91 CPU-minutes on two cores
+  of a machine whose other cores ran other jobs (tree `722a683`, Measured results). CPU times on that
   machine varied by up to 15% between runs of the same build, and a loaded machine took 112 minutes
   on `327b9a5`, so a slow two-core machine has less margin to the two-hour limit than these figures
   suggest. Every bucket table, bank, stage and group instance carries its own parameter
