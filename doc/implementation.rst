@@ -483,6 +483,7 @@ names the commit of the run.
    `host_way_0`, `ed7199a`, "21,087", "6,436", 43.9%, 652.5, 91.1, 897.1, 53.4, 0, 53 min, 7.9 GB, pass
    `node_bank_8`, "`603ac63`, die sized for macros", "3,958", "3,406", 35.6%, 730.9, 38.2, 936.2, 23.2, 0, 11 min, 3.5 GB, pass
    `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
+   `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
