@@ -183,20 +183,20 @@ a review, with its reason.
 
 - `make pnr` has passed 25 of the 37 layout units (implementation document, Layout): walk stages 8,
   6 and 5 (standing for all 14), the root stage, the root bank, both short-node banks, node banks 8
-  and 6 (standing for the eleven 1,024-node and the two 2,048-node banks), the ACL rule bank, the front end, `top`, `walk`, the
-  ACL lookup wrapper, the ACL group (standing for all 8, without their bucket tables), the ACL
-  priority unit, the ACL bucket table (standing for all 16, without their banks), the host table
-  and both of its way banks, the allocator set with the epoch unit, and all five distinct allocators. The epoch unit
-  also passes when laid out alone. `node_bank_5` fails hold as listed below. The others have not
-  been run to the end, so release 1.0 is not made: `src_range`, `result_stage`,
-  `acl_bucket_bank`, `acl_overflow`, `control`, `route_engine`, `host_update`,
+  and 6 (standing for the eleven 1,024-node and the two 2,048-node banks), the ACL rule bank, the
+  front end, `top`, `walk`, the ACL lookup wrapper, the ACL group (standing for all 8, without their
+  bucket tables), the ACL priority unit, the ACL bucket table (standing for all 16, without their
+  banks), the host table and both of its way banks, the allocator set with the epoch unit, and all
+  five distinct allocators. The epoch unit also passes when laid out alone. `node_bank_5` fails hold
+  as listed below. The others have not been run to the end, so release 1.0 is not made: `src_range`,
+  `result_stage`, `acl_bucket_bank`, `acl_overflow`, `control`, `route_engine`, `host_update`,
   `ecmp_manager`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`. `acl_overflow`
-  (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of
-  detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for
-  other runs. `ecmp_manager` (135 µm die) was stopped on `ed7199a` in its first detailed routing
-  pass, 80% through with 8,828 violations open after 25 minutes at 13.1 GB, for the same reason.
-  The result stage and the front end changed with the credit bypass, and the front end was laid
-  out again on it.
+  (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of detailed
+  routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for other
+  runs. `ecmp_manager` (135 µm die) was stopped on `ed7199a` in its first detailed routing pass, 80%
+  through with 8,828 violations open after 25 minutes at 13.1 GB, for the same reason. The result
+  stage and the front end changed with the credit bypass, and the front end was laid out again on
+  it.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer, on a 252 µm die sized for its 8,511 pins, ended global routing with no
