@@ -174,7 +174,7 @@ Targets are the requirements' figures.
 | Route churn on the linked small-build netlist in Verilator, RTL of `47c55fa` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,912 lookups checked, 0 mismatches, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `47c55fa` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804), tree `722a683`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
-| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout and simulation jobs at a load of about 7 to 10, tree `722a683`: 47 minutes, passed (lint, elaboration and formal 280 s, `make test` 1,818 s with 133 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 704 s with 48 killed and 1 waived), 91 CPU-minutes in all. Tree `ed7199a`, before the model builds dropped Verilator's data-flow graph pass and before this tree's added tests, took 48 minutes on the same two cores | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout and simulation jobs at a load of about 7 to 10, tree `722a683`: 47 minutes, passed (lint, elaboration and formal 280 s, `make test` 1,818 s with 133 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 704 s with 48 killed and 1 waived), 91 CPU-minutes in all. On all 8 cores of the same machine, one of them shared with a simulation, tree `143b521` (whose code is that of `722a683`): 19 minutes, passed (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s). Tree `ed7199a`, before the model builds dropped Verilator's data-flow graph pass and before this tree's added tests, took 48 minutes on two cores | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
