@@ -8,6 +8,8 @@ IPV4, IPV6 = 0, 1
 SEED = 4099
 IPV4_COUNT = 8192
 IPV6_COUNT = 2048
+FULL_IPV4_COUNT = 131072
+FULL_IPV6_COUNT = 32768
 HOPS = range(1, 25)
 GROUPS = (0, 1)
 GROUP_SHARE = 0.05
@@ -19,6 +21,9 @@ GROUP_SHARE = 0.05
 # per-VRF aggregates, and virtual machines take /128 host routes inside the subnets. Addresses are handed out in runs, as an address plan would, so that
 # neighbouring routes share trie nodes the way real ones do.
 VRF_SHARES = (0.4, 0.2, 0.2, 0.2)
+
+# Past the four fabric VRFs, the full-size mix gives each further VRF an equal tenant share
+TENANT_SHARE = 0.6
 IPV4_SHARES = {"subnet": 0.55, "aggregate": 0.18, "small": 0.07, "link": 0.05, "host": 0.14, "short": 0.01}
 IPV4_AGGREGATES = {16: 1, 17: 0.5, 18: 1, 19: 1.5, 20: 2.5, 21: 2, 22: 3, 23: 3}
 IPV4_SMALL = {25: 3, 26: 3, 27: 2, 28: 1.5, 29: 1}
@@ -39,8 +44,8 @@ def prefix(address, width, length):
 
 
 def quotas(count, shares):
-    """Whole counts per class that add up to count"""
-    result = {name: int(count * share) for name, share in shares.items()}
+    """Whole counts per class that add up to count, at least one per class"""
+    result = {name: max(1, int(count * share)) for name, share in shares.items()}
     result[max(shares, key=shares.get)] += count - sum(result.values())
     return result
 
@@ -171,19 +176,37 @@ def ipv6_routes(rng, count, block, hosts):
     return routes
 
 
+def vrf_shares(vrfs):
+    """Route shares of the VRFs that hold routes"""
+    if vrfs <= len(VRF_SHARES):
+        return VRF_SHARES[:vrfs]
+    tenant = TENANT_SHARE / (vrfs - len(VRF_SHARES))
+    return tuple(share * (1 - TENANT_SHARE) for share in VRF_SHARES) + (tenant,) * (vrfs - len(VRF_SHARES))
+
+
 def split(count, vrfs):
-    shares = VRF_SHARES[:vrfs]
+    shares = vrf_shares(vrfs)
     counts = [int(count * share / sum(shares)) for share in shares]
     counts[0] += count - sum(counts)
     return counts
 
 
-def generate(vrf_count, ipv4_count=IPV4_COUNT, ipv6_count=IPV6_COUNT, seed=SEED, host_share=HOST_SHARE):
+def generate(
+    vrf_count,
+    ipv4_count=IPV4_COUNT,
+    ipv6_count=IPV6_COUNT,
+    seed=SEED,
+    host_share=HOST_SHARE,
+    spread=False,
+    groups=GROUPS,
+):
     """Routes as (vrf, family, prefix, length, index, kind), shuffled as a control plane would send them.
 
-    A host share of 0 gives the mix without /128 routes that the trie-only capacity runs used."""
+    The routes go to the first four VRFs, or to every VRF of the build when spread is set, as in the
+    full-size mix. Routes of kind 1 point at one of groups. A host share of 0 gives the mix without /128 routes that the trie-only capacity
+    runs used."""
     rng = random.Random(seed)
-    vrfs = min(vrf_count, len(VRF_SHARES))
+    vrfs = vrf_count if spread else min(vrf_count, len(VRF_SHARES))
     entries = []
     for vrf, count in enumerate(split(ipv4_count, vrfs)):
         entries += [(vrf, IPV4, address, length) for address, length in sorted(ipv4_routes(rng, count))]
@@ -195,7 +218,7 @@ def generate(vrf_count, ipv4_count=IPV4_COUNT, ipv6_count=IPV6_COUNT, seed=SEED,
     routes = []
     for vrf, family, address, length in entries:
         if rng.random() < GROUP_SHARE:
-            routes.append((vrf, family, address, length, rng.choice(GROUPS), 1))
+            routes.append((vrf, family, address, length, rng.choice(groups), 1))
         else:
             routes.append((vrf, family, address, length, rng.choice(HOPS), 0))
     return routes
@@ -213,6 +236,14 @@ def summary(routes):
     return lines
 
 
+def full_size(vrf_count=256, group_count=4096):
+    """The mix at the counts of the default build, over every VRF and ECMP group"""
+    return generate(vrf_count, FULL_IPV4_COUNT, FULL_IPV6_COUNT, spread=True, groups=range(group_count))
+
+
 if __name__ == "__main__":
-    vrf_count = int(sys.argv[1]) if len(sys.argv) > 1 else 16
-    print("\n".join(summary(generate(vrf_count))))
+    if sys.argv[1:2] == ["full"]:
+        print("\n".join(summary(full_size())))
+    else:
+        vrf_count = int(sys.argv[1]) if len(sys.argv) > 1 else 16
+        print("\n".join(summary(generate(vrf_count))))
