@@ -6,6 +6,9 @@ from collections import Counter
 
 SEED = 5113
 RULE_COUNT = 512
+TENANTS = 24
+FULL_RULE_COUNT = 8192
+FULL_TENANTS = 384
 
 # Key fields as (lowest bit, width)
 FAMILY = (0, 1)
@@ -61,14 +64,15 @@ SHAPES = (
 )
 
 
-def generate(vrf_count=16, seed=SEED, count=RULE_COUNT):
+def generate(vrf_count=16, seed=SEED, count=RULE_COUNT, tenant_count=TENANTS):
     """Rules as (rule_id, priority, value, mask, action) with value already ANDed with mask.
 
     Tenants own a few /24 server subnets in one VRF. Rules allow or deny service ports between
-    their hosts and subnets, so many rules share a subnet and a few ports."""
+    their hosts and subnets, so many rules share a subnet and a few ports. The full-size set keeps
+    the rules per tenant of the 512-rule set by growing the tenants with the rules."""
     rng = random.Random(seed)
     tenants = []
-    for _ in range(24):
+    for _ in range(tenant_count):
         vrf = rng.randrange(vrf_count)
         subnets = [0x0A000000 | rng.randrange(1 << 16) << 8 for _ in range(rng.randint(2, 5))]
         tenants.append((vrf, subnets))
@@ -101,6 +105,15 @@ def summary(rules):
     return lines
 
 
+def full_size(vrf_count=256):
+    """The 8K-rule set of the default build"""
+    return generate(vrf_count, count=FULL_RULE_COUNT, tenant_count=FULL_TENANTS)
+
+
 if __name__ == "__main__":
-    for line in summary(generate(int(sys.argv[1]) if len(sys.argv) > 1 else 16)):
+    if sys.argv[1:2] == ["full"]:
+        rules = full_size()
+    else:
+        rules = generate(int(sys.argv[1]) if len(sys.argv) > 1 else 16)
+    for line in summary(rules):
         print(line)
