@@ -14,7 +14,7 @@ MAKEFLAGS += --no-print-directory
 # reports on the runs of make test. Set APL_COVERAGE to nothing to build without it.
 export APL_COVERAGE ?= 1
 
-.PHONY: ci lint test test-scale16 coverage coverage-check capacity elab model mutants formal synth synth-units format sv-files
+.PHONY: ci lint test test-scale16 coverage coverage-check capacity capacity-full elab model mutants formal synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
 .PHONY: synth-small synth-sta-small
 
@@ -65,6 +65,10 @@ coverage-check:
 
 capacity:
 	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py
+
+# Build the default model without coverage, which the run does not report
+capacity-full:
+	APL_COVERAGE= $(PYTHON) -m pytest -s -m capacity dv/tests/top/test_top_capacity.py
 
 elab: $(BUILDS:%=elab-%)
 

@@ -4,7 +4,7 @@ import pytest
 
 # Runs that leave make test, each with the reason it reports when skipped
 SELECTED_ONLY = {
-    "capacity": "capacity run on the 1/16-scale build, select it with -m capacity",
+    "capacity": "capacity run on the 1/16-scale or default build, select it with -m capacity",
     "long": "max or default build, whose init sweep takes 262,144 cycles or more, select it with -m long",
     "netlist": "synthesized netlist in place of the RTL, select it with -m netlist (make netlist)",
 }
