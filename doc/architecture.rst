@@ -402,6 +402,11 @@ on the tree of ``27e9868``.
 Every IPv6 /48 of the mix takes its own node in bank 11, and the /48s are numbered in runs, so
 most of their arrays have 16 nodes. This makes bank 11 the largest of the IPv6 banks.
 
+The full-size mix of the same generator spreads 131,072 IPv4 and 32,768 IPv6 prefixes over all
+256 VRFs. The four VRFs of the 1/16-scale mix keep 40% of the routes, and the other 252 share the
+rest equally, so the default build also holds 252 small tenant tries. ``make capacity-full``
+inserts that mix into the default build (verification plan, Full-size capacity).
+
 Build parameters
 ~~~~~~~~~~~~~~~~
 

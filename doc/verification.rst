@@ -24,7 +24,8 @@ adds its wall and CPU time to ``build/sim/times.tsv``, and ``make test`` ends by
 costliest of them and the CPU time of all builds and all runs. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
-it with ``make capacity``. The top-level tests on the 1/16-scale build are part of ``make test``,
+it with ``make capacity``. The full-size capacity run on the default build takes about 2 hours 52 minutes on
+one core, and you run it with ``make capacity-full``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
 compile, the route, ACL placement and lookup tests about 4 minutes to run, as
 ``build/sim/times.tsv`` recorded them in ``make test`` on four cores of a loaded 8-core machine,
@@ -456,6 +457,24 @@ Top-level tests
        lookups are aimed at the 120 rules in entries 8 to 127, which the other builds lack. Every
        result is checked by the scoreboard, and the free counts must be back at their reset values
        after everything is deleted
+   * - ``top/test_top_capacity.py``
+     - the full-size capacity run on the default build, selected with ``-m capacity`` (``make
+       capacity-full``) and left out of ``make test``. After the init sweep, the next hops of the
+       route stimulus, the port regions and the eight group patterns of the rule set are written.
+       The 4,096 groups of ``dv/tests/cases/ecmp_group_set.py`` (about half of them of 256
+       buckets, each created with 2 to 48 members) are created first. The full-size data-center
+       mix follows (131,072 IPv4 and 32,768 IPv6 prefixes over all 256 VRFs, 30% of the IPv6 share
+       /128 host routes, 5% of the routes pointing at one of the groups), inserted in the
+       generator's order, and then the 8,192-rule set. Every group create, route insert and rule
+       insert must return OK, and each TABLE_FULL is counted per table. Every overflow entry is
+       audit-read and the count compared with ``ACL_OVERFLOW_USED``, and at least 90% of the rules
+       must be placed outside the overflow array. After a fence the free counts of every allocator
+       are read and printed with the words in use. Lookups are then aimed at 8 routes of every VRF
+       and family (all of them where a VRF has fewer), at 2,048 routes that point at a group and at
+       2,048 rules, and every result is checked against the model. Everything is then deleted
+       (rules, routes in random order, groups), and after a fence every free count must be back at
+       its reset value and the ACL use counts at zero. Commands run 24 at a time with no lookup in
+       flight, so completions are dated by the ``CPL_COUNT`` read alone
    * - ``top/test_top_netlist.py``
      - the synthesized whole-chip netlist of ``make synth-small``, outside ``make test``.
        ``make netlist-sim`` runs ``RouteChurnTest`` of ``top/test_top_routes.py`` on it in
@@ -494,6 +513,68 @@ sweeps 524,288 root words after reset, and the testbench samples every cycle of 
 1,024-VRF builds (``small_vrf1024`` and ``max``, which combines both variants) therefore run only
 with ``pytest -m long dv/tests/top/test_top_builds.py``, outside ``make test``. That run took 521
 seconds of simulation for the whole ``max`` case on a lightly loaded machine.
+
+Full-size capacity
+~~~~~~~~~~~~~~~~~~
+
+``make capacity-full`` fills the default build as described for ``top/test_top_capacity.py``.
+The tables give the run on the tree of ``ea1eee9``. It took 2 h 52 min on one core (10,311 s wall,
+10,175 s CPU, peak 310 MB) and about 30 million cycles: the init sweep of 262,156 cycles, 15.34
+million for the fill and the lookups and about 14.35 million for the deletes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Table
+     - Inserted
+     - TABLE_FULL
+   * - ECMP groups
+     - 4,096 (2,062 of 256 buckets, 2,034 of 64)
+     - 0
+   * - IPv4 routes
+     - 131,072
+     - 0
+   * - IPv6 routes up to /64
+     - 23,040
+     - 0
+   * - IPv6 /128 routes (host table)
+     - 9,728
+     - 0
+   * - ACL rules
+     - 8,192 (8,138 in the groups, 54 in the overflow array)
+     - 0
+
+After the fill the fullest banks were these. The other node banks were at 44.5% (node bank 14) or less.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Bank
+     - In use
+     - Use
+   * - Node bank 5
+     - 92,773 of 131,072 words
+     - 70.8%
+   * - Node bank 4
+     - 11,199 of 16,384 words
+     - 68.4%
+   * - ECMP bucket pool
+     - 82,256 of 131,328 words
+     - 62.6%
+   * - Result table
+     - 162,340 of 262,144 words
+     - 61.9%
+   * - Host table ways
+     - 9,728 of 16,384 slots (stash unused)
+     - 59.4%
+   * - Node bank 6
+     - 14,987 of 32,768 words
+     - 45.7%
+
+The 8,192 lookups (8 routes of every VRF and family, 2,048 routes that point at a group and 2,048
+rules) all matched the model, and none was lost. After every rule, route and group was deleted and a fence completed, all 96 free counts read back at their reset values and both ACL use counts at zero.
 
 Coverage
 --------
@@ -910,9 +991,6 @@ this document rests on them:
 * A free-end error test on a chain of 8 moves from the item's first home. It needs a delete or
   earlier moves to set up, and the top-level free-end tests run their 8-move chains from the
   second home.
-* The capacity run at full size. At the top level the default build runs only
-  ``top/test_top_default.py``, outside ``make test``, and otherwise runs in lint, elaboration, the
-  unit tests that take a ``default`` parameter and ``make synth``.
 * A fragmentation pattern that leaves every ECMP group alone in its own pool block. Commands
   cannot build it, so ``top/test_top_pool.py`` leaves four groups alone, the most that 16 group
   IDs allow.

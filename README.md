@@ -108,6 +108,7 @@ Formal proofs). These run outside `make ci`:
 | Target | What it does | Why it is outside CI |
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
+| `make capacity-full` | the full-size capacity run on the default build: the data-center mix over all 256 VRFs, the 8K-rule set and 4K ECMP groups inserted together, a lookup sample checked, then everything deleted | about 2 hours 52 minutes of simulation on one core |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | about an hour with three units at a time |
 | `make synth`, `make synth-small` | the whole 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip | 65 minutes for the module runs of the default build three at a time |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit at 1/16 scale | 14 to 18 minutes for a walk stage on two cores |
@@ -165,6 +166,8 @@ Targets are the requirements' figures.
 | Default build at the top level, one core (`taskset`), tree `a89a319` | none stated | model build 723 s CPU (846 s wall beside other runs on the same core), peak 1.08 GB over the build and the run with one compile job at a time (the cocotb runner starts four by default); run 521 s wall, 383 s CPU, of which the init sweep is 262,144 cycles; 389 route inserts of both families in 32,907 cycles, 128 overflow entries filled and the 129th rule refused with TABLE_FULL, 68,493 lookups checked, 0 mismatches, free counts back at their reset values | `pytest -m long dv/tests/top/test_top_default.py` |
 | Mutants killed | 30 rows or more, at most two waived | 47 rows, 46 killed and 1 waived, tree `a89a319` (1,727 s on 2 cores of a loaded machine, one of them shared with the default-build run for the first 16 minutes). An earlier tree took 289 s on 8 cores | `make mutants` (in `make ci`) |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes, tree `a89a319`) |
+| Capacity at full size, default build: the data-center mix over all 256 VRFs with its /128 share, the 8,192-rule set and the 4,096-group set (generators in `dv/tests/cases`) inserted together, then deleted | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups with no TABLE_FULL; free counts back at their reset values | all 131,072 IPv4 and 32,768 IPv6 prefixes, 8,192 rules and 4,096 groups (2,062 of 256 buckets) in, no TABLE_FULL in any table. 9,728 of the IPv6 prefixes are /128 routes in 9,728 of the 16,384 host way slots, stash unused. Fullest banks: node bank 5 at 70.8% (92,773 of 131,072 words), node bank 4 at 68.4%, bucket pool at 62.6%, result table at 61.9%, node bank 6 at 45.7%. 8,192 lookups checked (8 routes of every VRF of both families, 2,048 routes to groups, 2,048 rules), 0 mismatches. After every rule, route and group was deleted and a fence completed, all 96 free counts were back at their reset values and both ACL use counts at zero | `make capacity-full` (2 h 52 min (10,311 s wall, 10,175 s CPU, peak 310 MB), tree `ea1eee9`) |
+| 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (8,192 of 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full` (tree `ea1eee9`) |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 58,329 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`, tree `a89a319`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` on the RTL of `7168429` |
@@ -312,8 +315,10 @@ a review, with its reason.
   and changes the RTL of the layout units. A mutant whose fault adds or removes a model variable
   changes the model's class header, which the precompiled header includes, so every file of such a
   mutant is compiled again.
-- One top-level test runs on the default build (`test_top_default.py`), and only with
-  `pytest -m long`, outside `make test` and CI. A full-size capacity run is not simulated, and the
+- Two top-level tests run on the default build, both outside `make test` and CI:
+  `test_top_default.py` with `pytest -m long` and the full-size capacity run with `make
+  capacity-full`. The capacity run looks up its sample only after the fill, with no command
+  running, so no lookup runs under updates at full occupancy. The
   whole-walk test does not run on the default build (its init sweep takes 131,072 cycles).
   Otherwise the default build is covered by the stage tests, the result, control, ECMP, route and
   allocator unit tests, lint and elaboration. The build overrides other than VRF count, node
