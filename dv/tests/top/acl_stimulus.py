@@ -4,6 +4,7 @@ import random
 from dataclasses import replace
 
 import acl_model
+import acl_rule_set
 import cuckoo_chain
 import acl_placement as placement
 import apl_model as model
@@ -387,6 +388,21 @@ def first_home_chain(build, pattern):
     if work.chain_ends != [cuckoo_chain.MOVES] or len(writes) != cuckoo_chain.MOVES + 1:
         return None
     return rules, removed, writes
+
+
+def rule_flow(rng, value):
+    """A request whose key equals the rule value in every field the request carries"""
+    fields = {name: value >> low & model.mask(width) for name, (low, width) in KEY_FIELDS.items()}
+    target = flow(rng, fields["vrf"], fields["dst_addr"])
+    target.src_addr = fields["src_addr"]
+    target.protocol = fields["protocol"]
+    target.dscp = fields["dscp"]
+    target.tcp_flags = fields["tcp_flags"]
+    labels = fields["dst_labels"]
+    regions = [boundary for boundary, label in acl_rule_set.PORT_REGIONS if labels == 1 << label]
+    if regions:
+        target.dst_port = regions[0]
+    return target
 
 
 def slot_rule_command(item, action):

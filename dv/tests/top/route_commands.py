@@ -4,7 +4,7 @@ from collections import Counter, deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import Event
+from cocotb.triggers import ClockCycles, Event
 
 import apl_model as model
 import trie_image as trie
@@ -243,6 +243,9 @@ class CommandRunner:
     allocator could be full. The pusher holds the commands behind such an insert until the free
     counts have been read after its completion, so that no later command can free a block first."""
 
+    # Cycles between CPL_COUNT reads that find nothing, for a runner that needs no fine dating
+    poll_gap = 0
+
     def __init__(self, test, window=8):
         self.test = test
         self.logger = test.logger
@@ -342,6 +345,8 @@ class CommandRunner:
                 self._complete(completion, response, counted)
                 while self.unchecked:
                     await self.check_room(self.unchecked.pop(0))
+            if not count and self.poll_gap:
+                await ClockCycles(self.test.dut.clk, self.poll_gap)
 
     # Completion dates
     # The poller finds a completion only after the record reads of the ones before it, which for

@@ -747,24 +747,8 @@ class AclPlacementTest(AclTest):
             ticket.command.fields["rule_id"] for ticket in tickets if ticket.status == model.STATUS_OK
         ]
         for rule_id, _, value, mask, _ in rules:
-            self.rules.flows[rule_id] = self.flow_for(value)
+            self.rules.flows[rule_id] = stimulus.rule_flow(self.rng, value)
         await self.cycles(3000)
-
-    def flow_for(self, value):
-        """A request whose key equals the value in every field the request carries"""
-        fields = {
-            name: value >> low & model.mask(width) for name, (low, width) in stimulus.KEY_FIELDS.items()
-        }
-        target = stimulus.flow(self.rng, fields["vrf"], fields["dst_addr"])
-        target.src_addr = fields["src_addr"]
-        target.protocol = fields["protocol"]
-        target.dscp = fields["dscp"]
-        target.tcp_flags = fields["tcp_flags"]
-        labels = fields["dst_labels"]
-        regions = [boundary for boundary, label in acl_rule_set.PORT_REGIONS if labels == 1 << label]
-        if regions:
-            target.dst_port = regions[0]
-        return target
 
 
 @pyuvm.test()

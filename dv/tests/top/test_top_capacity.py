@@ -14,7 +14,6 @@ sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 
 import pytest  # noqa: E402
 import pyuvm  # noqa: E402
-from cocotb.triggers import ClockCycles  # noqa: E402
 from pyuvm import ConfigDB  # noqa: E402
 
 import acl_model  # noqa: E402
@@ -50,43 +49,15 @@ OVERFLOW_VALID_LANE = 5
 FAMILY_NAMES = {IPV4: "IPv4", IPV6: "IPv6"}
 
 
-def rule_flow(rng, value):
-    """A request whose key equals the rule value in every field the request carries"""
-    fields = {name: value >> low & model.mask(width) for name, (low, width) in acl_stimulus.KEY_FIELDS.items()}
-    target = acl_stimulus.flow(rng, fields["vrf"], fields["dst_addr"])
-    target.src_addr = fields["src_addr"]
-    target.protocol = fields["protocol"]
-    target.dscp = fields["dscp"]
-    target.tcp_flags = fields["tcp_flags"]
-    labels = fields["dst_labels"]
-    regions = [boundary for boundary, label in acl_rule_set.PORT_REGIONS if labels == 1 << label]
-    if regions:
-        target.dst_port = regions[0]
-    return target
-
-
 class FillRunner(acl_stimulus.AclRunner):
     """Command runner that dates completions by the CPL_COUNT read alone"""
 
     # Leave out the back-to-back CPL_NEXT_SEQ reads, and wait between CPL_COUNT reads that find
     # nothing. Lookups run here only while no command is open, so no result needs the finer date.
+    poll_gap = POLL_GAP
+
     async def _watch(self):
         return
-
-    async def _poll(self):
-        while True:
-            await self.reading.wait()
-            if not self.open:
-                self.wake_poller.clear()
-                await self.wake_poller.wait()
-                continue
-            count = await self.registers.read("CPL_COUNT")
-            counted = self.test.cycle
-            for _ in range(count):
-                completion, response = await self.commands.pop()
-                self._complete(completion, response, counted)
-            if not count:
-                await ClockCycles(self.test.dut.clk, POLL_GAP)
 
 
 @pyuvm.test()
@@ -286,7 +257,7 @@ class CapacityFullTest(AclTest):
             for vrf, family, prefix, length in targets
         ]
         rule_ids = rng.sample(sorted(self.rule_values), RULE_FLOWS)
-        requests += [rule_flow(rng, self.rule_values[rule_id]) for rule_id in rule_ids]
+        requests += [acl_stimulus.rule_flow(rng, self.rule_values[rule_id]) for rule_id in rule_ids]
         vrfs = {family: len({vrf for vrf, known in by_vrf if known == family}) for family in (IPV4, IPV6)}
 
         # Send them back to back and wait for the last result
