@@ -250,12 +250,12 @@ the port block, then through the next-state slice into `slot_req_slice`, which f
 bucket bank. The change keeps the cycle behaviour. A SAT miter with the registers as cut points
 showed the two sequencers equal when the change was made (the miter compared against the sequencer
 of the tree before `876afdc` and is not kept in the repository), and the ACL engine unit test and
-the small-build ACL top-level tests pass. The 1/16-scale row above is a run from scratch on the RTL
+the small-build ACL top-level tests pass. The 1/16-scale build was then run from scratch on the RTL
 of `39d2ce0`, whose module runs took about 45 minutes three at a time. The small-build row is a run
-from scratch with `SYNTH_JOBS=2`, which took 27 minutes. In the 1/16-scale chip the worst path
-(+630.6 ps, 56 levels) stays inside the control unit, from the command queue's register file to its
-head register, and the worst path that crosses a unit port (+771.5 ps) runs from the ACL engine's
-sequencer through its port block to the completion queue.
+from scratch with `SYNTH_JOBS=2`, which took 27 minutes. In the 1/16-scale chip of `39d2ce0` the
+worst path (+630.6 ps, 56 levels) stays inside the control unit, from the command queue's register
+file to its head register, and the worst path that crosses a unit port (+771.5 ps) runs from the
+ACL engine's sequencer through its port block to the completion queue.
 
 The 1/16-scale row was run again on the RTL of `37197eb`, which adds the credit bypass, with its
 152 module runs one at a time on one core of a loaded machine. Its worst path is the same control
@@ -264,14 +264,15 @@ the report now gives on a line of its own, has +1,537.9 ps against the chip's 55
 output delays. The default build and the small build have not been run again on that RTL.
 
 The default build was synthesized whole on the RTL of `39d2ce0`, the 128-entry flop overflow array
-included (711,653 cells and 90,985 flops after buffering). Its 152 module runs took 65 minutes three
-at a time, the overflow array alone 25 minutes, and OpenSTA timed the linked chip in 5 minutes at
-8.7 GB. Its worst path (+448.9 ps, 69 levels) runs inside the ACL engine from its rule directory
+included (711,653 cells and 90,985 flops of the array alone after buffering). Its 152 module runs
+took 65 minutes three at a time, the overflow array alone 25 minutes, and OpenSTA timed the linked
+chip in 5 minutes at 8.7 GB. Its worst path (+448.9 ps, 69 levels) runs inside the ACL engine from its rule directory
 through the sequencer to the rule table update, and the worst inside one unit (+585.7 ps) is the
 control unit's command queue head, as at 1/16 scale.
 
-The one RTL change after `39d2ce0` that these runs do not include widens the lane check of an ACL
-bucket audit in the control unit's command check from 21 to 24 lanes.
+Besides the credit bypass, the default-build run lacks the one other RTL change after `39d2ce0`,
+which widens the lane check of an ACL bucket audit in the control unit's command check from 21 to
+24 lanes. The small-build and 1/16-scale rows include it.
 
 A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
 grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
