@@ -497,8 +497,10 @@ seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL 
 global routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739,
 107, 94, 3 and 0 violations) at a load of about 13. `top` and `walk` were laid out on their fixed
 cores. The RTL changes after `7168429` (the ACL engine's sequencer and port block, and the audit
-lane count of the control unit's command check) touch none of these units, and no RTL file changed
-from `47c55fa` to the trees of the later rows. The root bank passes with the 60 ps hold margin that
+lane count of the control unit's command check) touch none of these units. From `47c55fa` to the
+trees of the later rows only the credit bypass changed the RTL, in the front end's intake and the
+result stage, and of these units it touches only the front end, which was laid out on it. The root
+bank passes with the 60 ps hold margin that
 the configuration gives a unit with a macro on a die over 100 µm, where the 10 ps margin had left it
 13.4 ps short at the fast corner on `47c55fa`. The other layout units have not been run to the end (see Known issues in the README).
 
