@@ -64,8 +64,8 @@ the pipeline drain.
        ``top/test_top_acl.py`` (two-move chain at 97% load with lookups on the moved rules),
        ``unit/host_update/test_host_update.py`` (host chains of up to 8 moves with both way ports
        backpressured, every route checked visible after every write), ``make formal``
-       (make-before-break visibility of the shared mover in its host and ACL builds, bounded at
-       depths 20 and 21)
+       (make-before-break visibility of the shared mover in its host and ACL builds, proven
+       unbounded at chains of two moves and bounded at depths 20 and 21)
    * - 4
      - A slow member remove was queued before a fast route change to that group. The route
        committed first and traffic reached the removed member. A next-hop write followed by a
