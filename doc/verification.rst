@@ -26,10 +26,11 @@ tests and the tests on the larger builds first, so that on two cores no long run
 end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
 it with ``make capacity``. The full-size capacity run on the default build takes about 2 hours 52 minutes on
 one core, and you run it with ``make capacity-full``. The top-level tests on the 1/16-scale build are part of ``make test``,
-and ``make test-scale16`` runs them alone. Their model takes about 14 minutes of CPU time to
-compile, the route, ACL placement and lookup tests about 4 minutes to run, as
-``build/sim/times.tsv`` recorded them in ``make test`` on four cores of a loaded 8-core machine,
-and the mixed command rate test about 75 seconds more, because it shares their model.
+and ``make test-scale16`` runs them alone. Their model took 1,021 seconds of CPU time to build in
+``make test`` on ``4b35fec`` (above). The route, ACL placement and lookup tests took about 4
+minutes to run, as ``build/sim/times.tsv`` recorded them in ``make test`` on four cores of a loaded
+8-core machine, and the mixed command rate test about 75 seconds more, because it shares their
+model.
 
 The models are built without ``--public-flat-rw``, because making every signal public multiplies
 the C++ of the larger builds. A test sees the signals of its toplevel module and its generate
