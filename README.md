@@ -116,7 +116,7 @@ Formal proofs). These run outside `make ci`:
 | `make netlist` | the route churn test and a reset from unknown state on the synthesized small netlist | gate-level simulation, run after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and a copy of each with one broken rule, which must give a counterexample | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
-| `pytest -m long dv/tests/top/test_top_default.py` | the top-level test on the default build | about 10 CPU-minutes of model build and 5 minutes of run, of which the init sweep is 262,144 cycles |
+| `pytest -m long dv/tests/top/test_top_default.py` | the top-level test on the default build | about 12 CPU-minutes of model build and 9 minutes of run (Measured results), of which the init sweep is 262,144 cycles |
 
 ## Synthesis and layout
 
