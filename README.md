@@ -114,7 +114,7 @@ Formal proofs). These run outside `make ci`:
 | `make synth`, `make synth-small` | the whole 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip | 65 minutes for the module runs of the default build three at a time |
 | `make pnr` | the stock OpenROAD flow from synthesis to routing on each layout unit at 1/16 scale | 14 to 18 minutes for a walk stage on two cores |
 | `make netlist` | the route churn test and a reset from unknown state on the synthesized small netlist | gate-level simulation, run after `make synth-small` |
-| `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and a copy of each with one broken rule, which must give a counterexample | model checking, run when the protocol changes |
+| `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies of each with one or two of its rules broken, each of which must give a counterexample | model checking, run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
 | `pytest -m long dv/tests/top/test_top_default.py` | the top-level test on the default build | about 12 CPU-minutes of model build and 9 minutes of run (Measured results), of which the init sweep is 262,144 cycles |
 
