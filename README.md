@@ -244,8 +244,9 @@ a review, with its reason.
   netlist held `$bwmux` cell instances that slang cannot read, and so did `control` and
   `ecmp_manager`. `acl_overflow` stopped after an hour of synthesis at its 8-entry by 670-bit flop
   array (5,360 bits), which the flow refuses as a memory over 4,096 bits. Extraction now lowers
-  those muxes and maps such arrays to flops, and the four allocator units run since then pass.
-  `alloc_result`, `control`, `ecmp_manager` and `acl_overflow` have not been run again.
+  those muxes and maps such arrays to flops, and all five allocator units have passed since then.
+  `ecmp_manager` and `acl_overflow` were run again on `ed7199a` and stopped in detailed routing as
+  listed above, and `control` has not been run again.
 - The epoch unit routes without a change to its floorplan, configuration or RTL (implementation
   document, Layout). Its global route has no overflow, 11.9% of the routing resources are used
   (28.9% of M2 and 24.8% of M3), and its signal pin density per µm² of cell area (24.0) is that of
