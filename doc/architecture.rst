@@ -646,8 +646,8 @@ fields, and the front end clears the upper 96 bits for IPv4.
 Range matchers
 ~~~~~~~~~~~~~~
 
-Each port field has a range matcher built as the range-addressable lookup table of the CLNS paper
-"Addition-related memory reduction" (Section III.A and its Fig. 3). Only the region boundaries are
+Each port field has a range matcher built as the range-addressable lookup table of the CLNS
+memory-reduction paper (Section III.A and its Fig. 3). Only the region boundaries are
 stored, the port is compared against all of them in parallel, and the region is encoded. The table
 holds 64 entries of valid, a 16-bit boundary and a 16-bit label mask. The region is the
 highest-numbered valid entry whose boundary is at most the port, and its label mask goes into the
