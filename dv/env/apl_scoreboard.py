@@ -11,6 +11,9 @@ import apl_model as model
 REPORTED_CASES = 12
 REPORTED_ERRORS = 40
 
+# Worst-case lookup rate of 64-byte frames on both ports against the 360 MHz clock
+LINE_RATE_SHARE = 297.6 / 360
+
 
 class Timeline:
     """Numbered changes, each visible between an earliest and a latest cycle"""
@@ -120,6 +123,7 @@ class Figures:
     max_credits_out: int = 0
     init_cycles: list = field(default_factory=list)
     accepted_cycles: int = 0
+    offered_cycles: int = 0
     active_cycles: int = 0
     resets: int = 0
     version_regressions: int = 0
@@ -202,6 +206,16 @@ class Scoreboard(uvm_scoreboard):
     def in_flight(self):
         return self.accepted - self.departed
 
+    # Offered load over a window of cycles
+    def load_mark(self):
+        return self.figures.offered_cycles, self.figures.active_cycles
+
+    def offered_since(self, mark):
+        """Share of the cycles since mark with a request offered, and the cycle count"""
+        offered, active = mark
+        cycles = self.figures.active_cycles - active
+        return ((self.figures.offered_cycles - offered) / cycles if cycles else 0.0), cycles
+
     # Cycle checks
     def on_cycle(self, sample):
         figures = self.figures
@@ -252,6 +266,7 @@ class Scoreboard(uvm_scoreboard):
             figures.max_credits_out = max(figures.max_credits_out, credits_out)
             figures.active_cycles += 1
             figures.accepted_cycles += bool(sample.request_taken)
+            figures.offered_cycles += bool(sample.request_valid)
 
         # Check that a stalled result holds, unless reset closes the output in this cycle
         if self.stalled is not None and not sample.reset_follows:

@@ -40,6 +40,7 @@ from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, AclAction  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 from route_commands import fence, insert  # noqa: E402
+from test_top_routes import check_offered  # noqa: E402
 from test_top_host import error_counts_clear  # noqa: E402
 
 SEED = 7321
@@ -397,6 +398,7 @@ class AclChurnTest(AclTest):
         churn = route_stimulus.Churn(rng, build, self.route_traffic, 16)
         figures = self.scoreboard.figures
         low_before = figures.tready_low_while_ready
+        mark = self.scoreboard.load_mark()
         present = set()
         start = self.cycle
         submitted = 0
@@ -446,6 +448,7 @@ class AclChurnTest(AclTest):
                 "s_axis_req_tready never low while the output is ready",
                 f"low in {low} cycles",
             )
+        check_offered(self, mark, "rule churn")
 
 
 @pyuvm.test()
@@ -664,6 +667,7 @@ class AclRateTest(AclTest):
         churn = route_stimulus.Churn(rng, self.build, self.route_traffic, 16)
         present = set()
         tickets = []
+        mark = self.scoreboard.load_mark()
         start = self.cycle
         for number in range(self.changes):
             rule_id = rng.choice([rule for rule in range(self.build.acl_rules) if rule not in present] or [0])
@@ -695,6 +699,7 @@ class AclRateTest(AclTest):
             self.runner.fail("rule changes at 83% load", budget, f"{rate:.2f}")
         if low:
             self.runner.fail("rule changes at 83% load, output ready", "tready never low", f"low {low}")
+        check_offered(self, mark, "rule changes")
 
 
 @pyuvm.test()

@@ -22,6 +22,7 @@ from acl_stimulus import rule_delete  # noqa: E402
 from apl_model import IPV4, KIND_GROUP, KIND_NEXT_HOP  # noqa: E402
 from route_commands import delete, insert, replace  # noqa: E402
 from test_top_acl import NETWORK_ROUTES, AclTest  # noqa: E402
+from test_top_routes import check_offered  # noqa: E402
 
 SEED = 6203
 ROUTE_CHANGE_BUDGET = 1800
@@ -144,6 +145,7 @@ class MixedRateTest(AclTest):
         low_before = figures.tready_low_while_ready
         violations_before = figures.ready_rule_violations
         accepted_before = figures.accepted_cycles
+        mark = self.scoreboard.load_mark()
 
         # Queue every block at once, so commands wait behind each member command
         start = self.cycle
@@ -206,6 +208,7 @@ class MixedRateTest(AclTest):
             self.runner.fail(stimulus, budget, f"{rule_rate:.2f} per {RULE_CHANGE_BUDGET} cycles")
         if low:
             self.runner.fail(stimulus, "s_axis_req_tready never low while the output is ready", f"low in {low} cycles")
+        check_offered(self, mark, f"mixed commands, {name}")
 
     @staticmethod
     def latency_text(figures):

@@ -28,6 +28,7 @@ import trie_image as trie  # noqa: E402
 import trie_shape  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
+from apl_scoreboard import LINE_RATE_SHARE  # noqa: E402
 from route_commands import delete, fence, insert, next_hop, replace  # noqa: E402
 
 SEED = 7321
@@ -54,6 +55,18 @@ def route_text(route):
 
 
 COMPLETION_QUEUE_DEPTH = 64
+
+
+def check_offered(test, mark, name):
+    """Fail a target run whose stimulus offered fewer requests than the worst-case lookup rate"""
+    share, cycles = test.scoreboard.offered_since(mark)
+    test.logger.info(f"targets: {name}: requests offered in {share:.2%} of {cycles} cycles")
+    if share < LINE_RATE_SHARE:
+        test.runner.fail(
+            f"{name} at 83% offered load, {cycles} cycles",
+            f"requests offered in at least {LINE_RATE_SHARE:.2%} of cycles (297.6 Mpps at 360 MHz)",
+            f"{share:.2%}",
+        )
 
 
 class RouteTest(AplTest):
@@ -203,6 +216,7 @@ class RouteChurnTest(RouteTest):
         churn = stimulus.Churn(self.rng, self.build, self.traffic, live_target)
         figures = self.scoreboard.figures
         low_before = figures.tready_low_while_ready
+        mark = self.scoreboard.load_mark()
         start = self.cycle
         for number in range(count):
             self.runner.submit(churn())
@@ -223,6 +237,7 @@ class RouteChurnTest(RouteTest):
                 "s_axis_req_tready never low while the output is ready",
                 f"low in {low} cycles",
             )
+        check_offered(self, mark, "route churn")
 
 
 @pyuvm.test()
@@ -575,6 +590,7 @@ class RouteRateTest(RouteTest):
         await self.runner.run(insert(*deep, 16), strict=True)
         self.traffic.heat(self.prefixes + [deep])
         low_before = figures.tready_low_while_ready
+        mark = self.scoreboard.load_mark()
 
         # Time each change alone, then keep the queue fed
         serial = await self.change_run(self.serial_changes, window=1)
@@ -604,6 +620,7 @@ class RouteRateTest(RouteTest):
                 f"at least one change per {ROUTE_CHANGE_BUDGET} cycles",
                 f"{rate:.2f} changes per {ROUTE_CHANGE_BUDGET} cycles",
             )
+        check_offered(self, mark, "route changes")
         if low:
             self.runner.fail(
                 "route changes at 83% offered load with m_axis_res_tready held high",
