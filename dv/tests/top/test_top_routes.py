@@ -356,7 +356,13 @@ class ReplaceBurstTest(RouteTest):
             target = target6 if step % 5 == 4 else target4
             batch.append(delete(*target))
             batch.append(insert(*target, rng.choice(stimulus.FORWARD_HOPS)))
-        await self.burst("insert and delete", batch)
+        level = await self.burst("insert and delete", batch)
+        if not level:
+            self.runner.fail(
+                "20 deletes and inserts of one prefix in turn, queued at once under lookups",
+                "frees of a delete still pending while the next commands run (deferred-free level above 0)",
+                "level 0 in every EPOCH sample",
+            )
 
         # Mix all three on one prefix, with deletes of the cover
         batch = []
@@ -377,12 +383,15 @@ class ReplaceBurstTest(RouteTest):
         shift, level_mask = commands.EPOCH_LEVEL_SHIFT, commands.EPOCH_LEVEL_MASK
         levels = [value >> shift & level_mask for value in self.epoch_samples]
         level = max(levels, default=0)
+        busy = [value >> commands.EPOCH_BUSY_SHIFT & commands.EPOCH_BUSY_MASK for value in self.epoch_samples]
+        busiest = max((bin(bits).count("1") for bits in busy), default=0)
         self.logger.info(
             f"{name} burst: {count} commands in {self.cycle - start} cycles, push to completion mean "
             f"{mean:.0f} max {worst}, EPOCH.HOLD in {holds} of {len(self.epoch_samples)} samples, "
-            f"deferred-free level up to {level}"
+            f"deferred-free level up to {level}, up to {busiest} epochs busy at once"
         )
         self.epoch_samples = []
+        return level
 
     async def sample_epoch(self):
         while True:
@@ -619,6 +628,13 @@ class RouteRateTest(RouteTest):
                 f"{count} IPv4 route changes at 83% offered load",
                 f"at least one change per {ROUTE_CHANGE_BUDGET} cycles",
                 f"{rate:.2f} changes per {ROUTE_CHANGE_BUDGET} cycles",
+            )
+        count, _, worst = self.runner.latency_figures(serial[0])
+        if worst > ROUTE_CHANGE_BUDGET:
+            self.runner.fail(
+                f"{count} IPv4 route changes one at a time at 83% offered load",
+                f"every change completed within {ROUTE_CHANGE_BUDGET} cycles of its push",
+                f"{worst} cycles",
             )
         check_offered(self, mark, "route changes")
         if low:
