@@ -86,7 +86,10 @@ the pipeline drain.
      - ``unit/route/test_route_engine.py`` (full bank, delete at a full bank, insert right after a
        delete waits for the pending free, free counts back at reset values after the random run),
        ``unit/alloc/test_buddy_allocator.py`` (Pending against Full), ``top/test_top_routes.py``
-       (insert right after a delete at a full table, free counts after deleting everything)
+       (insert right after a delete at a full table, free counts after deleting everything),
+       ``top/test_top_corner.py`` (``test_top_corner_result_full_small``: the result table filled
+       before the node banks, then deletes that each take its reserve and inserts queued right
+       behind deletes, every one OK)
    * - 6
      - The bucket pool held 2,048 groups of 256 buckets, not 4K, and 64-bucket groups spread one
        per region could leave no 256-bucket block free.

@@ -423,7 +423,13 @@ Top-level tests
        queued behind the insert that reuses a corrupted free word (NOT_REPAIRED, the node stays),
        six deletes in a row at a full small build that each need the allocator reserve, and resets
        with commands and lookups in flight followed by a descriptor push and a register read
-       accepted in cycle 0
+       accepted in cycle 0. ``test_top_corner_result_full_small`` fills the result table while the
+       node banks still have room. Eight single /8 routes of one result word each go in first, then
+       stage-1 nodes of all 15 prefixes from /8 to /11 until an insert is refused, then more single
+       routes until one is refused. After a fence the result table must hold no free block but its
+       reserve. Four deletes of a single route are each followed at once by the insert of another,
+       which must wait for the freed word and return OK, and four deletes of a /11 from a full node
+       must return OK and leave the reserve whole after a fence
    * - ``top/test_top_ecmp.py``
      - ECMP member removes that take the bucket pool's reserve and restore it, with lookups aimed
        at the group on about 80% of cycles. The pool always keeps eight spare class-5 blocks, so the

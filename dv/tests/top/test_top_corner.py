@@ -33,6 +33,15 @@ def chain_route(length, address=CHAIN, vrf=0):
     return vrf, IPV4, stimulus.top_bits(IPV4, address, length), length
 
 
+# Single /8 routes added before the result table is filled
+SINGLE_ROUTES = 8
+
+
+def node_route(vrf, first_byte, length, index):
+    """IPv4 route of a stage-1 node: first byte, then index in the length - 8 bits below it"""
+    return vrf, IPV4, (first_byte << 24 | index << (32 - length)) & 0xFFFFFFFF, length
+
+
 class CornerTest(HostTest):
     audits_host = False
 
@@ -227,6 +236,116 @@ class ReserveRepeatTest(FullTableTest):
 
 
 @pyuvm.test()
+class ResultFullTest(FullTableTest):
+    """Deletes and an insert right after a delete at a full result table, whose allocator fills first"""
+
+    seed_offset = 240
+    window = 4
+    node_limit = 40
+
+    async def scenario(self):
+        rng = self.rng
+        vrfs = range(min(self.build.vrf_count, 2))
+        self.free_bytes = [(vrf, byte) for vrf in vrfs for byte in range(0x30, 0x100)]
+        rng.shuffle(self.free_bytes)
+
+        # Add single /8 routes of one result word each, for the deletes and inserts at the full table
+        self.singles = []
+        await self.fill_singles(SINGLE_ROUTES)
+
+        # Fill whole stage-1 nodes (/8 to /11, 15 results each) until the result table refuses one
+        self.nodes = []
+        refused = await self.fill_nodes()
+        if refused is None:
+            self.runner.fail(f"{len(self.nodes)} stage-1 nodes of 15 IPv4 routes", "TABLE_FULL", "no TABLE_FULL")
+            return
+
+        # Take what the full nodes left with more single routes
+        refused = await self.fill_singles()
+        if refused is None:
+            self.runner.fail(f"{len(self.singles)} single /8 routes at a full result table", "TABLE_FULL", "none")
+            return
+        counts = await self.fence_and_counts("at the full result table")
+        self.logger.info(
+            f"result full: {len(self.nodes)} full nodes and {len(self.singles)} single /8 routes in, "
+            f"{commands.usage_lines(self.build, counts)[commands.RESULT_ALLOCATOR]}"
+        )
+        free = [counts[(commands.RESULT_ALLOCATOR, size)] for size in range(commands.SIZE_CLASSES)]
+        spare = [size for size, count in enumerate(free) if count]
+        if spare != [commands.SIZE_CLASSES - 1] or free[-1] != 1:
+            self.runner.fail(
+                f"fill the result table with {len(self.nodes)} full nodes and {len(self.singles)} single routes",
+                "no free result block but the reserve (one block of class 5)",
+                f"free classes {spare}",
+            )
+            return
+
+        await self.delete_then_reinsert()
+        await self.shrink_with_reserve()
+
+    async def fill_nodes(self):
+        """Insert the 15 prefixes of fresh stage-1 nodes; returns the first refused route"""
+        while self.free_bytes and len(self.nodes) < self.node_limit:
+            vrf, first_byte = self.free_bytes.pop()
+            routes = [
+                node_route(vrf, first_byte, length, index)
+                for length in range(8, 12)
+                for index in range(1 << (length - 8))
+            ]
+            tickets = [self.runner.submit(insert(*route, self.rng.choice(stimulus.FORWARD_HOPS))) for route in routes]
+            await self.runner.settle()
+            refused = [route for route, ticket in zip(routes, tickets) if ticket.status == model.STATUS_TABLE_FULL]
+            if refused:
+                self.logger.info(f"result full: node {len(self.nodes) + 1} refused at {route_text(refused[0])}")
+                return refused[0]
+            self.nodes.append(routes)
+            self.traffic.heat([route for node in self.nodes[-4:] for route in node])
+        return None
+
+    async def fill_singles(self, limit=None):
+        """Insert single /8 routes on fresh first bytes up to limit or to the first refused one"""
+        while self.free_bytes and (limit is None or len(self.singles) < limit):
+            vrf, first_byte = self.free_bytes.pop()
+            route = node_route(vrf, first_byte, 8, 0)
+            ticket = await self.runner.run(insert(*route, self.rng.choice(stimulus.FORWARD_HOPS)))
+            if ticket.status == model.STATUS_TABLE_FULL:
+                return route
+            self.singles.append(route)
+        return None
+
+    async def delete_then_reinsert(self):
+        """A delete frees a single's result word, and an insert queued right behind it must wait for it"""
+        for step in range(4):
+            deleted = self.singles.pop(self.rng.randrange(len(self.singles)))
+            vrf, first_byte = self.free_bytes.pop()
+            inserted = node_route(vrf, first_byte, 8, 0)
+            self.traffic.heat([deleted, inserted] + self.singles[-4:])
+            await self.cycles(80)
+            hop = self.rng.choice(stimulus.FORWARD_HOPS)
+            await self.runner.run_all([delete(*deleted), insert(*inserted, hop)], strict=True)
+            self.singles.append(inserted)
+            await self.cycles(self.rng.randint(40, 120))
+        self.logger.info(f"result full: 4 deletes each followed at once by an insert, done in cycle {self.cycle}")
+
+    async def shrink_with_reserve(self):
+        """Delete one /11 of a full node, which copies 14 results with the reserve, then check the reserve"""
+        for number in range(4):
+            node = self.nodes[number]
+            route = node[-1 - number]
+            self.traffic.heat(node)
+            await self.runner.run(delete(*route), strict=True)
+            counts = await self.fence_and_counts("after a delete at the full result table")
+            whole = counts[(commands.RESULT_ALLOCATOR, commands.SIZE_CLASSES - 1)]
+            if whole < 1:
+                self.runner.fail(
+                    f"delete {route_text(route)} at the full result table, then a fence",
+                    "a free class-5 result block (the reserve is whole again)",
+                    commands.usage_lines(self.build, counts)[commands.RESULT_ALLOCATOR],
+                )
+        self.logger.info(f"result full: 4 deletes that each took the reserve done in cycle {self.cycle}")
+
+
+@pyuvm.test()
 class ResetAccessTest(CornerTest):
     """Reset with commands and lookups in flight, then a request, a descriptor push and a register read in cycle 0"""
 
@@ -351,3 +470,7 @@ def test_top_corner_small():
 
 def test_top_corner_reserve_small():
     run(["ReserveRepeatTest"], "top_corner_reserve_small")
+
+
+def test_top_corner_result_full_small():
+    run(["ResultFullTest"], "top_corner_result_full_small")
