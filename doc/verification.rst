@@ -75,7 +75,11 @@ A(t) - L(t) must stay at 41 or less. The scoreboard also counts every cycle afte
 fails the test, and the count is the figure of the first target. It is taken in the testbench
 alone, independent of the bound checker that asserts the same rule inside the design. The random
 traffic phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed churn tests print it
-for each run and fail when it is not 0. Because ``rst_n`` gates every valid and ready output, the
+for each run and fail when it is not 0. The same churn tests and the route and rule rate tests also
+count the cycles of their run in which ``s_axis_req_tvalid`` is high, and fail when a request was
+offered in fewer than 297.6 / 360 of them (82.67%), the worst-case lookup rate at 360 MHz. The
+driver's random gaps give about 83% over a long run, so the window that a test measures can fall
+below that by chance, and such a run fails rather than reporting the target met at a lighter load. Because ``rst_n`` gates every valid and ready output, the
 cycle in which ``rst_n`` falls is left out of the count, and a result waiting on the output may
 drop in that cycle.
 

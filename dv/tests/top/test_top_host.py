@@ -22,7 +22,7 @@ import trie_image as trie  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP, STATUS_ECC_ERROR, STATUS_OK  # noqa: E402
 from route_commands import delete, fence, insert, replace  # noqa: E402
-from test_top_routes import RouteTest  # noqa: E402
+from test_top_routes import RouteTest, check_offered  # noqa: E402
 
 SEED = 6121
 HOST_TABLES = host_table.TABLE_WAYS + (host_table.TABLE_STASH,)
@@ -565,6 +565,7 @@ class HostChurnTest(HostTest):
         stash_peak = 0
         figures = self.scoreboard.figures
         low_before = figures.tready_low_while_ready
+        mark = self.scoreboard.load_mark()
         start = self.cycle
 
         for number in range(self.host_commands):
@@ -613,6 +614,7 @@ class HostChurnTest(HostTest):
                 "s_axis_req_tready never low while the output is ready",
                 f"low in {low} cycles",
             )
+        check_offered(self, mark, "/128 churn")
         await self.audit_host_table("after the churn")
 
 
