@@ -482,7 +482,8 @@ Top-level tests
      - scrub correction at ``SCRUB_INTERVAL`` 16 under IPv4 lookups on 83% of cycles, which read no
        node bank past the sixth. With the scrubber off, ``ECC_INJECT`` inverts one bit in words
        that hold data and that no lookup reads: two nodes of an IPv6 /64 route (node banks 10 and
-       14), the descriptor and a pool word of a group that no route names, a spare next-hop entry,
+       14), its root word and the result word of its stage-14 node, the descriptor and a pool word
+       of a group that no route names, a spare next-hop entry,
        and two lanes in each of two ACL buckets that are not the home of a zero key, filled by audit
        write first. The ACL lanes are 0 and 17 in one bucket and 5 and 23, the last lane of slot 3,
        in the other. Each injection must invert exactly data bit 0 of its lane in the stored code,

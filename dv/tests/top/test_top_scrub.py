@@ -163,9 +163,17 @@ class ScrubCorrectionTest(PoolChecks, HostTest):
         geometry = trie.BUILDS[self.build.name]
         targets = []
         for stage in (10, 14):
-            table, address, _ = await walker.node(IPV6_ROUTE[0], IPV6, IPV6_ROUTE[2], stage)
+            table, address, word = await walker.node(IPV6_ROUTE[0], IPV6, IPV6_ROUTE[2], stage)
             bank = self.loader.trie_banks[table]
             targets.append(Target(f"node bank {stage}", table, address, (0,), geometry.depth(table), self.reader(bank, address)))
+
+        # Add the route's root word and the one result word of its stage-14 node
+        vrf, family, prefix, _ = IPV6_ROUTE
+        root = vrf << 9 | family << 8 | prefix >> (model.ADDRESS_BITS[IPV6] - 8) & 0xFF
+        result = geometry.split_node(word)[3]
+        for table, address, name in ((trie.TABLE_ROOT, root, "root bank"), (trie.TABLE_RESULT, result, "result table")):
+            bank = self.loader.trie_banks[table]
+            targets.append(Target(name, table, address, (0,), geometry.depth(table), self.reader(bank, address)))
 
         side = self.loader.side_banks
         pool_depth = (self.build.ecmp_groups + 8) * GROUP_BLOCK_WORDS
