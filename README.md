@@ -161,7 +161,7 @@ Targets are the requirements' figures.
 | ECMP member remove at the pool reserve, 83% load, lookups aimed at the group | the old block rewritten at least 2 cycles after the first descriptor commit | first rewrite 4 to 13 cycles after it in 10 removes (6 with the scrubber off, 4 with `SCRUB_INTERVAL` 1, the sweep inside the old block during 3 of them), 0 mismatches, every pool word audited equal to the model | `dv/tests/top/test_top_ecmp.py` (tree `a89a319`) |
 | Double-bit error in a cuckoo chain's free end between the plan and the first move | ECC_ERROR, nothing written, logged | ACL chains of 0, 1, 6 and 8 moves and /128 chains of 1, 3 and 8 moves (8 is the bound; the 8-move chains on buckets laid out by `dv/tests/cases/cuckoo_chain.py`): ECC_ERROR, no bucket written, the maintenance log entry, 0 mismatches, the insert OK after a repair | `dv/tests/top/test_top_acl.py` (`test_top_acl_free_end_small`, `test_top_acl_free_end_longest_small`), `dv/tests/top/test_top_host.py` (`test_top_host_free_end_small`, `test_top_host_free_end_longest_small`), tree `a89a319` |
 | Interrupt output for each of the six `IRQ_STATUS` sources at 83% load | level interrupt of the enabled sources | every source sets its bit with `irq` low while its enable is clear; with its enable set, `irq` is high within two cycles of the status read, stays high until the bit is cleared and falls within two cycles. A completion in the cycle an `IRQ_STATUS` clear is applied sets the bit again, and one posted one or two cycles earlier is cleared | `dv/tests/top/test_top_irq.py` (`test_top_irq_clear_race_small` for the clear, tree `a89a319`) |
-| Scrub correction of single-bit errors at `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, no log entry | 7 words in 7 tables (node banks, group descriptor, bucket pool, next hop, two ACL bucket tables) written back with their clean code within 1.5 times a bank pass; `ECC_SINGLE_COUNT` 7; a double-bit word never written, logged once with source scrub; every lane audited clean afterwards, 0 mismatches | `dv/tests/top/test_top_scrub.py` (tree `a89a319`) |
+| Scrub correction of single-bit errors at `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, no log entry | 9 words in 9 tables (node banks 10 and 14, root bank, result table, group descriptor, bucket pool, next hop, two ACL bucket tables) written back with their clean code within 1.5 times a bank pass; `ECC_SINGLE_COUNT` 9; a double-bit word never written, logged once with source scrub; every lane audited clean afterwards, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`ScrubCorrectionTest`, tree `d06ae25`) |
 | ECMP pool after 64-bucket fragmentation (design review finding 6), 16 groups | every group at 256 buckets without TABLE_FULL | four 64-bucket groups left alone in their blocks, then every group at 256 buckets and a member command on each: every command OK, 8 blocks free, 35,799 lookups, 0 mismatches | `dv/tests/top/test_top_pool.py` (`small_groups8` build, tree `a89a319`) |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 5,083 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits, tree `a89a319`) |
 | Scrub correction deferred by a staged word in node bank 10, `SCRUB_INTERVAL` 2, IPv4 lookups at 83% load | corrected after the commit, counted, no log entry; dropped when scrubbing is turned off | `ECC_SINGLE_COUNT` 1 and the sweep address held on the word for six bank passes while the insert waited behind a full completion queue, the word rewritten clean after the insert's commit, count 2, log empty; with `SCRUB_INTERVAL` written 0 during the deferral the word kept its error past the commit and was corrected in the next pass once scrubbing resumed; 18,733 lookups, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`test_top_scrub_deferred_small`, tree `a89a319`) |
