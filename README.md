@@ -272,15 +272,15 @@ a review, with its reason.
   entries (`DeferredFreeTest` in `test_top_queues.py`: one route delete's 15 frees, a rule delete
   and a group delete), so the assertion runs well below its bound at the top level. Only the
   epoch unit and allocator set tests fill the queue.
-- No top-level test makes a commit wait for the epoch (`EPOCH.HOLD`). That wait needs four
-  commits that advance the epoch within the 37 cycles in which a lookup is counted, and only the
-  route, ACL and ECMP engines advance it, each starting its next command after its commit is
-  written. `DeferredFreeTest` read `EPOCH.HOLD` in none of 516 back-to-back reads over four rounds
-  of route, rule and group deletes, and `ReplaceBurstTest` in none of 148 reads while 20 deletes and
-  inserts of one prefix ran with up to 14 frees pending and at most two epochs busy (tree
-  `f0ab74e`). The corner case of replacing one prefix faster than epochs drain is therefore run
-  with frees pending but no commit held. The hold is covered by the epoch unit and commit
-  sequencer unit tests and the reclamation proof.
+- No top-level test makes a commit wait for the epoch (`EPOCH.HOLD`). That wait needs a fourth
+  commit that advances the epoch before the lookups of the epoch three back have passed cycle 36 and
+  its frees have been released, and only the route, ACL and ECMP engines advance it, each starting
+  its next command after its commit is written. `DeferredFreeTest` read `EPOCH.HOLD` in none of 516
+  back-to-back reads over four rounds of route, rule and group deletes, and `ReplaceBurstTest` in
+  none of 148 reads while 20 deletes and inserts of one prefix ran with up to 14 frees pending and
+  at most two epochs busy (tree `f0ab74e`). The corner case of replacing one prefix faster than
+  epochs drain is therefore run with frees pending but no commit held. The hold is covered by the
+  epoch unit and commit sequencer unit tests and the reclamation proof.
 - The full-queue points of the ACL rule table update queue, the output FIFO and the top-level
   order queue are excluded in `doc/coverage_waivers.txt` because those queues cannot fill, and a
   bound checker asserts each.
