@@ -76,7 +76,11 @@ A(t) - L(t) must stay at 41 or less. The scoreboard also counts every cycle afte
 fails the test, and the count is the figure of the first target. It is taken in the testbench
 alone, independent of the bound checker that asserts the same rule inside the design. The random
 traffic phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed churn tests print it
-for each run and fail when it is not 0. Because ``rst_n`` gates every valid and ready output, the
+for each run and fail when it is not 0. The same churn tests and the route and rule rate tests also
+count the cycles of their run in which ``s_axis_req_tvalid`` is high, and fail when a request was
+offered in fewer than 297.6 / 360 of them (82.67%), the worst-case lookup rate at 360 MHz. The
+driver's random gaps give about 83% over a long run, so the window that a test measures can fall
+below that by chance, and such a run fails rather than reporting the target met at a lighter load. Because ``rst_n`` gates every valid and ready output, the
 cycle in which ``rst_n`` falls is left out of the count, and a result waiting on the output may
 drop in that cycle.
 
@@ -424,7 +428,13 @@ Top-level tests
        queued behind the insert that reuses a corrupted free word (NOT_REPAIRED, the node stays),
        six deletes in a row at a full small build that each need the allocator reserve, and resets
        with commands and lookups in flight followed by a descriptor push and a register read
-       accepted in cycle 0
+       accepted in cycle 0. ``test_top_corner_result_full_small`` fills the result table while the
+       node banks still have room. Eight single /8 routes of one result word each go in first, then
+       stage-1 nodes of all 15 prefixes from /8 to /11 until an insert is refused, then more single
+       routes until one is refused. After a fence the result table must hold no free block but its
+       reserve. Four deletes of a single route are each followed at once by the insert of another,
+       which must wait for the freed word and return OK, and four deletes of a /11 from a full node
+       must return OK and leave the reserve whole after a fence
    * - ``top/test_top_ecmp.py``
      - ECMP member removes that take the bucket pool's reserve and restore it, with lookups aimed
        at the group on about 80% of cycles. The pool always keeps eight spare class-5 blocks, so the
@@ -473,7 +483,8 @@ Top-level tests
      - scrub correction at ``SCRUB_INTERVAL`` 16 under IPv4 lookups on 83% of cycles, which read no
        node bank past the sixth. With the scrubber off, ``ECC_INJECT`` inverts one bit in words
        that hold data and that no lookup reads: two nodes of an IPv6 /64 route (node banks 10 and
-       14), the descriptor and a pool word of a group that no route names, a spare next-hop entry,
+       14), its root word and the result word of its stage-14 node, the descriptor and a pool word
+       of a group that no route names, a spare next-hop entry,
        and two lanes in each of two ACL buckets that are not the home of a zero key, filled by audit
        write first. The ACL lanes are 0 and 17 in one bucket and 5 and 23, the last lane of slot 3,
        in the other. Each injection must invert exactly data bit 0 of its lane in the stored code,

@@ -148,6 +148,7 @@ Targets are the requirements' figures.
 | Requests taken on output pulses after intake stopped with all 64 credits taken, a request offered in every cycle | one in every cycle the output is ready | 200 of 200 one-cycle pulses, 400 of 400 two-cycle pulse cycles and 1,005 of 1,005 ready cycles with random gaps, at both builds; 1,706 lookups, 0 lost, 0 mismatches, latency 41 cycles afterwards. The same test on the RTL before the credit bypass took 39, 35 and 502 | `dv/tests/top/test_top_backpressure.py` (tree `b7e00ad`) |
 | The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 18,079 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
 | The same with 1,200 ACL rule commands (1,088 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 60,991, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`, tree `a89a319`) |
+| Cycles with a request offered over the measured window of each churn and rate test | at least 297.6 / 360 (82.67%) | route changes 82.99% of 18,202 cycles (1/16 scale), rule changes 82.92% of 29,338, mixed commands 82.69% of 24,128 with the output held ready and 84.68% with backpressure (1/16 scale), route churn 87.96% (small) and 87.97% (1/16 scale), rule churn 85.18%, /128 churn 87.30%. With backpressure a stalled request counts as offered | the rate and churn tests of `dv/tests/top/test_top_routes.py`, `test_top_acl.py`, `test_top_mixed.py` and `test_top_host.py`, tree `a54fb95` |
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.96 per 1,800 cycles; one at a time, push to completion mean 77, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate, tree `a89a319`) |
 | All 64 range entries of both port fields at 83% load with the output held ready, then range writes and swaps under the same lookups | every result equal to the model at a version inside its window, 0 lost | Fill layouts: 64 of 64 source regions (and port 0, below the lowest boundary) and 63 of 63 destination regions hit (the 64th entry is shadowed by its equal neighbour), every boundary hit at b - 1, b and b + 1 (179 and 170 ports). Rewrites: 481 versions with 16 swaps and 4 refused range commands, 574 results whose window held a swap, 175 of which differ between the old and new tables. 93,076 lookups, 0 lost, 0 mismatches, requests accepted in 82.5% of cycles, 134 s CPU for the run | `dv/tests/top/test_top_ranges.py` (`test_top_ranges_small`, tree `a89a319`, run alone with `python3 -m pytest` and `APL_COVERAGE` unset) |
@@ -161,7 +162,7 @@ Targets are the requirements' figures.
 | ECMP member remove at the pool reserve, 83% load, lookups aimed at the group | the old block rewritten at least 2 cycles after the first descriptor commit | first rewrite 4 to 13 cycles after it in 10 removes (6 with the scrubber off, 4 with `SCRUB_INTERVAL` 1, the sweep inside the old block during 3 of them), 0 mismatches, every pool word audited equal to the model | `dv/tests/top/test_top_ecmp.py` (tree `a89a319`) |
 | Double-bit error in a cuckoo chain's free end between the plan and the first move | ECC_ERROR, nothing written, logged | ACL chains of 0, 1, 6 and 8 moves and /128 chains of 1, 3 and 8 moves (8 is the bound; the 8-move chains on buckets laid out by `dv/tests/cases/cuckoo_chain.py`): ECC_ERROR, no bucket written, the maintenance log entry, 0 mismatches, the insert OK after a repair | `dv/tests/top/test_top_acl.py` (`test_top_acl_free_end_small`, `test_top_acl_free_end_longest_small`), `dv/tests/top/test_top_host.py` (`test_top_host_free_end_small`, `test_top_host_free_end_longest_small`), tree `a89a319` |
 | Interrupt output for each of the six `IRQ_STATUS` sources at 83% load | level interrupt of the enabled sources | every source sets its bit with `irq` low while its enable is clear; with its enable set, `irq` is high within two cycles of the status read, stays high until the bit is cleared and falls within two cycles. A completion in the cycle an `IRQ_STATUS` clear is applied sets the bit again, and one posted one or two cycles earlier is cleared | `dv/tests/top/test_top_irq.py` (`test_top_irq_clear_race_small` for the clear, tree `a89a319`) |
-| Scrub correction of single-bit errors at `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, no log entry | 7 words in 7 tables (node banks, group descriptor, bucket pool, next hop, two ACL bucket tables) written back with their clean code within 1.5 times a bank pass; `ECC_SINGLE_COUNT` 7; a double-bit word never written, logged once with source scrub; every lane audited clean afterwards, 0 mismatches | `dv/tests/top/test_top_scrub.py` (tree `a89a319`) |
+| Scrub correction of single-bit errors at `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, no log entry | 9 words in 9 tables (node banks 10 and 14, root bank, result table, group descriptor, bucket pool, next hop, two ACL bucket tables) written back with their clean code within 1.5 times a bank pass; `ECC_SINGLE_COUNT` 9; a double-bit word never written, logged once with source scrub; every lane audited clean afterwards, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`ScrubCorrectionTest`, tree `d06ae25`) |
 | ECMP pool after 64-bucket fragmentation (design review finding 6), 16 groups | every group at 256 buckets without TABLE_FULL | four 64-bucket groups left alone in their blocks, then every group at 256 buckets and a member command on each: every command OK, 8 blocks free, 35,799 lookups, 0 mismatches | `dv/tests/top/test_top_pool.py` (`small_groups8` build, tree `a89a319`) |
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 5,083 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits, tree `a89a319`) |
 | Scrub correction deferred by a staged word in node bank 10, `SCRUB_INTERVAL` 2, IPv4 lookups at 83% load | corrected after the commit, counted, no log entry; dropped when scrubbing is turned off | `ECC_SINGLE_COUNT` 1 and the sweep address held on the word for six bank passes while the insert waited behind a full completion queue, the word rewritten clean after the insert's commit, count 2, log empty; with `SCRUB_INTERVAL` written 0 during the deferral the word kept its error past the commit and was corrected in the next pass once scrubbing resumed; 18,733 lookups, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`test_top_scrub_deferred_small`, tree `a89a319`) |
@@ -272,6 +273,15 @@ a review, with its reason.
   entries (`DeferredFreeTest` in `test_top_queues.py`: one route delete's 15 frees, a rule delete
   and a group delete), so the assertion runs well below its bound at the top level. Only the
   epoch unit and allocator set tests fill the queue.
+- No top-level test makes a commit wait for the epoch (`EPOCH.HOLD`). That wait needs a fourth
+  commit that advances the epoch before the lookups of the epoch three back have passed cycle 36 and
+  its frees have been released, and only the route, ACL and ECMP engines advance it, each starting
+  its next command after its commit is written. `DeferredFreeTest` read `EPOCH.HOLD` in none of 516
+  back-to-back reads over four rounds of route, rule and group deletes, and `ReplaceBurstTest` in
+  none of 148 reads while 20 deletes and inserts of one prefix ran with up to 14 frees pending and
+  at most two epochs busy (tree `f0ab74e`). The corner case of replacing one prefix faster than
+  epochs drain is therefore run with frees pending but no commit held. The hold is covered by the
+  epoch unit and commit sequencer unit tests and the reclamation proof.
 - The full-queue points of the ACL rule table update queue, the output FIFO and the top-level
   order queue are excluded in `doc/coverage_waivers.txt` because those queues cannot fill, and a
   bound checker asserts each.
