@@ -22,7 +22,7 @@ def _run_length(rng, mean):
     return length
 
 
-def busy_pattern(rng, fraction, mean_busy):
+def busy_pattern(rng, fraction, mean_busy, drift=None):
     """Per-cycle pause values: busy runs alternate with idle runs so that busy cycles are fraction"""
     if fraction >= 1:
         while True:
@@ -31,10 +31,21 @@ def busy_pattern(rng, fraction, mean_busy):
         while True:
             yield True
     mean_idle = mean_busy * (1 - fraction) / fraction
+
+    # Cut a run short where the busy count would leave the band from fraction to fraction plus
+    # drift cycles of all cycles so far. A window of n cycles then holds at least fraction * n -
+    # drift busy cycles, where free runs leave the share short by a few percent over thousands.
+    lead = 0.0
     while True:
         for _ in range(_run_length(rng, mean_busy)):
+            if drift is not None and lead + 1 - fraction > drift:
+                break
+            lead += 1 - fraction
             yield False
         for _ in range(_run_length(rng, mean_idle)):
+            if drift is not None and lead - fraction < 0:
+                break
+            lead -= fraction
             yield True
 
 
@@ -91,8 +102,8 @@ class RequestDriver(uvm_driver):
         self.sent = 0
 
     def set_load(self, fraction, mean_burst=8):
-        """Offer requests on about fraction of the cycles, in bursts of mean_burst"""
-        self.source.set_pause_generator(busy_pattern(self.rng, fraction, mean_burst))
+        """Offer requests on at least fraction of the cycles of any long window, in bursts of mean_burst"""
+        self.source.set_pause_generator(busy_pattern(self.rng, fraction, mean_burst, drift=mean_burst))
 
     async def run_phase(self):
         while True:
