@@ -79,8 +79,10 @@ traffic phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed chu
 for each run and fail when it is not 0. The same churn tests and the route and rule rate tests also
 count the cycles of their run in which ``s_axis_req_tvalid`` is high, and fail when a request was
 offered in fewer than 297.6 / 360 of them (82.67%), the worst-case lookup rate at 360 MHz. The
-driver's random gaps give about 83% over a long run, so the window that a test measures can fall
-below that by chance, and such a run fails rather than reporting the target met at a lighter load. Because ``rst_n`` gates every valid and ready output, the
+request driver draws random bursts and gaps for its 83% load but cuts a run short where its busy
+cycles would fall below 83% of all cycles so far or run more than one mean burst (8 cycles) ahead,
+so every window of 5,000 cycles or more offers at least 82.8% while the sequence has requests.
+Because ``rst_n`` gates every valid and ready output, the
 cycle in which ``rst_n`` falls is left out of the count, and a result waiting on the output may
 drop in that cycle.
 
