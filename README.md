@@ -148,7 +148,7 @@ Targets are the requirements' figures.
 | Requests taken on output pulses after intake stopped with all 64 credits taken, a request offered in every cycle | one in every cycle the output is ready | 200 of 200 one-cycle pulses, 400 of 400 two-cycle pulse cycles and 1,005 of 1,005 ready cycles with random gaps, at both builds; 1,706 lookups, 0 lost, 0 mismatches, latency 41 cycles afterwards. The same test on the RTL before the credit bypass took 39, 35 and 502 | `dv/tests/top/test_top_backpressure.py` (tree `b7e00ad`) |
 | The same two figures with route updates running, 1/16 scale | 0 and 0 | 0 lost of 18,079 results, 0 cycles, requests accepted in 81.1% of cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
 | The same with 1,200 ACL rule commands (1,088 changes) and route changes running, output ready 70% of cycles | 0 and 0 | 0 lost of 60,991, 0 mismatches, no result outside its version window | `dv/tests/top/test_top_acl.py` (`test_top_acl_churn_small`, tree `a89a319`) |
-| Cycles with a request offered over the measured window of each churn and rate test | at least 297.6 / 360 (82.67%) | route changes 82.99% of 18,202 cycles (1/16 scale), rule changes 82.92% of 29,338, mixed commands 82.69% of 24,128 with the output held ready and 84.68% with backpressure (1/16 scale), route churn 87.96% (small) and 87.97% (1/16 scale), rule churn 85.18%, /128 churn 87.30%. With backpressure a stalled request counts as offered | the rate and churn tests of `dv/tests/top/test_top_routes.py`, `test_top_acl.py`, `test_top_mixed.py` and `test_top_host.py`, tree `a54fb95` |
+| Cycles with a request offered over the measured window of each churn and rate test | at least 297.6 / 360 (82.67%) | route changes 83.01% of 17,980 cycles (1/16 scale), rule changes 82.99% of 28,620, mixed commands 83.00% of 24,086 with the output held ready and 85.65% of 22,812 with backpressure (1/16 scale), route churn 88.10% of 10,588 (small) and 88.12% of 10,759 (1/16 scale), rule churn 85.61% of 80,246, /128 churn 87.66% of 34,592. With backpressure a stalled request counts as offered. The request driver holds its share within 8 cycles of 83%, so a window of 5,000 cycles offers at least 82.8% | the rate and churn tests of `dv/tests/top/test_top_routes.py`, `test_top_acl.py`, `test_top_mixed.py` and `test_top_host.py`, tree `17b4a93` |
 | Route changes at 83% load, 1/16 scale, 200 IPv4 changes with up to 16 queued | at least 1 per 1,800 cycles | 22.96 per 1,800 cycles; one at a time, push to completion mean 77, max 108 cycles | `dv/tests/top/test_top_routes.py` (`test_top_routes_scale16`, tree `a89a319`) |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles per change | mean 105, max 215 cycles (400 IPv4 changes) | `dv/tests/unit/route/test_route_engine.py` (rate, tree `a89a319`) |
 | All 64 range entries of both port fields at 83% load with the output held ready, then range writes and swaps under the same lookups | every result equal to the model at a version inside its window, 0 lost | Fill layouts: 64 of 64 source regions (and port 0, below the lowest boundary) and 63 of 63 destination regions hit (the 64th entry is shadowed by its equal neighbour), every boundary hit at b - 1, b and b + 1 (179 and 170 ports). Rewrites: 481 versions with 16 swaps and 4 refused range commands, 574 results whose window held a swap, 175 of which differ between the old and new tables. 93,076 lookups, 0 lost, 0 mismatches, requests accepted in 82.5% of cycles, 134 s CPU for the run | `dv/tests/top/test_top_ranges.py` (`test_top_ranges_small`, tree `a89a319`, run alone with `python3 -m pytest` and `APL_COVERAGE` unset) |
