@@ -485,6 +485,7 @@ names the commit of the run.
    `node_bank_8`, "`603ac63`, die sized for macros", "3,958", "3,406", 35.6%, 730.9, 38.2, 936.2, 23.2, 0, 11 min, 3.5 GB, pass
    `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
    `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
+   `ecmp_manager`, "`b0ce9e3`, four cores", "50,111", "7,919", 44.8%, 344.5, 114.2, 925.7, 44.6, 0, 90 min, 15.2 GB, pass
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
@@ -502,7 +503,11 @@ trees of the later rows only the credit bypass changed the RTL, in the front end
 result stage, and of these units it touches only the front end, which was laid out on it. The root
 bank passes with the 60 ps hold margin that
 the configuration gives a unit with a macro on a die over 100 µm, where the 10 ps margin had left it
-13.4 ps short at the fast corner on `47c55fa`. The other layout units have not been run to the end (see Known issues in the README).
+13.4 ps short at the fast corner on `47c55fa`. The ECMP manager ran alone on four cores, beside
+simulation and synthesis jobs at a load of about 10. Its global route had no overflow with 39.2% of
+M2 and 37.0% of M3 in use, and its detailed routing took seven passes (13,838, 2,262, 1,460, 15, 6,
+6 and 0 violations) in 52 minutes at a peak of 15.6 GB, most of the unit's 15.2 GB flow peak. The
+other layout units have not been run to the end (see Known issues in the README).
 
 Netlist checks
 --------------

@@ -132,7 +132,7 @@ each run, and the netlist checks.
 | Layout units alone, 1/16 scale, RTL of `7168429`, the front end and result stage on `37197eb` | every unit run under 40,000 cells and meeting 360 MHz at the slow corner. `acl_engine_ports`, `acl_engine_sequencer` and `control` have changed since | worst setup slack +45.2 ps in the result stage, on the credit bypass arc against its 100 ps budget, the least margin | `make synth-units` |
 | Whole chip, 1/16-scale build, RTL of `37197eb` (with the credit bypass), and default build, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +632.4 ps (1/16 scale, credit bypass +1,537.9 ps) and +448.9 ps (default, not run again with the credit bypass) | `make synth` |
 | Whole chip, small build, RTL of `47c55fa` | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps | `make synth-small` |
-| Layout, 1/16 scale | 25 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
+| Layout, 1/16 scale | 26 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
 | Linked small-build netlist, RTL of `47c55fa` | the route churn test and the reset from unknown state pass | 8,912 lookups checked against the model, 0 mismatches; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
 
 ## Measured results
@@ -185,22 +185,22 @@ Targets are the requirements' figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by a test or
 a review, with its reason.
 
-- `make pnr` has passed 25 of the 37 layout units (implementation document, Layout): walk stages 8,
+- `make pnr` has passed 26 of the 37 layout units (implementation document, Layout): walk stages 8,
   6 and 5 (standing for all 14), the root stage, the root bank, both short-node banks, node banks 8
   and 6 (standing for the eleven 1,024-node and the two 2,048-node banks), the ACL rule bank, the
   front end, `top`, `walk`, the ACL lookup wrapper, the ACL group (standing for all 8, without their
   bucket tables), the ACL priority unit, the ACL bucket table (standing for all 16, without their
-  banks), the host table and both of its way banks, the allocator set with the epoch unit, and all
-  five distinct allocators. The epoch unit also passes when laid out alone. `node_bank_5` fails hold
-  as listed below. The others have not been run to the end, so release 1.0 is not made: `src_range`,
-  `result_stage`, `acl_bucket_bank`, `acl_overflow`, `control`, `route_engine`, `host_update`,
-  `ecmp_manager`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`. `acl_overflow`
-  (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization pass of detailed
-  routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep memory for other
-  runs. `ecmp_manager` (135 µm die) was stopped on `ed7199a` in its first detailed routing pass, 80%
-  through with 8,828 violations open after 25 minutes at 13.1 GB, for the same reason. The result
-  stage and the front end changed with the credit bypass, and the front end was laid out again on
-  it.
+  banks), the host table and both of its way banks, the allocator set with the epoch unit, all
+  five distinct allocators and the ECMP manager. The epoch unit also passes when laid out alone.
+  `node_bank_5` fails hold as listed below. The others have not been run to the end, so release 1.0
+  is not made: `src_range`, `result_stage`, `acl_bucket_bank`, `acl_overflow`, `control`,
+  `route_engine`, `host_update`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`.
+  `acl_overflow` (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization
+  pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep
+  memory for other runs. The ECMP manager, stopped the same way on `ed7199a`, passed on `b0ce9e3`
+  on four cores: its detailed routing went from 13,838 violations after the first pass to 0 in
+  seven passes and 52 minutes, at a peak of 15.6 GB. The result stage changed with the credit
+  bypass.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer, on a 252 µm die sized for its 8,511 pins, ended global routing with no
