@@ -506,7 +506,7 @@ the configuration gives a unit with a macro on a die over 100 µm, where the 10 
 13.4 ps short at the fast corner on `47c55fa`. The ECMP manager ran alone on four cores, beside
 simulation and synthesis jobs at a load of about 10. Its global route had no overflow with 39.2% of
 M2 and 37.0% of M3 in use, and its detailed routing took seven passes (13,838, 2,262, 1,460, 15, 6,
-6 and 0 violations) in 52 minutes at a peak of 15.6 GB, most of the unit's 15.2 GB flow peak. The
+6 and 0 violations) in 52 minutes, and its 15.2 GB peak is the unit's. The
 other layout units have not been run to the end (see Known issues in the README).
 
 Netlist checks

@@ -199,7 +199,7 @@ a review, with its reason.
   pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep
   memory for other runs. The ECMP manager, stopped the same way on `ed7199a`, passed on `b0ce9e3`
   on four cores: its detailed routing went from 13,838 violations after the first pass to 0 in
-  seven passes and 52 minutes, at a peak of 15.6 GB. The result stage changed with the credit
+  seven passes and 52 minutes, at a peak of 15.2 GB. The result stage changed with the credit
   bypass.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
