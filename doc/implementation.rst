@@ -220,9 +220,9 @@ rows include their stages, banks and groups.
      - Failing endpoints
      - Target
    * - small
-     - `47c55fa`
-     - 1,137,812
-     - 138,652
+     - `b0ce9e3`
+     - 1,137,804
+     - 138,651
      - +706.2
      - 0
      - `make synth-small`
@@ -537,9 +537,11 @@ library wrapper with the names unescaped. `dv/netlist.mk` then builds a static V
 time (`NETLIST_JOBS`), and the test links them under the top model. A library is built again only
 when its module, a child, the cell functions or a macro model has changed.
 
-Both checks pass on the small netlist of the RTL of `47c55fa`, made from scratch by `make
-synth-small SYNTH_JOBS=2` in 27 minutes (1,137,812 cells, 138,652 flops, worst setup slack
-+706.2 ps). Each run used two cores of the shared machine.
+Both checks pass on the small netlist of the RTL of `b0ce9e3`, which has the credit bypass, made
+from scratch by `make synth-small SYNTH_JOBS=2` in 14 minutes (1,137,804 cells, 138,651 flops,
+worst setup slack +706.2 ps, credit bypass +1,537.9 ps). Each run used two cores of the shared
+machine. The first run, on the RTL of `47c55fa`, took 104 minutes of library runs and passed with
+8,912 lookups.
 
 .. list-table::
    :header-rows: 1
@@ -551,14 +553,14 @@ synth-small SYNTH_JOBS=2` in 27 minutes (1,137,812 cells, 138,652 flops, worst s
      - Peak memory
      - Result
    * - `make netlist-sim`
-     - small, `47c55fa`
-     - the split in 25 s, 145 libraries in 104 minutes of library runs (62 minutes of wall time, the first 12 of them one at a time while `make netlist-reset` ran), then the top model in 57 s
-     - 151 s for 16,864 cycles
-     - 3.5 GB (two library runs)
-     - pass with 8,912 lookups checked and 0 mismatches. Every figure and cycle count that the test prints equals that of `RouteChurnTest` run alone on the small-build RTL with the same seed
+     - small, `b0ce9e3`
+     - the split and 145 libraries two at a time, then the top model, in 33 minutes of wall time and 58 minutes of CPU time
+     - 67 s, to 46,880 ns of simulated time
+     - not measured (3.5 GB with two library runs on `47c55fa`)
+     - pass with 8,913 lookups checked, 0 mismatches and 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high. Every figure and cycle count that the test prints equals that of `RouteChurnTest` run alone on the small-build RTL with the same seed
    * - `make netlist-reset`
-     - small, `47c55fa`
-     - 419 s for compile and run together, beside one library run
+     - small, `b0ce9e3`
+     - 263 s for compile and run together
      -
-     - 10.8 GB (the Icarus compile)
+     - not measured (10.8 GB for the Icarus compile on `47c55fa`)
      - pass

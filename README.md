@@ -131,9 +131,9 @@ each run, and the netlist checks.
 |---|---|---|---|
 | Layout units alone, 1/16 scale, RTL of `7168429`, the front end and result stage on `37197eb` | every unit run under 40,000 cells and meeting 360 MHz at the slow corner. `acl_engine_ports`, `acl_engine_sequencer` and `control` have changed since | worst setup slack +45.2 ps in the result stage, on the credit bypass arc against its 100 ps budget, the least margin | `make synth-units` |
 | Whole chip, 1/16-scale build, RTL of `37197eb` (with the credit bypass), and default build, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +632.4 ps (1/16 scale, credit bypass +1,537.9 ps) and +448.9 ps (default, not run again with the credit bypass) | `make synth` |
-| Whole chip, small build, RTL of `47c55fa` | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps | `make synth-small` |
+| Whole chip, small build, RTL of `b0ce9e3` (with the credit bypass) | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps, credit bypass +1,537.9 ps | `make synth-small` |
 | Layout, 1/16 scale | 26 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
-| Linked small-build netlist, RTL of `47c55fa` | the route churn test and the reset from unknown state pass | 8,912 lookups checked against the model, 0 mismatches; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
+| Linked small-build netlist, RTL of `b0ce9e3` | the route churn test and the reset from unknown state pass | 8,913 lookups checked against the model, 0 mismatches, 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
 
 ## Measured results
 
@@ -174,9 +174,9 @@ Targets are the requirements' figures.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (512 of 512 accepted, 2 in the overflow array), 58,329 lookups checked, 0 mismatches | `dv/tests/top/test_top_acl.py` (`test_top_acl_placement_scale16`, tree `a89a319`) |
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins the result stage +45.2 ps (the credit bypass arc, RTL of `37197eb`), walk stage 8 +100.8 ps (to an output budgeted at 30% of the period) and the bucket allocator +330.0 ps | `make synth-units` on the RTL of `7168429`, the front end and result stage on `37197eb` |
-| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,812 cells, 138,652 flops) on the RTL of `47c55fa`; 1/16 scale +632.4 ps, 0 failing endpoints (1,605,859 cells, 142,160 flops) on the RTL of `37197eb`, with +1,537.9 ps on the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`; default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops) on the RTL of `39d2ce0`, before the credit bypass | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
-| Route churn on the linked small-build netlist in Verilator, RTL of `47c55fa` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,912 lookups checked, 0 mismatches, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
-| Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `47c55fa` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
+| Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,804 cells, 138,651 flops) on the RTL of `b0ce9e3`, with +1,537.9 ps on the credit bypass; 1/16 scale +632.4 ps, 0 failing endpoints (1,605,859 cells, 142,160 flops) on the RTL of `37197eb`, with +1,537.9 ps on the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`; default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops) on the RTL of `39d2ce0`, before the credit bypass | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
+| Route churn on the linked small-build netlist in Verilator, RTL of `b0ce9e3` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,913 lookups checked, 0 mismatches, 0 cycles of `s_axis_req_tready` low while the output is ready, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
+| Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `b0ce9e3` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804), tree `722a683`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
 | `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 2,3`) of a machine whose other six cores ran layout and simulation jobs at a load of about 7 to 10, tree `722a683`: 47 minutes, passed (lint, elaboration and formal 280 s, `make test` 1,818 s with 133 passed and 6 skipped by the `long`, `capacity` and `netlist` markers, coverage 25 s, mutants 704 s with 48 killed and 1 waived), 91 CPU-minutes in all. On all 8 cores of the same machine, one of them shared with a simulation, tree `143b521` (whose code is that of `722a683`): 19 minutes, passed (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s). Tree `ed7199a`, before the model builds dropped Verilator's data-flow graph pass and before this tree's added tests, took 48 minutes on two cores | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
@@ -256,17 +256,15 @@ a review, with its reason.
   at a load of about 20 took 11 minutes for the same step, and the run that passed, at a load of
   about 12, took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438
   violations. `alloc_set`, which contains it, passes on `47c55fa`.
-- The netlist checks have run on the small netlist of `47c55fa` only (implementation document,
-  Netlist checks), which predates the credit bypass. The top-level testbench now fails a cycle of
-  `s_axis_req_tready` low while `m_axis_res_tready` is high, so `make netlist-sim` fails on that
-  netlist until `make synth-small` is run again on the present RTL, which was not done.
-  Neither has been run on the 1/16-scale netlist, because its libraries alone would take about 150
-  minutes of library runs (the small build's 104 minutes scaled by cell count), after a `make
-  synth-scale16` of its own. `make netlist-reset` needs 10.8 GB for the Icarus compile of the
-  small netlist, so it cannot share a machine with a large layout run. The netlist libraries are
-  built with Verilator's lint and style warnings off and its warnings not fatal, so a port
-  mismatch between a module and its library wrapper would not stop the build. None of the 145
-  library logs of the run on `47c55fa` held a warning.
+- The netlist checks run on the small netlist only (implementation document, Netlist checks), last
+  on the RTL of `b0ce9e3`. They have not been run on the 1/16-scale netlist, because its libraries
+  alone would take about 150 minutes of library runs (the small build's 104 minutes scaled by cell
+  count), after a `make synth-scale16` of its own. `make netlist-reset` needs 10.8 GB for the Icarus
+  compile of the small netlist, so it cannot share a machine with a large layout run. The netlist
+  libraries are built with Verilator's lint and style warnings off and its warnings not fatal, so a
+  port mismatch between a module and its library wrapper would not stop the build. Of the 145
+  library logs of the run on `b0ce9e3`, 10 hold warnings, all 541 of them UNOPTFLAT (a vector
+  whose bits Verilator cannot order through the cells), and none was looked into further.
 - The deferred-free queue cannot fill at the top level. By the epoch rule it holds at most 60
   of its 64 entries, so its full-queue point there is excluded in `doc/coverage_waivers.txt`, and
   `u_deferred_top_fill_chk` asserts the bound. The heaviest filing the engines produce reaches 17
