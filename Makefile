@@ -64,7 +64,7 @@ coverage-check:
 	$(PYTHON) dv/coverage_report.py --check
 
 capacity:
-	$(PYTHON) -m pytest -m capacity dv/tests/top/test_top_routes.py
+	$(PYTHON) -m pytest -s -m capacity dv/tests/top/test_top_routes.py
 
 # Build the default model without coverage, which the run does not report
 capacity-full:

@@ -14,11 +14,15 @@ sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 import cocotb  # noqa: E402
 import pytest  # noqa: E402
 import pyuvm  # noqa: E402
-from pyuvm import ConfigDB  # noqa: E402
+from pyuvm import ConfigDB, uvm_component, uvm_subscriber  # noqa: E402
 
+import acl_model  # noqa: E402
+import acl_rule_set  # noqa: E402
+import acl_stimulus  # noqa: E402
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
+import ecmp_group_set  # noqa: E402
 import host_stimulus as host  # noqa: E402
 import host_table  # noqa: E402
 import route_commands as commands  # noqa: E402
@@ -36,6 +40,25 @@ CAPACITY_TARGET = {IPV4: 8192, IPV6: 2048}
 
 # Depth over demand that the 1/16-scale banks keep for the data-center mix
 DEMAND_MARGIN = 1.4
+
+# Churn at full occupancy: a second mix over every VRF tops the tables up to their first TABLE_FULL,
+# and a third gives the new prefixes that take the place of deleted ones
+TOP_UP_SEED = 5003
+SPARE_SEED = 5011
+TOP_UP_BATCH = 48
+HOST_BATCH = 24
+CHURN_WINDOW = 16
+CHURN_READY = 0.7
+CHURN_ROUNDS = 30
+ROUND_REPLACES = 5
+ROUND_PAIRS = 4
+ROUND_HOST_PAIRS = 1
+REFUSED_INSERTS = 4
+CHURN_TARGETS = 3000
+RULE_SEED = 5021
+MEMBER_ROUNDS = 3
+RULE_FLOW_SHARE = 0.15
+ACL_USE_REGISTERS = {"ACL_RULES_USED": 0x0E4, "ACL_OVERFLOW_USED": 0x0E8}
 
 # A /64 tail shared by the fill routes, so that a walk through a reused node ends on a route
 FILL_TAIL = 0x5A_C3C3_0F0F_9669
@@ -652,12 +675,112 @@ class RouteRateTest(RouteTest):
 
 
 class CapacityModel(host.HostRouteModel, commands.LatestModel):
-    """Newest version only, with /128 routes placed in the host table"""
+    """Newest version only while the tables fill, every version once lookups run beside commands,
+    with /128 routes placed in the host table"""
+
+    keeps_versions = False
+
+    def publish(self, tables):
+        if self.keeps_versions:
+            return commands.RouteModel.publish(self, tables)
+        return super().publish(tables)
+
+    def tables(self, version=None):
+        if self.keeps_versions and version is not None:
+            return self.versions[version]
+        return self.versions[-1]
+
+
+class WindowTally(uvm_component):
+    """Results whose version window holds a change, and those whose expected value it changes"""
+
+    def build_phase(self):
+        self.request_export = uvm_subscriber.uvm_AnalysisImp("request_export", self, self.on_request)
+        self.result_export = uvm_subscriber.uvm_AnalysisImp("result_export", self, self.on_result)
+        self.recording = False
+        self.accepted = {}
+        self.waiting = []
+        self.single = 0
+        self.spanning = 0
+        self.deciding = 0
+
+    def on_request(self, seen):
+        if self.recording:
+            self.accepted[seen.request.tag] = seen
+
+    def on_result(self, seen):
+        request = self.accepted.pop(seen.result.tag, None)
+        if request is not None:
+            self.waiting.append((request, seen))
+
+    def count(self, test):
+        """Count the recorded results, once every command in their windows has completed"""
+        versions = test.scoreboard.versions
+        for request, seen in self.waiting:
+            low = versions.lower(request.cycle)
+            high = max(low, min(versions.upper(seen.cycle), test.model.version))
+            if high == low:
+                self.single += 1
+                continue
+            self.spanning += 1
+            outcomes = {test.model.lookup(request.request, version).pack() for version in range(low, high + 1)}
+            self.deciding += len(outcomes) > 1
+        self.waiting = []
+
+
+def full_classes(counts):
+    """Lowest size class from which each full allocator has no free block outside its reserve"""
+    full = {}
+    for allocator in range(commands.RESULT_ALLOCATOR + 1):
+        top = trie_shape.top_class(allocator)
+        if counts[(allocator, top)] > 1:
+            continue
+        wanted = top
+        while wanted and not counts[(allocator, wanted - 1)]:
+            wanted -= 1
+        full[allocator] = wanted
+    return full
+
+
+class FullTraffic:
+    """Route lookups, with a share of flows aimed at the rules being changed"""
+
+    def __init__(self, routes, seed):
+        self.routes = routes
+        self.rng = random.Random(seed)
+        self.rules = []
+
+    def __call__(self):
+        if self.rules and self.rng.random() < RULE_FLOW_SHARE:
+            return acl_stimulus.rule_flow(self.rng, self.rng.choice(self.rules))
+        return self.routes()
+
+
+def rule_command(rule):
+    """Insert of one rule of a generated set, a redirect going to a forwarding next hop"""
+    rule_id, priority, value, mask, action = rule
+    redirect = stimulus.FORWARD_HOPS[rule_id % 24] if action == model.ACL_REDIRECT else 0
+    return acl_stimulus.rule_insert(rule_id, priority, value, mask, model.AclAction(action=action, redirect=redirect))
+
+
+def loose_rule(rng, rule_id):
+    """A rule on DSCP and family only, which no group pattern covers, so it can only go to the overflow array"""
+    mask = acl_rule_set.field(acl_rule_set.DSCP) | acl_rule_set.field(acl_rule_set.FAMILY)
+    value = acl_rule_set.put(acl_rule_set.DSCP, rng.randrange(64))
+    value |= acl_rule_set.put(acl_rule_set.FAMILY, rng.getrandbits(1))
+    return rule_id, rng.randrange(64), value, mask, rng.choice((model.ACL_PERMIT, model.ACL_DENY))
+
+
+def route_address(route):
+    """(vrf, family, prefix, length) of a route key, the prefix as an address"""
+    vrf, family, bits, length = route
+    return vrf, family, bits << (model.ADDRESS_BITS[family] - length) if length else 0, length
 
 
 @pyuvm.test()
 class CapacityTest(RouteTest):
-    """Data-center prefix mix inserted by command until the targets or the first TABLE_FULL"""
+    """Data-center prefix mix inserted by command until the targets or the first TABLE_FULL, then
+    every table topped up to its full point and changed there under lookups"""
 
     seed_offset = 80
     window = 24
@@ -669,7 +792,20 @@ class CapacityTest(RouteTest):
     def make_model(self):
         return CapacityModel(self.build)
 
+    def build_phase(self):
+        super().build_phase()
+        self.tally = WindowTally("tally", self)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.monitor.request_port.connect(self.tally.request_export)
+        self.env.monitor.result_port.connect(self.tally.result_export)
+
     async def scenario(self):
+        await self.fill()
+        await self.churn_at_full()
+
+    async def fill(self):
         mix = dc_prefix_mix.generate(self.build.vrf_count)
         inserted = {IPV4: 0, IPV6: 0}
         before_full = None
@@ -727,6 +863,383 @@ class CapacityTest(RouteTest):
                     f"{CAPACITY_TARGET[family]} {name} prefixes before the first TABLE_FULL",
                     f"{before_full[family]} ({refused})",
                 )
+
+    # Churn at full occupancy
+    async def churn_at_full(self):
+        """Top the tables up to TABLE_FULL, then change routes there under lookups at 83% load"""
+        figures = self.scoreboard.figures
+        self.model.keeps_versions = True
+        self.runner.window = CHURN_WINDOW
+        self.kinds = Counter()
+        present = set(self.model.present())
+        extra = dc_prefix_mix.generate(self.build.vrf_count, seed=TOP_UP_SEED, spread=True)
+        extra = [entry for entry in extra if entry[:4] not in present]
+        taken = present | {entry[:4] for entry in extra}
+        self.spare = {}
+        for entry in dc_prefix_mix.generate(self.build.vrf_count, seed=SPARE_SEED, spread=True):
+            if entry[:4] not in taken:
+                self.spare.setdefault((entry[1], entry[3]), []).append(entry[:4])
+
+        # Fill both ID spaces of groups and rules, then insert the second mix until the trie refuses
+        # and its /128 routes until the host table does
+        await self.fill_groups_and_rules()
+        trie_extra = [entry for entry in extra if entry[3] != model.HOST_LENGTH]
+        host_extra = [entry for entry in extra if entry[3] == model.HOST_LENGTH]
+        await self.insert_until_full("trie top-up", trie_extra, TOP_UP_BATCH, strict=False)
+        await self.insert_until_full("host top-up", host_extra, HOST_BATCH, strict=True)
+        self.log_occupancy("at the full point")
+
+        # Start lookups and the window tally
+        self.route_traffic = stimulus.RouteTraffic(self.build, self.seed + self.seed_offset + 1)
+        self.full_traffic = FullTraffic(self.route_traffic, self.seed + self.seed_offset + 2)
+        for route in self.rng.sample(list(self.model.present()), CHURN_TARGETS):
+            self.route_traffic.aim(*route)
+        self.driver.set_load(self.load)
+        self.consumer.set_ready(CHURN_READY)
+        self.tally.recording = True
+        start = {name: getattr(figures, name) for name in ("checked", "lost", "mismatches", "tready_low_while_ready")}
+        start_cycle = self.cycle
+        traffic = self.start_traffic(self.full_traffic)
+
+        await self.fill_overflow()
+        await self.refused_inserts("at the full point")
+        before = await self.fence_and_counts("before the churn")
+        await self.churn()
+        after = await self.fence_and_counts("after the churn")
+        await self.refused_inserts("after the churn")
+
+        # Stop the lookups and count what they saw
+        await self.stop_traffic(traffic)
+        await self.drain()
+        self.tally.recording = False
+        self.tally.count(self)
+        self.log_occupancy("after the churn")
+        self.report_counts(before, after)
+        seen = {name: getattr(figures, name) - value for name, value in start.items()}
+        text = ", ".join(
+            f"{kind} {commands.status_name(status)} {count}" for (kind, status), count in sorted(self.kinds.items())
+        )
+        self.logger.info(f"churn at full: commands {text}")
+        self.logger.info(
+            f"churn at full: {seen['checked']} lookups checked in {self.cycle - start_cycle} cycles, lost "
+            f"{seen['lost']}, mismatches {seen['mismatches']}, {self.tally.spanning} results whose window "
+            f"held a change ({self.tally.deciding} of them with different results across it), "
+            f"{self.tally.single} with one version, s_axis_req_tready low while m_axis_res_tready high in "
+            f"{seen['tready_low_while_ready']} cycles"
+        )
+        if seen["tready_low_while_ready"]:
+            self.runner.fail(
+                f"route churn at full occupancy with the output ready on {CHURN_READY:.0%} of cycles",
+                "s_axis_req_tready never low while the output is ready",
+                f"low in {seen['tready_low_while_ready']} cycles",
+            )
+
+    async def insert_until_full(self, name, entries, batch_size, strict):
+        """Insert entries a batch at a time, and stop after the batch that saw the first TABLE_FULL"""
+        start = self.cycle
+        inserted = 0
+        refused = None
+        for first in range(0, len(entries), batch_size):
+            batch = [
+                (entry, self.runner.submit(insert(*entry), strict)) for entry in entries[first : first + batch_size]
+            ]
+            await self.runner.settle()
+            for entry, ticket in batch:
+                self.kinds[(name, ticket.status)] += 1
+                inserted += ticket.status == model.STATUS_OK
+                if ticket.status == model.STATUS_TABLE_FULL and refused is None:
+                    refused = commands.describe(ticket.command)
+            if refused is not None:
+                break
+        self.logger.info(
+            f"churn at full: {name}, {inserted} inserted in {self.cycle - start} cycles, first TABLE_FULL "
+            f"{refused or 'none'}"
+        )
+        if refused is None:
+            self.runner.fail(f"{name} with {len(entries)} routes", "a TABLE_FULL", "none")
+
+    def log_occupancy(self, when):
+        routes = Counter(
+            "/128" if length == model.HOST_LENGTH else "IPv6" if family == IPV6 else "IPv4"
+            for _, family, _, length in self.model.present()
+        )
+        placement = self.model.placement
+        self.logger.info(
+            f"churn at full: {when}, {routes['IPv4']} IPv4, {routes['IPv6']} IPv6 trie and {routes['/128']} "
+            f"/128 routes, stash {placement.stash_count()}"
+        )
+
+    def report_counts(self, before, after):
+        for label, counts in (("before", before), ("after", after)):
+            full = full_classes(counts)
+            self.logger.info(f"churn at full: {label} the churn, {self.full_text(full)}")
+            for line in commands.usage_lines(self.build, counts)[: commands.RESULT_ALLOCATOR + 1]:
+                self.logger.info(f"churn at full: {label}: {line}")
+        differences = commands.count_differences(before, after)
+        self.logger.info(f"churn at full: {len(differences)} free counts differ after the churn")
+
+    # Inserts that must be refused
+    async def refused_inserts(self, when):
+        """Inserts that a full allocator or the host placement must refuse, changing nothing"""
+        before = await self.fence_and_counts(f"before the refused inserts {when}")
+        full = full_classes(before)
+        routes = [(route, False) for route in self.trie_refused(full)]
+        routes += [(route, True) for route in self.host_refused()]
+        self.route_traffic.heat([route for route, _ in routes])
+        await self.cycles(200)
+        for route, strict in routes:
+            ticket = await self.runner.run(insert(*route, self.rng.choice(stimulus.FORWARD_HOPS)), strict)
+            self.kinds[("refused insert", ticket.status)] += 1
+            if ticket.status != model.STATUS_TABLE_FULL:
+                self.runner.fail(
+                    f"{commands.describe(ticket.command)} {when}, with the free counts {self.full_text(full)}",
+                    "TABLE_FULL",
+                    f"status {commands.status_name(ticket.status)}",
+                )
+        await self.refused_rule(when)
+        after = await self.fence_and_counts(f"after the refused inserts {when}")
+        differences = commands.count_differences(before, after)
+        if differences:
+            self.runner.fail(
+                f"{len(routes)} refused inserts {when}, then a fence",
+                "free counts unchanged",
+                "; ".join(differences[:6]),
+            )
+        self.logger.info(
+            f"churn at full: {len(routes)} inserts {when} ({self.full_text(full)}), "
+            f"{sum(1 for _, strict in routes if strict)} of them /128 routes"
+        )
+
+    @staticmethod
+    def full_text(full):
+        text = ", ".join(
+            f"{commands.allocator_name(allocator)} full from class {wanted}" for allocator, wanted in sorted(full.items())
+        )
+        return text or "no allocator full"
+
+    def trie_refused(self, full):
+        """New trie routes that add a child to a node whose larger child array cannot be allocated"""
+        shape = self.runner.shape
+        shape.sync(self.model.tables().routes)
+        nodes = {node for node, below in shape.below.items() if below}
+        found = []
+        for parent in sorted(nodes):
+            vrf, family, stage, bits = parent
+            children = shape.children[parent]
+            if stage not in full or stage >= model.LAST_STAGE[family] or children >= 16:
+                continue
+            if trie_shape.size_class(children + 1) < full[stage]:
+                continue
+            free = [nibble for nibble in range(16) if (vrf, family, stage + 1, bits << 4 | nibble) not in nodes]
+            route = (vrf, family, bits << 4 | self.rng.choice(free), 4 * stage + 8)
+            if any(wanted >= full.get(allocator, 99) for allocator, wanted in shape.needs(route)):
+                found.append(route_address(route))
+        return self.rng.sample(found, min(REFUSED_INSERTS, len(found)))
+
+    def host_refused(self):
+        """New /128 routes inside present /64 subnets for which the placement finds no room"""
+        rng = self.rng
+        tables = self.model.tables()
+        subnets = [route for route in self.model.present() if route[1] == IPV6 and route[3] == 64]
+        found = []
+        for _ in range(20000):
+            vrf, _, prefix, _ = rng.choice(subnets)
+            address = prefix | rng.getrandbits(64)
+            if (vrf, address) not in tables.hosts and not self.model.placement.plan(vrf, address).fits:
+                found.append((vrf, IPV6, address, model.HOST_LENGTH))
+            if len(found) == REFUSED_INSERTS:
+                break
+        return found
+
+    # Changes at the full point
+    async def churn(self):
+        rng = self.rng
+        retry = []
+        start = self.cycle
+        spare_rules = {rule[0]: rule for rule in acl_rule_set.generate(self.build.vrf_count, seed=RULE_SEED)}
+        for round_number in range(CHURN_ROUNDS):
+            tables = self.model.tables()
+            present = list(self.model.present())
+            trie_routes = [route for route in present if route[3] != model.HOST_LENGTH]
+            host_routes = [route for route in present if route[3] == model.HOST_LENGTH]
+            chosen = rng.sample(trie_routes, ROUND_REPLACES + ROUND_PAIRS)
+            chosen += rng.sample(host_routes, ROUND_HOST_PAIRS + 1)
+            replaced = chosen[: ROUND_REPLACES - 1] + chosen[-1:]
+            paired = chosen[ROUND_REPLACES - 1 : -1]
+            steps = [[(kind, command, command)] for kind, command in retry]
+            touched = [route for route in replaced + paired]
+
+            # Replace with another next hop or group
+            for route in replaced[1:]:
+                index, kind = stimulus.route_index(rng)
+                while (kind, index) == tables.route(*route):
+                    index, kind = stimulus.route_index(rng)
+                steps.append([("replace", replace(*route, index, kind), None)])
+
+            # Point a route at a group, and on some rounds change the group's members behind it
+            group = rng.choice(sorted(tables.groups))
+            step = [("replace", replace(*replaced[0], group, KIND_GROUP), None)]
+            if round_number % MEMBER_ROUNDS == 0:
+                step.append(self.member_command(group, tables.groups[group]))
+            steps.append(step)
+
+            # Delete and insert the same or a new prefix, putting the old one back if that is refused
+            for route in paired:
+                new = self.new_prefix(route) if rng.random() < 0.5 else route
+                kind = "reinsert" if new == route else "new insert"
+                index, route_kind = stimulus.route_index(rng)
+                back = insert(*route, index, route_kind)
+                steps.append([("delete", delete(*route), None), (kind, insert(*new, index, route_kind), back)])
+                touched.append(new)
+
+            # Swap one rule for the same rule or another one under its ID
+            rule_id = rng.choice(sorted(tables.rules))
+            rule = tables.rules[rule_id]
+            back = acl_stimulus.rule_insert(rule_id, rule.priority, rule.value, rule.mask, rule.action)
+            other = rule_command(spare_rules[rule_id])
+            new = back if rng.random() < 0.5 else other
+            kind = "rule reinsert" if new is back else "rule new insert"
+            steps.append([("rule delete", acl_stimulus.rule_delete(rule_id), None), (kind, new, back)])
+            self.full_traffic.rules = [rule.value, new.fields["value"]]
+
+            # Queue the round in a random order, each step's commands in turn
+            rng.shuffle(steps)
+            self.route_traffic.heat(touched)
+            tickets = []
+            for step in steps:
+                for kind, command, back in step:
+                    strict = command.opcode != model.OP_ROUTE_INSERT or command.fields["length"] == model.HOST_LENGTH
+                    tickets.append((kind, back, self.runner.submit(command, strict)))
+            await self.runner.settle()
+            retry = []
+            for kind, back, ticket in tickets:
+                self.kinds[(kind, ticket.status)] += 1
+                if ticket.status == model.STATUS_TABLE_FULL and back is not None:
+                    retry.append(("rule put back" if kind.startswith("rule") else "put back", back))
+            if round_number % 10 == 9:
+                self.logger.info(
+                    f"churn at full: {round_number + 1} rounds done in {self.cycle - start} cycles, "
+                    f"{len(retry)} refused inserts to put back"
+                )
+        if retry:
+            tickets = await self.runner.run_all([command for _, command in retry], strict=False)
+            for (kind, _), ticket in zip(retry, tickets):
+                self.kinds[(kind, ticket.status)] += 1
+
+    def member_command(self, group, members_of):
+        """A member add, remove or swap on one group, with next hops from outside the group"""
+        rng = self.rng
+        members = members_of.members()
+        outside = rng.randrange(self.build.next_hop_depth)
+        while outside in members:
+            outside = rng.randrange(self.build.next_hop_depth)
+        kind = rng.choice(("member add", "member remove", "member swap") if len(members) > 1 else ("member add",))
+        if kind == "member add":
+            return kind, commands.member_add(group, outside), None
+        if kind == "member remove":
+            return kind, commands.member_remove(group, rng.choice(members)), None
+        return kind, commands.member_swap(group, rng.choice(members), outside), None
+
+    # Groups and rules
+    async def fill_groups_and_rules(self):
+        """Create every ECMP group and insert the 512-rule set, so that both ID spaces are full"""
+        start = self.cycle
+        groups = ecmp_group_set.generate(self.build.ecmp_groups, self.build.next_hop_depth)
+        created = self.model.tables().groups
+        setup = [
+            commands.group_create(group, members, wide) for group, wide, members in groups if group not in created
+        ]
+        for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
+            setup.append(acl_stimulus.range_write(1, 2 * entry, boundary, 1 << label))
+            setup.append(acl_stimulus.range_write(1, 2 * entry + 1, boundary + 1, 0))
+        setup.append(acl_stimulus.range_swap(1))
+        setup += [acl_stimulus.group_pattern(group, pattern) for group, pattern in enumerate(acl_rule_set.PATTERNS)]
+        setup += [rule_command(rule) for rule in acl_rule_set.generate(self.build.vrf_count)]
+        tickets = await self.runner.run_all(setup, strict=True)
+        for ticket in tickets:
+            self.kinds[(commands.OP_NAMES[ticket.command.opcode], ticket.status)] += 1
+        use = await self.read_use_counts("after the group and rule fill")
+        tables = self.model.tables()
+        wide = sum(1 for group in tables.groups.values() if group.wide)
+        self.logger.info(
+            f"churn at full: {len(tables.groups)} ECMP groups ({wide} of 256 buckets) and {len(tables.rules)} rules "
+            f"in {self.cycle - start} cycles, ACL_RULES_USED {use['ACL_RULES_USED']}, ACL_OVERFLOW_USED "
+            f"{use['ACL_OVERFLOW_USED']}"
+        )
+
+    async def read_use_counts(self, when):
+        """Fence, then read the ACL use counts and compare them with the model"""
+        await self.runner.run(fence(), strict=True)
+        seen = {}
+        for name, offset in ACL_USE_REGISTERS.items():
+            seen[name] = await self.env.registers.master.read_dword(offset)
+        tables = self.model.tables()
+        overflow = acl_model.state_of(tables, self.build).overflow
+        expected = {
+            "ACL_RULES_USED": len(tables.rules),
+            "ACL_OVERFLOW_USED": sum(1 for entry in overflow if entry is not None),
+        }
+        for name, value in expected.items():
+            if seen[name] != value:
+                self.runner.fail(f"fence, then read {name} {when}", f"{value}", f"{seen[name]}")
+        return seen
+
+    def bucket_rules(self):
+        tables = self.model.tables()
+        overflow = {entry.rule_id for entry in acl_model.state_of(tables, self.build).overflow if entry is not None}
+        return sorted(set(tables.rules) - overflow), len(overflow)
+
+    async def fill_overflow(self):
+        """Give the IDs of bucket rules to loose rules until the overflow array is full"""
+        rules, used = self.bucket_rules()
+        batch = []
+        for rule_id in self.rng.sample(rules, self.build.acl_overflow - used):
+            batch += [acl_stimulus.rule_delete(rule_id), rule_command(loose_rule(self.rng, rule_id))]
+        tickets = await self.runner.run_all(batch, strict=True)
+        for ticket in tickets:
+            self.kinds[("overflow fill " + commands.OP_NAMES[ticket.command.opcode], ticket.status)] += 1
+        use = await self.read_use_counts("after the overflow fill")
+        self.logger.info(
+            f"churn at full: {len(batch) // 2} bucket rules swapped for loose rules, ACL_OVERFLOW_USED "
+            f"{use['ACL_OVERFLOW_USED']} of {self.build.acl_overflow}"
+        )
+
+    async def refused_rule(self, when):
+        """Swap a bucket rule for a loose rule, which a full overflow array must refuse, and put it back"""
+        rules, used = self.bucket_rules()
+        if used < self.build.acl_overflow:
+            self.logger.info(f"churn at full: {used} of {self.build.acl_overflow} overflow entries {when}, no rule refused")
+            return
+        before = await self.read_use_counts(f"before the refused rule insert {when}")
+        rule_id = self.rng.choice(rules)
+        rule = self.model.tables().rules[rule_id]
+        loose = loose_rule(self.rng, rule_id)
+        self.full_traffic.rules = [rule.value, loose[2]]
+        batch = [
+            acl_stimulus.rule_delete(rule_id),
+            rule_command(loose),
+            acl_stimulus.rule_insert(rule_id, rule.priority, rule.value, rule.mask, rule.action),
+        ]
+        tickets = await self.runner.run_all(batch, strict=True)
+        self.kinds[("refused rule insert", tickets[1].status)] += 1
+        if tickets[1].status != model.STATUS_TABLE_FULL:
+            self.runner.fail(
+                f"{acl_stimulus.describe(batch[1])} {when} with the overflow array full",
+                "TABLE_FULL",
+                f"status {commands.status_name(tickets[1].status)}",
+            )
+        after = await self.read_use_counts(f"after the refused rule insert {when}")
+        if after != before:
+            self.runner.fail(f"refused rule insert {when}, then a fence", f"use counts {before}", f"{after}")
+
+    def new_prefix(self, route):
+        """A prefix of the same family and length that no version has held, or the route itself"""
+        _, family, _, length = route
+        pool = self.spare.get((family, length))
+        if length == model.HOST_LENGTH:
+            vrf, _, prefix, _ = route
+            return vrf, IPV6, prefix ^ self.rng.getrandbits(48), length
+        return pool.pop() if pool else route
 
 
 SMALL_TESTS = [
