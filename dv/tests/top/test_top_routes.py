@@ -49,7 +49,7 @@ TOP_UP_BATCH = 48
 HOST_BATCH = 24
 CHURN_WINDOW = 16
 CHURN_READY = 0.7
-CHURN_ROUNDS = 30
+CHURN_ROUNDS = 100
 ROUND_REPLACES = 5
 ROUND_PAIRS = 4
 ROUND_HOST_PAIRS = 1
@@ -771,6 +771,11 @@ def loose_rule(rng, rule_id):
     return rule_id, rng.randrange(64), value, mask, rng.choice((model.ACL_PERMIT, model.ACL_DENY))
 
 
+def route_kind_name(kind, route):
+    """Command kind as the churn counts it, /128 routes apart"""
+    return f"/128 {kind}" if route[3] == model.HOST_LENGTH else kind
+
+
 def route_address(route):
     """(vrf, family, prefix, length) of a route key, the prefix as an address"""
     vrf, family, bits, length = route
@@ -897,7 +902,8 @@ class CapacityTest(RouteTest):
         self.driver.set_load(self.load)
         self.consumer.set_ready(CHURN_READY)
         self.tally.recording = True
-        start = {name: getattr(figures, name) for name in ("checked", "lost", "mismatches", "tready_low_while_ready")}
+        names = ("checked", "lost", "mismatches", "tready_low_while_ready", "accepted_cycles", "active_cycles")
+        start = {name: getattr(figures, name) for name in names}
         start_cycle = self.cycle
         traffic = self.start_traffic(self.full_traffic)
 
@@ -921,7 +927,8 @@ class CapacityTest(RouteTest):
         )
         self.logger.info(f"churn at full: commands {text}")
         self.logger.info(
-            f"churn at full: {seen['checked']} lookups checked in {self.cycle - start_cycle} cycles, lost "
+            f"churn at full: {seen['checked']} lookups checked in {self.cycle - start_cycle} cycles, requests "
+            f"accepted in {100 * seen['accepted_cycles'] / max(1, seen['active_cycles']):.1f}% of cycles, lost "
             f"{seen['lost']}, mismatches {seen['mismatches']}, {self.tally.spanning} results whose window "
             f"held a change ({self.tally.deciding} of them with different results across it), "
             f"{self.tally.single} with one version, s_axis_req_tready low while m_axis_res_tready high in "
@@ -973,7 +980,7 @@ class CapacityTest(RouteTest):
         for label, counts in (("before", before), ("after", after)):
             full = full_classes(counts)
             self.logger.info(f"churn at full: {label} the churn, {self.full_text(full)}")
-            for line in commands.usage_lines(self.build, counts)[: commands.RESULT_ALLOCATOR + 1]:
+            for line in commands.usage_lines(self.build, counts):
                 self.logger.info(f"churn at full: {label}: {line}")
         differences = commands.count_differences(before, after)
         self.logger.info(f"churn at full: {len(differences)} free counts differ after the churn")
@@ -1074,7 +1081,7 @@ class CapacityTest(RouteTest):
                 index, kind = stimulus.route_index(rng)
                 while (kind, index) == tables.route(*route):
                     index, kind = stimulus.route_index(rng)
-                steps.append([("replace", replace(*route, index, kind), None)])
+                steps.append([(route_kind_name("replace", route), replace(*route, index, kind), None)])
 
             # Point a route at a group, and on some rounds change the group's members behind it
             group = rng.choice(sorted(tables.groups))
@@ -1086,10 +1093,11 @@ class CapacityTest(RouteTest):
             # Delete and insert the same or a new prefix, putting the old one back if that is refused
             for route in paired:
                 new = self.new_prefix(route) if rng.random() < 0.5 else route
-                kind = "reinsert" if new == route else "new insert"
+                kind = route_kind_name("reinsert" if new == route else "new insert", route)
                 index, route_kind = stimulus.route_index(rng)
                 back = insert(*route, index, route_kind)
-                steps.append([("delete", delete(*route), None), (kind, insert(*new, index, route_kind), back)])
+                first = (route_kind_name("delete", route), delete(*route), None)
+                steps.append([first, (kind, insert(*new, index, route_kind), back)])
                 touched.append(new)
 
             # Swap one rule for the same rule or another one under its ID
@@ -1115,7 +1123,8 @@ class CapacityTest(RouteTest):
             for kind, back, ticket in tickets:
                 self.kinds[(kind, ticket.status)] += 1
                 if ticket.status == model.STATUS_TABLE_FULL and back is not None:
-                    retry.append(("rule put back" if kind.startswith("rule") else "put back", back))
+                    group = "rule" if kind.startswith("rule") else "/128" if kind.startswith("/128") else None
+                    retry.append((f"{group} put back" if group else "put back", back))
             if round_number % 10 == 9:
                 self.logger.info(
                     f"churn at full: {round_number + 1} rounds done in {self.cycle - start} cycles, "
