@@ -1217,8 +1217,8 @@ class CapacityTest(RouteTest):
         """Swap a bucket rule for a loose rule, which a full overflow array must refuse, and put it back"""
         rules, used = self.bucket_rules()
         if used < self.build.acl_overflow:
-            self.logger.info(f"churn at full: {used} of {self.build.acl_overflow} overflow entries {when}, no rule refused")
-            return
+            await self.fill_overflow()
+            rules, used = self.bucket_rules()
         before = await self.read_use_counts(f"before the refused rule insert {when}")
         rule_id = self.rng.choice(rules)
         rule = self.model.tables().rules[rule_id]
