@@ -305,7 +305,8 @@ Top-level tests
        counts after everything is deleted and a FENCE, the route-change rate, and (selected with
        ``-m capacity``) the 1/16-scale capacity run on the generated mix in
        ``dv/tests/cases/dc_prefix_mix.py``, whose IPv6 share holds 30% /128 host routes that the
-       run places through the host table. Three fast checks go with it: the mix's demand per node
+       run places through the host table, followed by the changes at full occupancy described
+       under Capacity at 1/16 scale. Three fast checks go with it: the mix's demand per node
        bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
        mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
        and a replay of the mix in the capacity test's order through the buddy allocator and host
@@ -613,6 +614,82 @@ from the model test of the last row.
      - fails on its first case, an insert whose path holds the broken node answered OK. The old
        rule also takes ECC_ERROR for an insert of 10.16.0.0/12 and a delete of 192.168.1.0/24,
        which read no broken word
+
+Capacity at 1/16 scale
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make capacity`` runs ``CapacityTest`` of ``top/test_top_routes.py`` on the 1/16-scale build. It
+inserts the data-center mix with no lookup running and looks up 3,000 of its routes. It then brings
+every table to its full point. Every ECMP group of the generated group set is created, the port
+regions and group patterns are written and the 512-rule set is inserted, so that every group ID and
+every rule ID is in use. A second mix, spread over all 16 VRFs, is inserted until the trie answers
+TABLE_FULL, and its /128 routes until the host table model refuses one. Six bucket rules then give
+their IDs to rules on DSCP and family alone, which no group pattern covers, until the overflow array
+holds all 8 entries.
+
+Lookups then run at 83% offered load with the output ready on 70% of cycles. About a third of them
+are aimed at the prefixes that the current round changes and 15% at the flows of the rule it
+changes. At the full point, and again after the changes, the test inserts four new trie routes that
+need a block of a class that the free counts show is not free outside the reserve, four /128 routes
+that the host table model cannot place, and a rule that can only go to the full overflow array. Each
+of them must end in TABLE_FULL, and the free counts and ACL use counts read after a fence must be
+unchanged. The changes run in 100 rounds with up to 16 commands open. A round replaces five routes
+(one of them a /128 route, one pointed at an ECMP group), deletes five routes (one a /128 route) and
+inserts either the same prefix or a new one of the same family and length from a third mix, swaps
+one rule for itself or for another rule under the same ID, and on every third round adds, removes
+or swaps a member of the group that the round points a route at. A trie insert may end in
+TABLE_FULL where the free counts show it, as in the other route tests, and a /128 or rule insert
+where the model says so. The route or rule that such an insert was to replace is put back in the
+next round, so that the tables stay at their full point.
+
+The table gives the run on the tree of ``75ba97b``. The run took 882 s and 1,349,703 cycles on one
+core (peak 470 MB) after a model build of 446 s, against 534 s and 1,020,480 cycles for the run
+before the changes at full occupancy were added. The full point is reached in node bank 4 only, whose 16-node child arrays hold the /20
+to /23 routes under the pods' /16 nodes. The other node banks and the result table stay below 75%.
+The bucket pool holds 59.8% of its words, because the group set has 131 groups of 64 buckets and the
+pool is sized for every group at 256, and the 512 rules fill about a quarter of the ACL bucket slots.
+So neither the pool nor the bucket tables reach their TABLE_FULL point in this run, and no cuckoo
+chain runs against full buckets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Measured
+   * - Group and rule fill
+     - 256 ECMP groups (125 of 256 buckets, 131 of 64) and 512 rules in 128,806 cycles, 2 rules in
+       the overflow array
+   * - Top-up to the full point
+     - 718 trie routes of the second mix in 55,896 cycles, the last batch with 2 inserts answered
+       TABLE_FULL and shown by the free counts, then 359 /128 routes in 23,010 cycles up to the
+       model's first TABLE_FULL. 8,784 IPv4 and 1,562 IPv6 trie routes and 971 /128 routes (963 way
+       slots and all 8 stash entries) in
+   * - Free counts before the changes
+     - node bank 4 at 935 of 1,024 words (91.3%), with no free 16-node block outside the reserve;
+       node bank 5 at 73.4%, the result table at 66.2%, the bucket pool at 59.8%
+   * - Inserts where the table is full
+     - 8 trie, 8 /128 and 2 rule inserts, half at the full point and half after the changes, all
+       TABLE_FULL, with the free counts and ACL use counts unchanged after a fence
+   * - Trie route commands of the 100 rounds
+     - 400 replaces and 500 deletes OK; 230 inserts of the deleted prefix (227 OK, 3 TABLE_FULL),
+       270 of a new prefix (150 OK, 120 TABLE_FULL) and 249 put-backs (120 OK, 129 TABLE_FULL, a few
+       routes refused round after round). Every TABLE_FULL of the run (262) was shown by the free
+       counts
+   * - /128, rule and member commands of the 100 rounds
+     - /128 routes: 100 replaces, 100 deletes, 46 inserts of the deleted address, 54 of a new one
+       (39 OK, 15 TABLE_FULL) and 15 put-backs, all as the model decided. Rules: 100 deletes, 51
+       inserts of the same rule, 49 of another rule under the ID (48 OK, 1 TABLE_FULL) and 1
+       put-back. Members: 8 adds, 12 removes and 14 swaps, all OK
+   * - Lookups during the changes
+     - 180,852 checked in 258,314 cycles, requests accepted in 70.0% of cycles, 0 lost, 0
+       mismatches, none back in version. 178,963 results had a change inside their window, and for
+       6,187 of them the model's result differs across the window. 0 cycles of ``s_axis_req_tready``
+       low while ``m_axis_res_tready`` is high
+   * - Free counts after the changes
+     - node bank 4 at 1,008 of 1,024 words (98.4%), with no free block outside the reserve, and 47
+       of the 96 counts different from before. 8,781 IPv4 routes, because 3 deleted routes could not
+       be put back, 1,562 IPv6 trie routes and 971 /128 routes
 
 Full-size capacity
 ~~~~~~~~~~~~~~~~~~
