@@ -871,7 +871,7 @@ class CapacityTest(RouteTest):
 
     # Churn at full occupancy
     async def churn_at_full(self):
-        """Top the tables up to TABLE_FULL, then change routes there under lookups at 83% load"""
+        """Top the tables up to TABLE_FULL, then change routes, rules and groups there under lookups"""
         figures = self.scoreboard.figures
         self.model.keeps_versions = True
         self.runner.window = CHURN_WINDOW
@@ -992,6 +992,13 @@ class CapacityTest(RouteTest):
         full = full_classes(before)
         routes = [(route, False) for route in self.trie_refused(full)]
         routes += [(route, True) for route in self.host_refused()]
+        for name, strict in (("trie", False), ("/128", True)):
+            if sum(1 for _, host in routes if host == strict) < REFUSED_INSERTS:
+                self.runner.fail(
+                    f"search for {name} inserts that must be refused {when} ({self.full_text(full)})",
+                    f"{REFUSED_INSERTS} routes",
+                    f"{sum(1 for _, host in routes if host == strict)}",
+                )
         self.route_traffic.heat([route for route, _ in routes])
         await self.cycles(200)
         for route, strict in routes:
