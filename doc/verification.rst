@@ -642,7 +642,7 @@ TABLE_FULL where the free counts show it, as in the other route tests, and a /12
 where the model says so. The route or rule that such an insert was to replace is put back in the
 next round, so that the tables stay at their full point.
 
-The table gives the run on the tree of ``75ba97b``. The run took 882 s and 1,349,703 cycles on one
+The table gives the run on the tree of ``6ee097b``. The run took 864 s and 1,349,703 cycles on one
 core (peak 470 MB) after a model build of 446 s, against 534 s and 1,020,480 cycles for the run
 before the changes at full occupancy were added. The full point is reached in node bank 4 only, whose 16-node child arrays hold the /20
 to /23 routes under the pods' /16 nodes. The other node banks and the result table stay below 75%.
