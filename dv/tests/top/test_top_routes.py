@@ -1163,8 +1163,8 @@ class CapacityTest(RouteTest):
             for kind, back, ticket in tickets:
                 self.kinds[(kind, ticket.status)] += 1
                 if ticket.status == model.STATUS_TABLE_FULL and back is not None:
-                    family = "rule" if kind.startswith("rule") else "/128" if kind.startswith("/128") else None
-                    retry.append((f"{family} put back" if family else "put back", back))
+                    label = "rule" if kind.startswith("rule") else "/128" if kind.startswith("/128") else None
+                    retry.append((f"{label} put back" if label else "put back", back))
             if round_number % 10 == 9:
                 self.logger.info(
                     f"churn at full: {round_number + 1} rounds done in {self.cycle - start} cycles, "
