@@ -23,7 +23,7 @@ with and without it. Every model build and every run
 adds its wall and CPU time to ``build/sim/times.tsv``, and ``make test`` ends by printing the
 costliest of them and the CPU time of all builds and all runs. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
-end. The capacity run is left out of ``make test`` because it takes about 15 minutes alone, and you run
+end. The capacity run is left out of ``make test`` because it takes about 22 minutes alone with its model build, and you run
 it with ``make capacity``. The full-size capacity run on the default build takes about 2 hours 52 minutes on
 one core, and you run it with ``make capacity-full``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model took 1,021 seconds of CPU time to build in

@@ -107,7 +107,7 @@ Formal proofs). These run outside `make ci`:
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
-| `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
+| `make capacity` | the 1/16-scale capacity run on the generated data-center mix, then route, rule and group changes under lookups at full occupancy | about 22 minutes with the model build (14 minutes of simulation) |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both builds of the cuckoo mover with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make capacity-full` | the full-size capacity run on the default build: the data-center mix over all 256 VRFs, the 8K-rule set and 4K ECMP groups inserted together, a lookup sample checked, then everything deleted | about 2 hours 52 minutes of simulation on one core |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | about an hour with three units at a time |
