@@ -14,7 +14,7 @@ MAKEFLAGS += --no-print-directory
 # reports on the runs of make test. Set APL_COVERAGE to nothing to build without it.
 export APL_COVERAGE ?= 1
 
-.PHONY: ci lint test test-scale16 coverage coverage-check capacity capacity-full elab model mutants formal formal-unbounded synth synth-units format sv-files
+.PHONY: ci lint test test-scale16 coverage coverage-check capacity capacity-full elab model mutants mutants-equivalent formal formal-unbounded synth synth-units format sv-files
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) lint-format $(SYNTH_BUILDS:%=synth-%) $(SYNTH_BUILDS:%=synth-sta-%)
 .PHONY: synth-small synth-sta-small
 
@@ -279,6 +279,9 @@ endif
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+mutants-equivalent:
+	$(PYTHON) dv/mutants/prove.py
 
 # sby exits with zero only on PASS, and the status file is checked as well so that a crashed or
 # undecided run can never pass

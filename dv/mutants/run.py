@@ -26,8 +26,8 @@ def split_test(test):
     return node, testcase.strip()
 
 
-def prepare(name):
-    copy = WORK / name
+def prepare(name, work=WORK):
+    copy = work / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for item in COPIED:
