@@ -800,7 +800,26 @@ objects that their fault leaves unchanged. Note that a fault which adds or remov
 model changes its class header, which the precompiled header includes, so every file of such a
 mutant is compiled again. Only a failing test or the
 cycle watchdog counts as a kill. A run past 20 minutes is reported as a timeout, which fails the
-target. One row (m010) is waived as equivalent, with its reason in the table.
+target.
+
+One row (m010) survives its test and is waived as equivalent. ``make mutants-equivalent``
+proves it with eqy and runs outside ``make ci``. It plants the fault in a copy under
+``build/mutants-equivalent`` as ``make mutants`` does, and checks that copy against the
+repository on the result stage of the small build (``dv/mutants/equivalent/m010.eqy``). Every
+partition is proved with the sby strategy by k-induction of depth 6, so a pass holds for every
+cycle. As eqy does by default, the original design starts in an unknown state and is compared
+wherever its bits are known. The target fails unless eqy reports every partition proved, so an
+error, a counterexample or an undecided partition fails it.
+
+The fault changes the ACL fields of a lookup with an ACL ECC error, which the merge replaces with
+the trap result, and the fields of an empty slot, which the output FIFO never stores. The
+next-hop read alone is not equivalent, because it also changes the next-hop address that it drives
+while it issues no read. Run by hand on that module with the same script, eqy finds that port
+different. The proof leaves the next-hop read, the merge and the merge's valid flop unmatched, so that they
+are checked through the FIFO entries, the table macros' pins and the stage's ports. The table
+macros are black boxes whose pins are compared in every cycle, and names are kept only on ports
+and flop outputs, so that the partitions form around state. On the tree of ``e2e6a17`` eqy proved
+all 1,998 partitions in 36 minutes (1,058 seconds of CPU time) on one core shared with other jobs.
 
 Rows m053 and m054 were not drawn. They are placed by hand on the credit bypass of the intake,
 and both name the output pulse case of ``top/test_top_backpressure.py``. m053 takes

@@ -109,6 +109,7 @@ Formal proofs). These run outside `make ci`:
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix | about 15 minutes of simulation |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both builds of the cuckoo mover with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
+| `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
 | `make capacity-full` | the full-size capacity run on the default build: the data-center mix over all 256 VRFs, the 8K-rule set and 4K ECMP groups inserted together, a lookup sample checked, then everything deleted | about 2 hours 52 minutes of simulation on one core |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | about an hour with three units at a time |
 | `make synth`, `make synth-small` | the whole 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip | 65 minutes for the module runs of the default build three at a time |
@@ -166,7 +167,7 @@ Targets are the requirements' figures.
 | Double-bit error in a stage-3 node while commits run at 83% load | trap result, logged address, repair by audit write | 5,083 lookups checked, 0 lost, 0 mismatches | `dv/tests/top/test_top_corner.py` (node error during commits, tree `a89a319`) |
 | Scrub correction deferred by a staged word in node bank 10, `SCRUB_INTERVAL` 2, IPv4 lookups at 83% load | corrected after the commit, counted, no log entry; dropped when scrubbing is turned off | `ECC_SINGLE_COUNT` 1 and the sweep address held on the word for six bank passes while the insert waited behind a full completion queue, the word rewritten clean after the insert's commit, count 2, log empty; with `SCRUB_INTERVAL` written 0 during the deferral the word kept its error past the commit and was corrected in the next pass once scrubbing resumed; 18,733 lookups, 0 mismatches | `dv/tests/top/test_top_scrub.py` (`test_top_scrub_deferred_small`, tree `a89a319`) |
 | Default build at the top level, one core (`taskset`), tree `a89a319` | none stated | model build 723 s CPU (846 s wall beside other runs on the same core), peak 1.08 GB over the build and the run with one compile job at a time (the cocotb runner starts four by default); run 521 s wall, 383 s CPU, of which the init sweep is 262,144 cycles; 389 route inserts of both families in 32,907 cycles, 128 overflow entries filled and the 129th rule refused with TABLE_FULL, 68,493 lookups checked, 0 mismatches, free counts back at their reset values | `pytest -m long dv/tests/top/test_top_default.py` |
-| Mutants killed | 30 rows or more, at most two waived | 49 rows, 48 killed and 1 waived (m010), tree `722a683`, 704 s on 2 cores in `make ci`. The rows m053 and m054 drop the credit bypass and count a leaving credit twice, and the output pulse test kills both | `make mutants` (in `make ci`) |
+| Mutants killed | 30 rows or more, at most two waived | 49 rows, 48 killed and 1 waived (m010, proved equivalent by `make mutants-equivalent`), tree `722a683`, 704 s on 2 cores in `make ci`. The rows m053 and m054 drop the credit bypass and count a leaving credit twice, and the output pulse test kills both | `make mutants` (in `make ci`) |
 | Capacity at 1/16 scale, generated data-center mix (`dv/tests/cases/dc_prefix_mix.py`) with its /128 share | 8K IPv4 and 2K IPv6 prefixes | all 8,192 IPv4 and 2,048 IPv6 prefixes in (612 of the IPv6 prefixes are /128 routes in the host table, 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups of them checked; fullest banks: node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity` (about 15 minutes, tree `a89a319`) |
 | Capacity at full size, default build: the data-center mix over all 256 VRFs with its /128 share, the 8,192-rule set and the 4,096-group set (generators in `dv/tests/cases`) inserted together, then deleted | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups with no TABLE_FULL; free counts back at their reset values | all 131,072 IPv4 and 32,768 IPv6 prefixes, 8,192 rules and 4,096 groups (2,062 of 256 buckets) in, no TABLE_FULL in any table. 9,728 of the IPv6 prefixes are /128 routes in 9,728 of the 16,384 host way slots, stash unused. Fullest banks: node bank 5 at 70.8% (92,773 of 131,072 words), node bank 4 at 68.4%, bucket pool at 62.6%, result table at 61.9%, node bank 6 at 45.7%. 8,192 lookups checked (8 routes of every VRF of both families, 2,048 routes to groups, 2,048 rules), 0 mismatches. After every rule, route and group was deleted and a fence completed, all 96 free counts were back at their reset values and both ACL use counts at zero | `make capacity-full` (2 h 52 min (10,311 s wall, 10,175 s CPU, peak 310 MB), tree `ea1eee9`) |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (8,192 of 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full` (tree `ea1eee9`) |
@@ -314,6 +315,7 @@ a review, with its reason.
   Otherwise the default build is covered by the stage tests, the result, control, ECMP, route and
   allocator unit tests, lint and elaboration. The build overrides other than VRF count, node
   depth, ACL groups and ECMP buckets are built only at their preset values.
-- Mutant m010 is waived as equivalent (reason in `dv/mutants/mutants.tsv`). Rows m023 and m031
+- Mutant m010 survives its test and is waived as equivalent. `make mutants-equivalent` proves it
+  at the result stage of the small build, but runs outside `make ci`. Rows m023 and m031
   left the table with the ECMP member CAM, whose lines they named, and m021, m024 and m037 because
   they did not build.
