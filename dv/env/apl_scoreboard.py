@@ -129,6 +129,34 @@ class Figures:
     version_regressions: int = 0
 
 
+
+class ResultPairs(uvm_component):
+    """Requests paired with their results by tag, for counts over their version windows"""
+
+    def build_phase(self):
+        self.request_export = uvm_subscriber.uvm_AnalysisImp("request_export", self, self.on_request)
+        self.result_export = uvm_subscriber.uvm_AnalysisImp("result_export", self, self.on_result)
+        self.recording = True
+        self.accepted = {}
+        self.waiting = []
+        self.single = 0
+        self.spanning = 0
+        self.deciding = 0
+
+    def attach(self, monitor):
+        monitor.request_port.connect(self.request_export)
+        monitor.result_port.connect(self.result_export)
+
+    def on_request(self, seen):
+        if self.recording:
+            self.accepted[seen.request.tag] = seen
+
+    def on_result(self, seen):
+        request = self.accepted.pop(seen.result.tag, None)
+        if request is not None:
+            self.waiting.append((request, seen))
+
+
 class Scoreboard(uvm_scoreboard):
     """Checks every result against the model and the port rules of the specification"""
 

@@ -11,13 +11,13 @@ DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
 import pyuvm  # noqa: E402
-from pyuvm import uvm_component, uvm_subscriber  # noqa: E402
 
 import acl_model  # noqa: E402
 import acl_stimulus as stimulus  # noqa: E402
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 from acl_stimulus import audit, field_mask, field_value, range_swap, range_write, rule_insert  # noqa: E402
+from apl_scoreboard import ResultPairs  # noqa: E402
 from test_top_acl import REDIRECTS, AclTest  # noqa: E402
 
 SEED = 5113
@@ -281,21 +281,15 @@ class Probes:
         return request
 
 
-class RegionTally(uvm_component):
+class RegionTally(ResultPairs):
     """Results whose version window holds one pair of range tables, by layout, region and port"""
 
     def build_phase(self):
-        self.request_export = uvm_subscriber.uvm_AnalysisImp("request_export", self, self.on_request)
-        self.result_export = uvm_subscriber.uvm_AnalysisImp("result_export", self, self.on_result)
-        self.accepted = {}
-        self.waiting = []
+        super().build_phase()
         self.layouts = {}
         self.names = {}
         self.regions = set()
         self.points = set()
-        self.single = 0
-        self.spanning = 0
-        self.deciding = 0
 
     def known_layout(self, field, layout):
         self.layouts[(field, layout.entries)] = layout.name
@@ -306,14 +300,6 @@ class RegionTally(uvm_component):
         if key not in self.names:
             self.names[key] = (entries, self.layouts.get((field, entries)))
         return self.names[key][1]
-
-    def on_request(self, seen):
-        self.accepted[seen.request.tag] = seen
-
-    def on_result(self, seen):
-        request = self.accepted.pop(seen.result.tag, None)
-        if request is not None:
-            self.waiting.append((request, seen))
 
     def count(self, test):
         """Count every result whose window is settled"""
@@ -374,8 +360,7 @@ class RangeTableTest(AclTest):
 
     def connect_phase(self):
         super().connect_phase()
-        self.env.monitor.request_port.connect(self.tally.request_export)
-        self.env.monitor.result_port.connect(self.tally.result_export)
+        self.tally.attach(self.env.monitor)
 
     async def scenario(self):
         rng = random.Random(self.seed + self.seed_offset + 3)

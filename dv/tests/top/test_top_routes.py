@@ -14,7 +14,7 @@ sys.path.append(str(DV / "tests" / "unit" / "alloc"))
 import cocotb  # noqa: E402
 import pytest  # noqa: E402
 import pyuvm  # noqa: E402
-from pyuvm import ConfigDB, uvm_component, uvm_subscriber  # noqa: E402
+from pyuvm import ConfigDB  # noqa: E402
 
 import acl_model  # noqa: E402
 import acl_rule_set  # noqa: E402
@@ -32,7 +32,7 @@ import trie_image as trie  # noqa: E402
 import trie_shape  # noqa: E402
 from apl_env import AplTest  # noqa: E402
 from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
-from apl_scoreboard import LINE_RATE_SHARE  # noqa: E402
+from apl_scoreboard import LINE_RATE_SHARE, ResultPairs  # noqa: E402
 from route_commands import delete, fence, insert, next_hop, replace  # noqa: E402
 
 SEED = 7321
@@ -724,27 +724,12 @@ class CapacityModel(host.HostRouteModel, commands.LatestModel):
         return self.versions[-1]
 
 
-class WindowTally(uvm_component):
+class WindowTally(ResultPairs):
     """Results whose version window holds a change, and those whose expected value it changes"""
 
     def build_phase(self):
-        self.request_export = uvm_subscriber.uvm_AnalysisImp("request_export", self, self.on_request)
-        self.result_export = uvm_subscriber.uvm_AnalysisImp("result_export", self, self.on_result)
+        super().build_phase()
         self.recording = False
-        self.accepted = {}
-        self.waiting = []
-        self.single = 0
-        self.spanning = 0
-        self.deciding = 0
-
-    def on_request(self, seen):
-        if self.recording:
-            self.accepted[seen.request.tag] = seen
-
-    def on_result(self, seen):
-        request = self.accepted.pop(seen.result.tag, None)
-        if request is not None:
-            self.waiting.append((request, seen))
 
     def count(self, test):
         """Count the recorded results, once every command in their windows has completed"""
@@ -836,8 +821,7 @@ class CapacityTest(RouteTest):
 
     def connect_phase(self):
         super().connect_phase()
-        self.env.monitor.request_port.connect(self.tally.request_export)
-        self.env.monitor.result_port.connect(self.tally.result_export)
+        self.tally.attach(self.env.monitor)
 
     async def scenario(self):
         await self.fill()
