@@ -63,7 +63,10 @@ APL_SYNTH_AREA := $(shell awk '/Chip area for module/ { print $$NF }' \
   $(WORK_HOME)/reports/$(PLATFORM)/$(APL_UNIT)/base/synth_stat.txt 2>/dev/null)
 
 # Count the port bits of the unit
-APL_PIN_COUNT := $(shell awk '$$1 ~ /^(input|output|inout)$$/ { width = 1; \
+# The extracted netlist writes each multiplexer as a function with input declarations of its own,
+# which are skipped. Counting them took the sequencer's 8,511 pins for 14,644.
+APL_PIN_COUNT := $(shell awk '$$1 == "function" { body = 1 } \
+  $$1 == "endfunction" { body = 0; next } !body && $$1 ~ /^(input|output|inout)$$/ { width = 1; \
   if (match($$2, /^\[[0-9]+:[0-9]+\]$$/)) { split(substr($$2, 2, RLENGTH - 2), range, ":"); \
   width = range[1] - range[2]; width = (width < 0 ? -width : width) + 1 } pins += width } \
   END { print pins + 0 }' $(VERILOG_FILES))
