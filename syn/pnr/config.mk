@@ -84,13 +84,23 @@ APL_PIN_SPARE := 0.25
 
 # Place the pins of a unit with very many of them on M4 to M7
 # Past 100 µm on a side the die would be nearly empty, its wires long, and the detailed router
-# would need over 5 GB (the bucket table's 94 µm die took that much for 3,316 cells). Such a unit
-# gets pins on M6 (horizontal) and M7 (vertical) as well, still two tracks apart. Each edge then
-# holds a pin every 96 nm on one layer and every 128 nm on the other, 54.9 nm of edge a pin. Pins
-# on every track and half of the edge free left the ACL lookup wrapper with 1,319 global routing
-# overflows on an 83 µm die.
+# would need far more memory than its cells suggest (7.5 GB for the root bank's 4,428 cells on a
+# 187 µm die). Such a unit gets pins on M6 (horizontal) and M7 (vertical) as well, still two tracks
+# apart. Each edge then holds a pin every 96 nm on one layer and every 128 nm on the other, 54.9 nm
+# of edge a pin.
 APL_PIN_DIE_LIMIT := 100
 APL_DENSE_PIN_EDGE := 0.0549
+
+# Place a pin on every track where the pins would still set the die of a unit without macros
+# That takes 27.4 nm of each edge a pin, and the ACL engine's sequencer (8,511 pins) gets a 73 µm
+# die in place of 147 µm, on which its global route had no overflow and used 56.6% of the routing
+# resources. A unit with macros keeps two tracks between pins, because a register file blocks M1
+# to M4 over its whole area. Pins on every track and half of the edge free left the ACL lookup
+# wrapper with 1,319 global routing overflows on an 83 µm die, with its macros against the die
+# edges.
+APL_TRACK_PIN_EDGE := 0.0274
+APL_HAS_MACRO := $(shell grep -q -E '^ *($(subst $(eval) ,|,$(strip $(APL_MACROS)))) ' \
+  $(VERILOG_FILES) && echo 1)
 
 # Fit the macros in the core
 # A core sized by area alone can be narrower than a tall macro (fakeram7_2048x39 is 166.6 µm high)
@@ -109,24 +119,30 @@ APL_MACRO_SIDE := $(shell for lef in $(ADDITIONAL_LEFS); do \
 APL_DIE_FIT := $(if $(APL_SYNTH_AREA),$(shell awk -v area=$(APL_SYNTH_AREA) \
   -v pins=$(APL_PIN_COUNT) -v utilization=$(APL_UTILIZATION) -v small=$(APL_SMALL_SIDE) \
   -v edge=$(APL_PIN_EDGE) -v dense_edge=$(APL_DENSE_PIN_EDGE) -v spare=$(APL_PIN_SPARE) \
-  -v limit=$(APL_PIN_DIE_LIMIT) -v macro=$(APL_MACRO_SIDE) 'BEGIN { \
+  -v limit=$(APL_PIN_DIE_LIMIT) -v macro=$(APL_MACRO_SIDE) \
+  -v track_edge=$(if $(APL_HAS_MACRO),,$(APL_TRACK_PIN_EDGE)) 'BEGIN { \
   fixed = area * 100 < utilization * (small - 2) ^ 2; \
   side = fixed ? small : sqrt(area * 100 / utilization) + 2; \
   need = pins * edge * (1 + spare) / 4; dense = ""; \
   if (need > limit) { need = pins * dense_edge * (1 + spare) / 4; dense = " dense" } \
+  if (dense != "" && track_edge != "" && need > side) { \
+    need = pins * track_edge * (1 + spare) / 4; dense = " track" } \
   if (macro + 0 > need) need = macro; \
   if (need > side) print int(need) + 1 dense; else if (fixed) print small dense; \
   else if (dense != "") print "utilization" dense }'))
-APL_DIE_SIDE := $(filter-out utilization dense,$(APL_DIE_FIT))
+APL_DIE_SIDE := $(filter-out utilization dense track,$(APL_DIE_FIT))
 ifneq ($(APL_DIE_SIDE),)
   export DIE_AREA = 0 0 $(APL_DIE_SIDE) $(APL_DIE_SIDE)
   export CORE_AREA = 1 1 $(shell expr $(APL_DIE_SIDE) - 1) $(shell expr $(APL_DIE_SIDE) - 1)
 else
   export CORE_UTILIZATION ?= $(APL_UTILIZATION)
 endif
-ifneq ($(filter dense,$(APL_DIE_FIT)),)
+ifneq ($(filter dense track,$(APL_DIE_FIT)),)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
+endif
+ifneq ($(filter track,$(APL_DIE_FIT)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
@@ -137,8 +153,6 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 # from the hold slack that repair had left at the write inputs of node bank 5 (264 µm). A 60 ps
 # margin everywhere is no option, because the delay lines of the ACL lookup wrapper would need
 # more hold buffers than repair allows.
-APL_HAS_MACRO := $(shell grep -q -E '^ *($(subst $(eval) ,|,$(strip $(APL_MACROS)))) ' \
-  $(VERILOG_FILES) && echo 1)
 APL_LONG_CLOCK := $(if $(and $(APL_HAS_MACRO),$(APL_SYNTH_AREA)),$(shell awk \
   -v area=$(APL_SYNTH_AREA) -v utilization=$(APL_UTILIZATION) 'BEGIN { \
   if (sqrt(area * 100 / utilization) + 2 > 100) print 1 }'))
