@@ -306,9 +306,17 @@ utilization would leave no room for the tap cells and the placer's density bound
 A unit with many ports gets a die sized for its pins as well. The pin placer keeps two tracks
 between pins on M4 and M5, whose pitch is 48 nm, so a pin takes 96 nm of die edge, and the die side
 is the larger of the side for the cell area and the side for every pin with a quarter of the edge
-to spare. Where that side would pass 100 µm, the pins also go on M6 and M7, still two tracks apart,
-which takes 54.9 nm of edge a pin. The ACL bucket table (3,125 pins) gets a 94 µm die this way, at
-8% utilization.
+to spare. The pins are counted on the ports of the unit, and the function arguments with which the
+extracted netlist writes its multiplexers are skipped. The ACL bucket table (3,125 pins) gets a
+94 µm die this way, at 8% utilization.
+
+Where that side would pass 100 µm, the pins also go on M6 and M7, still two tracks apart, which
+takes 54.9 nm of edge a pin. If the pins would still set the die of a unit without macros, they go
+on every track of the four layers, which takes 27.4 nm of edge a pin. The ACL engine's sequencer
+(8,511 pins) gets a 73 µm die this way in place of 147 µm, and the ACL engine keeps the die of about 112 µm
+of its cells. A unit with macros keeps two tracks between pins, because its macros block M1 to M4
+over their area. With pins on every track, the ACL lookup wrapper overflowed in global routing on
+an 83 µm die while its macros stood against the die edges.
 
 A unit with macros also gets a die that fits them. The die side is at least the longer side of
 any macro with its 2 µm halo and 10 µm of rows beside it, and at least the side at which the macros
