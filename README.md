@@ -207,7 +207,7 @@ a review, with its reason.
   routing there was stopped by the kernel at 10.1 GB in one run and passed 19.9 GB at 10% of its
   first pass in the next, where it was stopped to keep the machine's memory for other jobs. With
   the pins counted on its ports and placed on every track of M4 to M7, it gets a 73 µm die, on
-  which the flow's `grt` target (run after the extraction of `make pnr`, on `8ef1ba1`) ends with
+  which the flow's `grt` target (run after the extraction of `make pnr`, on `66b0e92`) ends with
   no overflow, 56.6% of the routing resources in use and +567.3 ps setup and +38.2 ps hold slack
   estimated. Its detailed routing has not been run.
   `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with its
@@ -216,7 +216,7 @@ a review, with its reason.
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
   13.8% of the routing resources, so it was slow rather than stuck.
 - A die sized for the cell area leaves too little edge for the pins of many units. The extracted
-  units of `8ef1ba1` count `acl_engine_ports` 26,007 pins, `acl_engine` 9,362,
+  units of `66b0e92` count `acl_engine_ports` 26,007 pins, `acl_engine` 9,362,
   `acl_engine_sequencer` 8,511, `control` 8,196, `acl_lookup` 6,053, `route_engine` 4,924,
   `acl_bucket_bank` 4,192, `host_update` 3,496 and `ecmp_manager` 2,022. Past a 100 µm pin side
   the configuration places their pins on M4 to M7, two tracks apart, and on every track where the
@@ -225,7 +225,7 @@ a review, with its reason.
   has been placed and routed globally that way. `acl_engine` (34,359 cells) and `route_engine`
   (36,073 cells) get dies of about 112 µm set by their cells, near the 121 µm of `acl_overflow`,
   whose detailed routing passed 13.4 GB.
-- `control` has 47,518 cells as the flow synthesizes it on `8ef1ba1`, with 5,100 flops and 27
+- `control` has 47,518 cells as the flow synthesizes it on `66b0e92`, with 5,100 flops and 27
   register files. Its die of about 150 µm is set by its cells at 40% utilization and not by its
   pins. `ecmp_manager`, with 49,009 nets on a 135 µm die, took 13.1 GB at 80% of its first
   detailed routing pass, so `control` in one piece is expected to need as much. Cutting its queues
@@ -234,20 +234,22 @@ a review, with its reason.
   routing took about 20 ps of the slack that hold repair had left. Its macro row and its 30 ps
   hold margin rest on that one run.
 - `acl_engine_ports` has not been laid out. With a pin on every track of M4 to M7 and a quarter of
-  the edge to spare, its 26,007 pins need a 223 µm die for 21,672 cells (2,023 µm²), and 178 µm
-  with no edge to spare. On `8ef1ba1` the pin placer fits them on the 223 µm die (32,280 slots),
-  and estimates 2.6 m of wire on the pin nets, against 0.19 m for the sequencer on its 73 µm die.
-  That die is close to the 252 µm on which the sequencer's detailed routing passed 19.9 GB, so it
-  is expected to need more. Pins on M8 and M9 as well would take the side to 166 µm,
-  but those layers are outside the platform's routing layers and its RC correlation. 24,382 of the
-  pins face `acl_lookup`: a 670-bit request copy and a 670-bit response for each of the 16 bucket
-  tables and the overflow array, and the rule table's port. No layout unit below `apl_top` holds
-  both the port block and the bucket tables, so joining the port block to the sequencer or the
-  engine keeps all of them. A trial that left the request wires which only copy inputs to the
-  routing between units (13,243 pins on a 228 µm die, two tracks apart) was still in global
-  placement after 18 minutes and was stopped. With a pin on every track, those pins would need a
-  114 µm die. It is not adopted, because no unit would then time the 17-way fan-out of the 670-bit
-  request bus.
+  the edge to spare, its 26,007 pins need a 223 µm die for 21,672 cells (2,023 µm²), and 178 µm with
+  no edge to spare. On `66b0e92` the pin placer fits them on the 223 µm die (32,280 slots), and
+  estimates 2.6 m of wire on the pin nets, against 0.19 m for the sequencer on its 73 µm die. That
+  die is close to the 252 µm on which the sequencer's detailed routing passed 19.9 GB, so it is
+  expected to need more. A die of 396 µm by 50 µm holds the same pins (32,282 slots) with 39% of the
+  core area, and the pin placer estimates 1.3 m of wire on it. That shape has not been placed or
+  routed further, and it is not in the configuration. Pins on M8 and M9 as well would take the side
+  to 166 µm, but those layers are outside the platform's routing layers and its RC correlation.
+  24,382 of the pins face `acl_lookup`: a 670-bit request copy and a 670-bit response for each of
+  the 16 bucket tables and the overflow array, and the rule table's port. No layout unit below
+  `apl_top` holds both the port block and the bucket tables, so joining the port block to the
+  sequencer or the engine keeps all of them. A trial that left the request wires which only copy
+  inputs to the routing between units (13,243 pins on a 228 µm die, two tracks apart) was still in
+  global placement after 18 minutes and was stopped. With a pin on every track, those pins would
+  need a 114 µm die. It is not adopted, because no unit would then time the 17-way fan-out of the
+  670-bit request bus.
 - `node_bank_5` misses hold after two attempts, and its best run stands as the result. With the
   10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
   one. With the 60 ps margin on `3551a68` (9,889 cells, 27,772 µm², 264 µm die, no DRC, every net
