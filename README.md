@@ -201,8 +201,10 @@ a review, with its reason.
   pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep
   memory for other runs. The ECMP manager, stopped the same way on `ed7199a`, passed on `b0ce9e3`
   on four cores: its detailed routing went from 13,838 violations after the first pass to 0 in
-  seven passes and 52 minutes, at a peak of 15.2 GB. The result stage changed with the credit
-  bypass.
+  seven passes and 52 minutes, at a peak of 15.2 GB. That run counted 3,724 pins, with the
+  multiplexer function arguments, and placed them on M4 to M7. Counted on its ports (2,022), its
+  pins now go on M4 and M5 of the same 135 µm die, and that layout has not been run. The result
+  stage changed with the credit bypass.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer got a 252 µm die on `3551a68`, because the arguments of the multiplexer
@@ -230,8 +232,8 @@ a review, with its reason.
   whose detailed routing passed 13.4 GB.
 - `control` has 47,518 cells as the flow synthesizes it on `66b0e92`, with 5,100 flops and 27
   register files. Its die of about 150 µm is set by its cells at 40% utilization and not by its
-  pins. `ecmp_manager`, with 49,009 nets on a 135 µm die, took 13.1 GB at 80% of its first
-  detailed routing pass, so `control` in one piece is expected to need as much. Cutting its queues
+  pins. `ecmp_manager`, with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing,
+  so `control` in one piece is expected to need as much. Cutting its queues
   or its registers out as parts has not been tried.
 - `acl_lookup` passes layout on `3fb971f` with 9.9 ps of hold slack at the fast corner, after
   routing took about 20 ps of the slack that hold repair had left. Its macro row and its 30 ps
