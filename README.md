@@ -214,7 +214,9 @@ a review, with its reason.
   the pins counted on its ports and placed on every track of M4 to M7, it gets a 73 µm die, on
   which the flow's `grt` target (run after the extraction of `make pnr`, on `66b0e92`) ends with
   no overflow, 56.6% of the routing resources in use and +567.3 ps setup and +38.2 ps hold slack
-  estimated. Its detailed routing has not been run.
+  estimated. A run of `make pnr`'s extraction and the flow's `grt` target on `53a91d2` gave the same
+  overflow and use. Its detailed routing, estimated at 7 to 9 GB from the units that routed, has not
+  been run, because the result stage's detailed routing held about 17 GB of the machine's 23.
   `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with its
   first pass 40% through and 1,591 violations open. `src_range` (27,606 cells as the flow
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
