@@ -458,7 +458,7 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
 did not finish or left out a report.
 
-The layout units routed so far, as `make pnr-report` prints them, with the one that fails (slack in ps, runtime and peak
+The layout units routed so far, as `make pnr-report` prints them, with the two that fail (slack in ps, runtime and peak
 memory summed and taken over the flow's steps, on two cores of a shared 8-core machine, at a load
 of 15 to 27 for the runs before `39d2ce0` and of about 8 to 10 for the later ones). The tree column
 names the commit of the run.
@@ -494,6 +494,7 @@ names the commit of the run.
    `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
    `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
    `ecmp_manager`, "`b0ce9e3`, four cores", "50,111", "7,919", 44.8%, 344.5, 114.2, 925.7, 44.6, 0, 90 min, 15.2 GB, pass
+   `result_stage`, "`b0ce9e3`, four cores", "45,207", "112,630", 40.7%, -512.6, 76.7, -390.3, 47.7, 0, 102 min, 17.5 GB, fails setup
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes

@@ -194,8 +194,9 @@ a review, with its reason.
   bucket tables), the ACL priority unit, the ACL bucket table (standing for all 16, without their
   banks), the host table and both of its way banks, the allocator set with the epoch unit, all
   five distinct allocators and the ECMP manager. The epoch unit also passes when laid out alone.
-  `node_bank_5` fails hold as listed below. The others have not been run to the end, so release 1.0
-  is not made: `src_range`, `result_stage`, `acl_bucket_bank`, `acl_overflow`, `control`,
+  `node_bank_5` fails hold and `result_stage` fails setup on one endpoint, as listed below. The
+  others have not been run to the end, so release 1.0 is not made: `src_range`, `acl_bucket_bank`,
+  `acl_overflow`, `control`,
   `route_engine`, `host_update`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`.
   `acl_overflow` (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization
   pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep
@@ -203,8 +204,7 @@ a review, with its reason.
   on four cores: its detailed routing went from 13,838 violations after the first pass to 0 in
   seven passes and 52 minutes, at a peak of 15.2 GB. That run counted 3,724 pins, with the
   multiplexer function arguments, and placed them on M4 to M7. Counted on its ports (2,022), its
-  pins now go on M4 and M5 of the same 135 µm die, and that layout has not been run. The result
-  stage changed with the credit bypass.
+  pins now go on M4 and M5 of the same 135 µm die, and that layout has not been run.
 - Detailed routing of a unit on a large die needs more memory than its cell count suggests: 7.5 GB
   for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm). The ACL
   engine's sequencer got a 252 µm die on `3551a68`, because the arguments of the multiplexer
@@ -217,8 +217,7 @@ a review, with its reason.
   estimated. A run of `make pnr`'s extraction and the flow's `grt` target on `53a91d2` gave the same
   overflow and use. Its detailed routing, estimated at 7 to 9 GB from the units that routed, has not
   been run, because the result stage's detailed routing held about 17 GB of the machine's 23.
-  `result_stage` was stopped in detailed routing on `7168429` after 53 minutes at 13.8 GB, with its
-  first pass 40% through and 1,591 violations open. `src_range` (27,606 cells as the flow
+  `src_range` (27,606 cells as the flow
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
   13.8% of the routing resources, so it was slow rather than stuck.
@@ -257,6 +256,19 @@ a review, with its reason.
   global placement after 18 minutes and was stopped. With a pin on every track, those pins would
   need a 114 µm die. It is not adopted, because no unit would then time the 17-way fan-out of the
   670-bit request bus.
+- `result_stage` fails setup on one endpoint on `b0ce9e3` (45,207 cells, 112,630 µm² with its
+  macros, 40.7% of a 526 µm core, four cores, 102 minutes, 17.5 GB). Every net is routed with no
+  DRC violation (3,085, 326, 150, 4 and 0 violations over five passes in 75 minutes), hold is met
+  at both corners (+76.7 ps and +47.7 ps), and every other endpoint meets setup. The failing path
+  runs from `rst_n` to the credit output `credit.release_credit` (-512.6 ps at the slow corner,
+  -390.3 ps at the fast one), because `rst_n` gates `m_axis_res_tvalid` and so the leaving
+  result's credit. The layout constraints give `rst_n` the late input budget (834 ps) and the
+  credit output the bypass budget (2,124 ps), which leave less than nothing for the path, while
+  the unit and chip timing runs leave `rst_n` untimed. The chip timing run therefore never times
+  the paths by which `rst_n` gates the valid and ready outputs either. Giving `rst_n` the chip's
+  556 ps input delay would leave the path the bypass arc's 100 ps, and it took 335 ps across this
+  die. Taking `rst_n` out of the credit return (both of its consumers are held in reset anyway)
+  would remove the path but changes the credit bypass RTL, which has not been done.
 - `node_bank_5` misses hold after two attempts, and its best run stands as the result. With the
   10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
   one. With the 60 ps margin on `3551a68` (9,889 cells, 27,772 µm², 264 µm die, no DRC, every net
