@@ -215,8 +215,10 @@ a review, with its reason.
   which the flow's `grt` target (run after the extraction of `make pnr`, on `66b0e92`) ends with
   no overflow, 56.6% of the routing resources in use and +567.3 ps setup and +38.2 ps hold slack
   estimated. A run of `make pnr`'s extraction and the flow's `grt` target on `53a91d2` gave the same
-  overflow and use. Its detailed routing, estimated at 7 to 9 GB from the units that routed, has not
-  been run, because the result stage's detailed routing held about 17 GB of the machine's 23.
+  overflow and use. Its detailed routing there, on four cores once the result stage's routing had
+  freed its 17 GB, left 17,695 violations after the first pass (10 minutes, 7.4 GB peak, within the
+  7 to 9 GB estimated from the units that routed). The second pass had 12,236 open at 60% when the
+  run was stopped to end the work, so whether it converges is not known.
   `src_range` (27,606 cells as the flow
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
