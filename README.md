@@ -180,7 +180,7 @@ Targets are the requirements' figures.
 | Route churn on the linked small-build netlist in Verilator, RTL of `b0ce9e3` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,913 lookups checked, 0 mismatches, 0 cycles of `s_axis_req_tready` low while the output is ready, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
 | Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `b0ce9e3` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804), tree `722a683`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
-| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 4,5`) of a machine whose other six cores ran a layout on four threads, a simulation and other jobs at a load of about 7 to 9, tree `846dc18`: 54 minutes, passed (lint, elaboration and formal 284 s, `make test` 2,120 s with 134 passed and 7 skipped by the `long`, `capacity` and `netlist` markers, coverage 31 s, mutants 810 s with 48 killed and 1 waived), 105 CPU-minutes in all. Tree `722a683`, with one top-level test fewer and before the offered-load checks, took 47 minutes and 91 CPU-minutes on two cores of the same machine under a similar load. On all 8 cores of the same machine, one of them shared with a simulation, tree `143b521` (whose code is that of `722a683`): 19 minutes, passed (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
+| `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 4,5`) of a machine whose other six cores ran a layout on four threads, a simulation and other jobs at a load of about 7 to 9, tree `7a2fda7`: 51 minutes, passed (lint, elaboration and formal 292 s, `make test` 2,002 s with 134 passed and 7 skipped, coverage 22 s, mutants 765 s), 99 CPU-minutes. Tree `846dc18` in the same way: 54 minutes, passed (lint, elaboration and formal 284 s, `make test` 2,120 s with 134 passed and 7 skipped by the `long`, `capacity` and `netlist` markers, coverage 31 s, mutants 810 s with 48 killed and 1 waived), 105 CPU-minutes in all. Tree `722a683`, with one top-level test fewer and before the offered-load checks, took 47 minutes and 91 CPU-minutes on two cores of the same machine under a similar load. On all 8 cores of the same machine, one of them shared with a simulation, tree `143b521` (whose code is that of `722a683`): 19 minutes, passed (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
 ## Known issues
 
@@ -217,8 +217,9 @@ a review, with its reason.
   estimated. A run of `make pnr`'s extraction and the flow's `grt` target on `53a91d2` gave the same
   overflow and use. Its detailed routing there, on four cores once the result stage's routing had
   freed its 17 GB, left 17,695 violations after the first pass (10 minutes, 7.4 GB peak, within the
-  7 to 9 GB estimated from the units that routed). The second pass had 12,236 open at 60% when the
-  run was stopped to end the work, so whether it converges is not known.
+  7 to 9 GB estimated from the units that routed). The second pass ended with 6,525, and the third
+  had 5,726 open at 80% and 7.8 GB when the run was stopped to end the work, 35 minutes into
+  detailed routing, so whether it converges is not known.
   `src_range` (27,606 cells as the flow
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
