@@ -196,8 +196,8 @@ a review, with its reason.
   five distinct allocators and the ECMP manager. The epoch unit also passes when laid out alone.
   `node_bank_5` fails hold and `result_stage` fails setup on one endpoint, as listed below. The
   others have not been run to the end, so release 1.0 is not made: `src_range`, `acl_bucket_bank`,
-  `acl_overflow`, `control`,
-  `route_engine`, `host_update`, `acl_engine`, `acl_engine_ports` and `acl_engine_sequencer`.
+  `acl_overflow`, `control`, `route_engine`, `host_update`, `acl_engine`, `acl_engine_ports` and
+  `acl_engine_sequencer`.
   `acl_overflow` (38,848 cells on a 121 µm die) was stopped on `ed7199a` in its first optimization
   pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB, to keep
   memory for other runs. The ECMP manager, stopped the same way on `ed7199a`, passed on `b0ce9e3`
@@ -219,8 +219,7 @@ a review, with its reason.
   freed its 17 GB, left 17,695 violations after the first pass (10 minutes, 7.4 GB peak, within the
   7 to 9 GB estimated from the units that routed). The second pass ended with 6,525, and the third
   had 5,726 open at 80% and 7.8 GB when the run was stopped to end the work, 35 minutes into
-  detailed routing, so whether it converges is not known.
-  `src_range` (27,606 cells as the flow
+  detailed routing, so whether it converges is not known. `src_range` (27,606 cells as the flow
   synthesized it) was stopped on `47c55fa` in its first detailed routing pass, 40% through with
   1,073 violations open after 50 minutes, to end the run. Its global route had no overflow and used
   13.8% of the routing resources, so it was slow rather than stuck.
@@ -237,8 +236,8 @@ a review, with its reason.
 - `control` has 47,518 cells as the flow synthesizes it on `66b0e92`, with 5,100 flops and 27
   register files. Its die of about 150 µm is set by its cells at 40% utilization and not by its
   pins. `ecmp_manager`, with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing,
-  so `control` in one piece is expected to need as much. Cutting its queues
-  or its registers out as parts has not been tried.
+  so `control` in one piece is expected to need as much. Cutting its queues or its registers out
+  as parts has not been tried.
 - `acl_lookup` passes layout on `3fb971f` with 9.9 ps of hold slack at the fast corner, after
   routing took about 20 ps of the slack that hold repair had left. Its macro row and its 30 ps
   hold margin rest on that one run.
