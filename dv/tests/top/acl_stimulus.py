@@ -9,10 +9,12 @@ import cuckoo_chain
 import acl_placement as placement
 import apl_model as model
 import route_commands as commands
+import route_stimulus
 from apl_model import IPV4, AclAction
 from lookup_stimulus import request
 
 KEY_FIELDS = {name: (low, width) for name, low, width in model.ACL_KEY_LAYOUT}
+ACL_USE_REGISTERS = {"ACL_RULES_USED": 0x0E4, "ACL_OVERFLOW_USED": 0x0E8}
 
 ACL_OP_NAMES = {
     model.OP_RULE_INSERT: "rule insert",
@@ -403,6 +405,32 @@ def rule_flow(rng, value):
     if regions:
         target.dst_port = regions[0]
     return target
+
+
+def generated_rule_insert(rule):
+    """Insert of one rule of a generated set, a redirect going to a forwarding next hop"""
+    rule_id, priority, value, mask, action = rule
+    hops = route_stimulus.FORWARD_HOPS
+    redirect = hops[rule_id % len(hops)] if action == model.ACL_REDIRECT else 0
+    return rule_insert(rule_id, priority, value, mask, AclAction(action=action, redirect=redirect))
+
+
+def port_region_setup():
+    """Destination port regions of the generated rule sets, written and swapped in"""
+    writes = []
+    for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
+        writes.append(range_write(1, 2 * entry, boundary, 1 << label))
+        writes.append(range_write(1, 2 * entry + 1, boundary + 1, 0))
+    return writes + [range_swap(1)]
+
+
+def expected_use_counts(tables, build):
+    """ACL use counts of a model version, which has no rule ID pending after a fence"""
+    overflow = acl_model.state_of(tables, build).overflow
+    return {
+        "ACL_RULES_USED": len(tables.rules),
+        "ACL_OVERFLOW_USED": sum(1 for entry in overflow if entry is not None),
+    }
 
 
 def slot_rule_command(item, action):

@@ -76,7 +76,6 @@ INJECT_TWO_BITS = 2 << 2
 ERRLOG_VALID = 1 << 31
 
 # ACL use counts, which read zero after reset and after every rule is deleted and a fence completes
-ACL_USE_REGISTERS = {"ACL_RULES_USED": 0x0E4, "ACL_OVERFLOW_USED": 0x0E8}
 
 
 class AclTest(AplTest):
@@ -161,18 +160,13 @@ class AclTest(AplTest):
     async def read_free_counts(self):
         """Allocator free counts, and the ACL use counts keyed by register name"""
         counts = await commands.read_free_counts(self.env.registers)
-        for name, offset in ACL_USE_REGISTERS.items():
+        for name, offset in stimulus.ACL_USE_REGISTERS.items():
             counts[name] = await self.env.registers.master.read_dword(offset)
         return counts
 
     def compare_use_counts(self, seen, when):
         """ACL use counts against the model, which has no rule ID pending after a fence"""
-        tables = self.model.tables()
-        state = acl_model.state_of(tables, self.build)
-        expected = {
-            "ACL_RULES_USED": len(tables.rules),
-            "ACL_OVERFLOW_USED": sum(1 for entry in state.overflow if entry is not None),
-        }
+        expected = stimulus.expected_use_counts(self.model.tables(), self.build)
         for name, value in expected.items():
             if seen[name] != value:
                 self.runner.fail(f"read {name} {when}", f"{value}", f"{seen[name]}")
@@ -713,16 +707,8 @@ class AclPlacementTest(AclTest):
 
     async def scenario(self):
         rules = acl_rule_set.generate(self.build.vrf_count)
-        writes = []
-        for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
-            writes.append(range_write(1, 2 * entry, boundary, 1 << label))
-            writes.append(range_write(1, 2 * entry + 1, boundary + 1, 0))
-        await self.runner.run_all(writes + [range_swap(1)], strict=True)
-        inserts = []
-        for rule_id, priority, value, mask, action in rules:
-            redirect = route_stimulus.FORWARD_HOPS[rule_id % 24] if action == model.ACL_REDIRECT else 0
-            action = AclAction(action=action, redirect=redirect)
-            inserts.append(rule_insert(rule_id, priority, value, mask, action))
+        await self.runner.run_all(stimulus.port_region_setup(), strict=True)
+        inserts = [stimulus.generated_rule_insert(rule) for rule in rules]
         tickets = await self.runner.run_all(inserts, strict=True)
         accepted = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
         entries = range(self.build.acl_overflow)

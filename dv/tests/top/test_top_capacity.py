@@ -27,10 +27,10 @@ import host_table  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus  # noqa: E402
 import test_top_routes  # noqa: E402
-from acl_stimulus import audit, group_pattern, range_swap, range_write, rule_delete, rule_insert  # noqa: E402
-from apl_model import IPV4, IPV6, KIND_GROUP, AclAction  # noqa: E402
+from acl_stimulus import audit, group_pattern, rule_delete  # noqa: E402
+from apl_model import IPV4, IPV6, KIND_GROUP  # noqa: E402
 from route_commands import delete, fence, group_create, group_delete, insert  # noqa: E402
-from test_top_acl import ACL_USE_REGISTERS, AclTest  # noqa: E402
+from test_top_acl import AclTest  # noqa: E402
 from test_top_routes import CapacityModel  # noqa: E402
 
 SEED = 7321
@@ -95,10 +95,7 @@ class CapacityFullTest(AclTest):
 
         # Load next hops, port regions and group patterns
         setup = [command for command in route_stimulus.setup_commands() if command.opcode == model.OP_NEXT_HOP_WRITE]
-        for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
-            setup.append(range_write(1, 2 * entry, boundary, 1 << label))
-            setup.append(range_write(1, 2 * entry + 1, boundary + 1, 0))
-        setup.append(range_swap(1))
+        setup += acl_stimulus.port_region_setup()
         setup += [group_pattern(group, pattern) for group, pattern in enumerate(self.patterns)]
         await self.runner.run_all(setup, strict=True)
         self.progress(f"{len(setup)} setup commands done")
@@ -174,10 +171,7 @@ class CapacityFullTest(AclTest):
 
     async def fill_rules(self):
         rules = acl_rule_set.full_size(self.build.vrf_count)
-        inserts = []
-        for rule_id, priority, value, mask, action in rules:
-            redirect = route_stimulus.FORWARD_HOPS[rule_id % 24] if action == model.ACL_REDIRECT else 0
-            inserts.append(rule_insert(rule_id, priority, value, mask, AclAction(action=action, redirect=redirect)))
+        inserts = [acl_stimulus.generated_rule_insert(rule) for rule in rules]
         tickets = await self.run_batches("rule inserts", inserts, strict=True)
         accepted = self.count("rule", tickets)
         self.rule_values = {rule_id: value for rule_id, _, value, _, _ in rules}
@@ -189,7 +183,7 @@ class CapacityFullTest(AclTest):
         span = acl_model.lane_span(acl_model.SLOT_BITS, OVERFLOW_VALID_LANE)[0]
         valid_bit = 1 << (acl_model.SLOT_BITS - 1 - span)
         overflow = sum(1 for ticket in reads if getattr(ticket, "data", 0) & valid_bit)
-        used = await self.env.registers.master.read_dword(ACL_USE_REGISTERS["ACL_OVERFLOW_USED"])
+        used = await self.env.registers.master.read_dword(acl_stimulus.ACL_USE_REGISTERS["ACL_OVERFLOW_USED"])
         if used != overflow:
             self.runner.fail(
                 "read ACL_OVERFLOW_USED and audit-read every overflow entry", f"{overflow} in both", f"{used}"

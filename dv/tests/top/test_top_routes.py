@@ -59,7 +59,6 @@ CHURN_TARGETS = 3000
 RULE_SEED = 5021
 MEMBER_ROUNDS = 3
 RULE_FLOW_SHARE = 0.15
-ACL_USE_REGISTERS = {"ACL_RULES_USED": 0x0E4, "ACL_OVERFLOW_USED": 0x0E8}
 
 # A /64 tail shared by the fill routes, so that a walk through a reused node ends on a route
 FILL_TAIL = 0x5A_C3C3_0F0F_9669
@@ -774,13 +773,6 @@ class FullTraffic:
         return self.routes()
 
 
-def rule_command(rule):
-    """Insert of one rule of a generated set, a redirect going to a forwarding next hop"""
-    rule_id, priority, value, mask, action = rule
-    redirect = stimulus.FORWARD_HOPS[rule_id % 24] if action == model.ACL_REDIRECT else 0
-    return acl_stimulus.rule_insert(rule_id, priority, value, mask, model.AclAction(action=action, redirect=redirect))
-
-
 def loose_rule(rng, rule_id):
     """A rule on DSCP and family only, which no group pattern covers, so it can only go to the overflow array"""
     mask = acl_rule_set.field(acl_rule_set.DSCP) | acl_rule_set.field(acl_rule_set.FAMILY)
@@ -1128,7 +1120,7 @@ class CapacityTest(RouteTest):
             rule_id = rng.choice(sorted(tables.rules))
             rule = tables.rules[rule_id]
             back = acl_stimulus.rule_insert(rule_id, rule.priority, rule.value, rule.mask, rule.action)
-            other = rule_command(spare_rules[rule_id])
+            other = acl_stimulus.generated_rule_insert(spare_rules[rule_id])
             new = back if rng.random() < 0.5 else other
             kind = "rule reinsert" if new is back else "rule new insert"
             steps.append([("rule delete", acl_stimulus.rule_delete(rule_id), None), (kind, new, back)])
@@ -1182,12 +1174,9 @@ class CapacityTest(RouteTest):
         setup = [
             commands.group_create(group, members, wide) for group, wide, members in groups if group not in created
         ]
-        for entry, (boundary, label) in enumerate(acl_rule_set.PORT_REGIONS):
-            setup.append(acl_stimulus.range_write(1, 2 * entry, boundary, 1 << label))
-            setup.append(acl_stimulus.range_write(1, 2 * entry + 1, boundary + 1, 0))
-        setup.append(acl_stimulus.range_swap(1))
+        setup += acl_stimulus.port_region_setup()
         setup += [acl_stimulus.group_pattern(group, pattern) for group, pattern in enumerate(acl_rule_set.PATTERNS)]
-        setup += [rule_command(rule) for rule in acl_rule_set.generate(self.build.vrf_count)]
+        setup += [acl_stimulus.generated_rule_insert(rule) for rule in acl_rule_set.generate(self.build.vrf_count)]
         tickets = await self.runner.run_all(setup, strict=True)
         for ticket in tickets:
             self.kinds[(commands.OP_NAMES[ticket.command.opcode], ticket.status)] += 1
@@ -1204,14 +1193,9 @@ class CapacityTest(RouteTest):
         """Fence, then read the ACL use counts and compare them with the model"""
         await self.runner.run(fence(), strict=True)
         seen = {}
-        for name, offset in ACL_USE_REGISTERS.items():
+        for name, offset in acl_stimulus.ACL_USE_REGISTERS.items():
             seen[name] = await self.env.registers.master.read_dword(offset)
-        tables = self.model.tables()
-        overflow = acl_model.state_of(tables, self.build).overflow
-        expected = {
-            "ACL_RULES_USED": len(tables.rules),
-            "ACL_OVERFLOW_USED": sum(1 for entry in overflow if entry is not None),
-        }
+        expected = acl_stimulus.expected_use_counts(self.model.tables(), self.build)
         for name, value in expected.items():
             if seen[name] != value:
                 self.runner.fail(f"fence, then read {name} {when}", f"{value}", f"{seen[name]}")
@@ -1227,7 +1211,7 @@ class CapacityTest(RouteTest):
         rules, used = self.bucket_rules()
         batch = []
         for rule_id in self.rng.sample(rules, self.build.acl_overflow - used):
-            batch += [acl_stimulus.rule_delete(rule_id), rule_command(loose_rule(self.rng, rule_id))]
+            batch += [acl_stimulus.rule_delete(rule_id), acl_stimulus.generated_rule_insert(loose_rule(self.rng, rule_id))]
         tickets = await self.runner.run_all(batch, strict=True)
         for ticket in tickets:
             self.kinds[("overflow fill " + commands.OP_NAMES[ticket.command.opcode], ticket.status)] += 1
@@ -1250,7 +1234,7 @@ class CapacityTest(RouteTest):
         self.full_traffic.rules = [rule.value, loose[2]]
         batch = [
             acl_stimulus.rule_delete(rule_id),
-            rule_command(loose),
+            acl_stimulus.generated_rule_insert(loose),
             acl_stimulus.rule_insert(rule_id, rule.priority, rule.value, rule.mask, rule.action),
         ]
         tickets = await self.runner.run_all(batch, strict=True)
