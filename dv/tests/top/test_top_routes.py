@@ -185,6 +185,11 @@ class RouteTest(AplTest):
             await self.cycles(20)
         self.logger.info(f"{name} reads {value} in cycle {self.cycle}")
 
+    def check_counts_unchanged(self, stimulus_text, before, after):
+        differences = commands.count_differences(before, after)
+        if differences:
+            self.runner.fail(stimulus_text, "free counts unchanged", "; ".join(differences[:6]))
+
     async def check_free_counts(self, when):
         seen = await commands.read_free_counts(self.env.registers)
         differences = commands.count_differences(self.reset_counts, seen)
@@ -542,13 +547,7 @@ class FullTableTest(RouteTest):
         ticket = await self.runner.run(insert(*route, 15))
         after = await self.fence_and_counts("after a failed insert")
         if ticket.status == model.STATUS_TABLE_FULL:
-            differences = commands.count_differences(before, after)
-            if differences:
-                self.runner.fail(
-                    f"insert {route_text(route)} answered TABLE_FULL at the full table",
-                    "free counts unchanged",
-                    "; ".join(differences[:6]),
-                )
+            self.check_counts_unchanged(f"insert {route_text(route)} answered TABLE_FULL at the full table", before, after)
         else:
             status = commands.status_name(ticket.status)
             self.logger.warning(f"insert {route_text(route)} at the full table: {status}")
@@ -1021,13 +1020,7 @@ class CapacityTest(RouteTest):
                 )
         await self.refused_rule(when)
         after = await self.fence_and_counts(f"after the refused inserts {when}")
-        differences = commands.count_differences(before, after)
-        if differences:
-            self.runner.fail(
-                f"{len(routes)} refused inserts {when}, then a fence",
-                "free counts unchanged",
-                "; ".join(differences[:6]),
-            )
+        self.check_counts_unchanged(f"{len(routes)} refused inserts {when}, then a fence", before, after)
         self.logger.info(
             f"churn at full: {len(routes)} inserts {when} ({self.full_text(full)}), "
             f"{sum(1 for _, strict in routes if strict)} of them /128 routes"
