@@ -717,9 +717,9 @@ class CapacityModel(host.HostRouteModel, commands.LatestModel):
         return super().publish(tables)
 
     def tables(self, version=None):
-        if self.keeps_versions and version is not None:
-            return self.versions[version]
-        return self.versions[-1]
+        if self.keeps_versions:
+            return commands.RouteModel.tables(self, version)
+        return super().tables(version)
 
 
 class WindowTally(ResultPairs):
