@@ -169,7 +169,7 @@ class ScrubCorrectionTest(PoolChecks, HostTest):
 
         # Add the route's root word and the one result word of its stage-14 node
         vrf, family, prefix, _ = IPV6_ROUTE
-        root = vrf << 9 | family << 8 | prefix >> (model.ADDRESS_BITS[IPV6] - 8) & 0xFF
+        root = trie.root_address(vrf, family, prefix >> (model.ADDRESS_BITS[IPV6] - 8) & 0xFF)
         result = geometry.split_node(word)[3]
         for table, address, name in ((trie.TABLE_ROOT, root, "root bank"), (trie.TABLE_RESULT, result, "result table")):
             bank = self.loader.trie_banks[table]
