@@ -129,7 +129,6 @@ class Figures:
     version_regressions: int = 0
 
 
-
 class ResultPairs(uvm_component):
     """Requests paired with their results by tag, for counts over their version windows"""
 
