@@ -42,8 +42,10 @@ slack at the slow corner against the port budget of the unit timing script). The
 result stage were run again on `dba0fa0`, which has the credit bypass, the credit return without
 ``rst_n`` and the bypass split of Port delays. The front end's worst path runs from the returned
 credit to the commit token's taken output (7 logic levels), and the result stage's is the bypass arc
-from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. The RTL of `acl_engine_ports`, `acl_engine_sequencer` and `control` has changed
-since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
+from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. On
+`7168429` the ACL engine's bank port block was a unit of its own (`acl_engine_ports`). It now sits
+inside the ACL lookup (Layout). The RTL of the ACL engine, its sequencer, the ACL lookup and the
+control unit has changed since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
 ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
 path report. The whole-chip run times it.
 
@@ -141,7 +143,7 @@ path report. The whole-chip run times it.
      - 30,648
      - 5,995
      - 870.4
-   * - `acl_engine_ports`
+   * - `acl_engine_ports` (the bank port block, now inside the ACL lookup)
      -
      - 8,370
      - 0
@@ -242,8 +244,8 @@ rows include their stages, banks and groups.
      - `make synth` (`synth-default`)
 
 The ACL engine's sequencer drives the slot read and audit requests from the rule location and the
-audit fields, which are registered, and its port block selects the addressed bank's ready as an
-AND-OR. Before `876afdc` the slot request came from the sequencer's next state, and the 1/16-scale
+audit fields, which are registered, and the bank port block selects the addressed bank's ready as
+an AND-OR. Before `876afdc` the slot request came from the sequencer's next state, and the 1/16-scale
 chip missed by 445.4 ps at 45,984 endpoints, all on one path of 84 logic levels (arriving at 3,206
 ps). It ran from a cuckoo planner register through a bucket bank's `req_ready` and a 16-mux chain in
 the port block, then through the next-state slice into `slot_req_slice`, which fans out to every
@@ -255,7 +257,7 @@ of `39d2ce0`, whose module runs took about 45 minutes three at a time. The small
 from scratch with `SYNTH_JOBS=2`, which took 27 minutes. In the 1/16-scale chip of `39d2ce0` the
 worst path (+630.6 ps, 56 levels) stays inside the control unit, from the command queue's register
 file to its head register, and the worst path that crosses a unit port (+771.5 ps) runs from the
-ACL engine's sequencer through its port block to the completion queue.
+ACL engine's sequencer through the port block, then part of the engine, to the completion queue.
 
 The 1/16-scale row was run again on the RTL of `37197eb`, which adds the credit bypass, with its
 152 module runs one at a time on one core of a loaded machine. Its worst path is the same control
@@ -313,11 +315,16 @@ extracted netlist writes its multiplexers are skipped. The ACL bucket table (3,1
 
 Where that side would pass 100 µm, the pins also go on M6 and M7, still two tracks apart, which
 takes 54.9 nm of edge a pin. If the pins would still set the die of a unit without macros, they go
-on every track of the four layers, which takes 27.4 nm of edge a pin. The ACL engine's sequencer
-(8,511 pins) gets a 73 µm die this way in place of 147 µm, and the ACL engine keeps the die of about 112 µm
-of its cells. A unit with macros keeps two tracks between pins, because its macros block M1 to M4
-over their area. With pins on every track, the ACL lookup wrapper overflowed in global routing on
-an 83 µm die while its macros stood against the die edges.
+on every track of the four layers, which takes 27.4 nm of edge a pin. A unit with macros keeps two
+tracks between pins, because its macros block M1 to M4 over their area. With pins on every track,
+the ACL lookup wrapper overflowed in global routing on an 83 µm die while its macros stood against
+the die edges.
+
+The extracted units of `66b0e92` count these pins: `acl_engine` 9,362, `acl_engine_sequencer`
+8,511, `control` 8,196, `acl_lookup` 6,053, `route_engine` 4,924, `acl_bucket_bank` 4,192,
+`host_update` 3,496 and `ecmp_manager` 2,022. The sequencer gets a 73 µm die with pins on every
+track, in place of 147 µm. The ACL engine (34,359 cells) and the route engine (36,073 cells) get
+dies set by their cells.
 
 A unit with macros also gets a die that fits them. The die side is at least the longer side of
 any macro with its 2 µm halo and 10 µm of rows beside it, and at least the side at which the macros
@@ -376,19 +383,19 @@ Layout units
    * - `host_way_0`
      - both host way banks
    * - `acl_lookup`
-     - the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out)
+     - the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out, bank port block)
    * - `acl_group`
      - the eight ACL groups without their bucket tables
    * - `acl_bucket_table`
      - the 16 bucket tables without their banks
    * - `acl_bucket_bank`
      - the 16 bucket banks
-   * - `acl_overflow`, `acl_priority`, `acl_rule_bank`, `control`, `host_update`, `ecmp_manager`, `acl_engine_ports`, `acl_engine_sequencer`
+   * - `acl_overflow`, `acl_priority`, `acl_rule_bank`, `host_update`, `ecmp_manager`, `acl_engine_sequencer`
      - themselves
    * - `route_engine`
      - the route engine without host update
    * - `acl_engine`
-     - the ACL engine without its ports and sequencer
+     - the ACL engine without its sequencer
    * - `alloc_set`
      - the allocator set with the epoch unit, without its 16 buddy allocators
    * - `alloc_node_1`
@@ -397,6 +404,10 @@ Layout units
      - node allocators 6 and 11
    * - `alloc_node_5`, `alloc_result`, `alloc_bucket`
      - themselves
+   * - `control`
+     - the control unit without its parts (its queues, register file and error log)
+
+.. TODO-INTEGRATOR: add the rows of the control unit's parts and name them in the row above
 
 A walk stage differs from another of the same bank depth only in the key nibble it reads and in
 its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node
@@ -405,6 +416,21 @@ banks differ only in the table number that error injection compares. The eight A
 same logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in
 `syn/units.txt`, so that `make synth-units` and a layout run can take it apart from the allocator
 set.
+
+The ACL engine and the ACL lookup meet on one slot port (request and answer) and one rule port.
+The bank port block, which decodes a slot request to the 16 bucket tables and the overflow array
+and merges their answers, sits inside the ACL lookup beside the bucket tables. It was a layout
+unit of the ACL engine (`acl_engine_ports`) until it moved, and it was never laid out there.
+On `66b0e92` it had 26,007 pins for 21,672 cells (2,023 µm²), and 24,382 of them faced the ACL
+lookup: a 670-bit request copy and a 670-bit answer for each of the 16 bucket tables and the
+overflow array, and the rule table's port. With a pin on every track of M4 to M7 and a quarter of
+the edge to spare they needed a 223 µm die (178 µm with none to spare). The pin placer fitted them
+there (32,280 slots) and estimated 2.6 m of wire on the pin nets, against 0.19 m for the sequencer
+on its 73 µm die. A die of 396 µm by 50 µm held the same pins (32,282 slots) with 39% of the core
+area and an estimate of 1.3 m, but it was never placed or routed further. Pins on M8 and M9 would have brought the side to 166 µm, but those layers are outside the
+platform's routing layers and its RC correlation. A trial that left the request copies to the
+routing between units (13,243 pins on a 228 µm die) was stopped in global placement after 18
+minutes, and it would have left no unit to time the 17-way fan-out of the 670-bit request bus.
 
 Port delays
 ~~~~~~~~~~~
@@ -451,6 +477,12 @@ than repair allows. The ACL lookup wrapper is repaired to 30 ps, because routing
 of the hold slack that repair had left at the key inputs of its register files, and with the 10 ps
 margin they missed hold by 2.5 ps at the fast corner.
 
+Clock tree synthesis of a unit with the 60 ps margin clusters the clock pins of its macros within
+40 µm, in place of the stock 333 µm. With the stock setting, one leaf buffer in the result stage
+drove four macros of its bucket pool across the core (183 fF, 1,989 ps of slew after global
+routing), and the late macro clock failed setup and hold by hundreds of picoseconds. A cluster
+size of 1 is not used, because it stops clock tree synthesis with a crash.
+
 Results
 ~~~~~~~
 
@@ -460,10 +492,10 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
 did not finish or left out a report.
 
-The layout units routed so far, as `make pnr-report` prints them, with the two that fail (slack in ps, runtime and peak
-memory summed and taken over the flow's steps, on two cores of a shared 8-core machine, at a load
-of 15 to 27 for the runs before `39d2ce0` and of about 8 to 10 for the later ones). The tree column
-names the commit of the run.
+The layout units routed so far, as `make pnr-report` prints them, with the two that fail (slack in
+ps, runtime and peak memory summed and taken over the flow's steps, on two cores of a shared 8-core
+machine, at a load of 15 to 27 for the runs before `39d2ce0` and of about 8 to 10 for the later
+ones). The tree column names the commit of the run.
 
 .. csv-table::
    :header-rows: 1
@@ -504,23 +536,115 @@ of `7168429`, which do not touch the walk stage module, and the root stage on a 
 it. The ACL group, a unit with parts, was laid out on the RTL of `7168429` with the extraction
 described above. The front end was laid out again on `dba0fa0`, which times its credit input from
 the 1,084 ps of the credit bypass split (Port delays), and its worst setup slack fell from +720.1 ps
-on `b621b03` to +496.5 ps. The epoch unit was laid out alone from its own row of
-`syn/units.txt`, although `alloc_set` is the layout unit that contains it. Its detailed routing took
-seven passes (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL lookup wrapper ended
-global routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739,
-107, 94, 3 and 0 violations) at a load of about 13. `top` and `walk` were laid out on their fixed
-cores. The RTL changes after `7168429` (the ACL engine's sequencer and port block, and the audit
-lane count of the control unit's command check) touch none of these units. From `47c55fa` to the
+on `b621b03` to +496.5 ps. The epoch unit was laid out alone from its own row of `syn/units.txt`,
+although `alloc_set` is the layout unit that contains it. Its detailed routing took seven passes
+(2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL lookup wrapper ended global
+routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739, 107,
+94, 3 and 0 violations) at a load of about 13. `top` and `walk` were laid out on their fixed cores.
+The RTL changes after `7168429` (the ACL engine's sequencer and port block, and the audit lane count
+of the control unit's command check) touch none of these units, apart from the move of the port
+block into the ACL lookup, which came after the ACL lookup's run on `3fb971f`. From `47c55fa` to the
 trees of the later rows only the credit bypass changed the RTL, in the front end's intake and the
 result stage, and of these units it touches only the front end, which was laid out on it. Taking
-``rst_n`` out of the credit return on `68a12f3` changed the result stage alone. The root
-bank passes with the 60 ps hold margin that
-the configuration gives a unit with a macro on a die over 100 µm, where the 10 ps margin had left it
-13.4 ps short at the fast corner on `47c55fa`. The ECMP manager ran alone on four cores, beside
-simulation and synthesis jobs at a load of about 10. Its global route had no overflow with 39.2% of
-M2 and 37.0% of M3 in use, and its detailed routing took seven passes (13,838, 2,262, 1,460, 15, 6,
-6 and 0 violations) in 52 minutes, and its 15.2 GB peak is the unit's. The
-other layout units have not been run to the end (see Known issues in the README).
+``rst_n`` out of the credit return on `68a12f3` changed the result stage alone. The root bank passes
+with the 60 ps hold margin that the configuration gives a unit with a macro on a die over 100 µm,
+where the 10 ps margin had left it 13.4 ps short at the fast corner on `47c55fa`. The ECMP manager
+ran alone on four cores, beside simulation and synthesis jobs at a load of about 10. Its global
+route had no overflow with 39.2% of M2 and 37.0% of M3 in use, and its detailed routing took seven
+passes (13,838, 2,262, 1,460, 15, 6, 6 and 0 violations) in 52 minutes, and its 15.2 GB peak is the
+unit's. That run counted 3,724 pins, the multiplexer function arguments included, and placed them on
+M4 to M7. Counted on its ports (2,022), its pins now go on M4 and M5 of the same 135 µm die, and
+that layout has not been run.
+
+The epoch unit routes without a change to its floorplan, configuration or RTL. Its global route has
+no overflow with 11.9% of the routing resources in use (28.9% of M2 and 24.8% of M3), and its signal
+pin density per µm² of cell area (24.0) is that of the ACL rule bank (24.6). An earlier run was
+stopped after 90 minutes in detailed routing on two cores of a loaded machine, with the same 2,438
+violations after the first pass. It was slow rather than stuck, because pin access alone took 22
+minutes there, 11 minutes at a load of about 20 and 2 minutes 41 seconds at a load of about 12.
+
+Detailed routing of a unit on a large die needs more memory than its cell count suggests, for
+example 7.5 GB for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm).
+
+Units not yet passed
+~~~~~~~~~~~~~~~~~~~~
+
+The units below fail or have not been run to the end, and a release needs each of them to pass.
+
+Node bank 5 misses hold after two attempts, and its best run stands in the table. With the
+10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
+one. With the 60 ps margin on `3551a68` it misses by 16.6 ps at the slow corner and 2.9 ps at the
+fast one, where global routing had estimated +56.9 ps. The failing path runs from the input
+`slot.addr[3]`, whose minimum input delay is 20 ps, through one gate to the address of a
+`fakeram7_2048x39`. Clock tree synthesis balanced the macros against the register tree with nine
+delay buffers and then drove four macros from one buffer (108 fF, 97 ps slew), so their clock
+arrived 125 ps after that of the registers in the routed design, and the macro's hold time is
+50 ps. Hold repair runs only before detailed routing, so it does not see the routed clock load.
+The 40 µm clustering of macro clock pins (Port delays) came after this run, and node bank 5 has
+not been laid out with it. A clock buffer per macro or a hold repair after routing has not been
+tried.
+
+The result stage failed setup on one endpoint on `b0ce9e3`, on four cores in 102 minutes at 17.5 GB,
+with 40.7% of a 526 µm core in use. Every net was routed with no DRC violation (3,085, 326, 150, 4
+and 0 violations over five passes in 75 minutes), hold was met at both corners and every other
+endpoint met setup. The failing path ran from `rst_n` to the credit output ``credit.release_credit``
+(-512.6 ps at the slow corner, -390.3 ps at the fast one), because `rst_n` gated `m_axis_res_tvalid`
+and so the leaving result's credit. The constraints of that run gave `rst_n` the late input budget
+(834 ps) and the credit output the bypass budget (2,124 ps on that tree), which left less than
+nothing for the path, and the path took 335 ps across that die. The credit return no longer uses
+`rst_n` (design review finding 32), because the intake reloads its credits and holds request tready
+low in reset, so that path is gone. The result stage's layout on the present RTL has not finished.
+Note that the unit and chip timing runs leave `rst_n` untimed, so the paths by which `rst_n` gates
+the valid and ready outputs are timed only in layout.
+
+The ACL engine's sequencer misses layout after two attempts on a die sized for its pins, and
+37 violations on its 73 µm die are its best figure. On `3551a68` it had a 252 µm die, because the
+arguments of the multiplexer functions in its extracted netlist were counted as pins (14,644 for
+its 8,511). Its detailed routing there was stopped by the kernel at 10.1 GB in one run, and it
+passed 19.9 GB at 10% of its first pass in the next, where it was stopped. On its 73 µm die the
+flow's `grt` target (run after the extraction of `make pnr`, on `66b0e92`, and again on `53a91d2`)
+ends with no overflow, 56.6% of the routing resources in use and +567.3 ps setup and +38.2 ps hold
+slack estimated. Its detailed routing on four cores left 17,695 violations after the first pass
+(10 minutes, 7.4 GB), 6,525 after the second and 5,726 open at 80% of the third (7.8 GB), where
+it was stopped 35 minutes in. Detailed routing was run again from that global route, with the RTL
+and configuration of `68a12f3`, on four cores. Its passes left 17,695, 6,525, 5,942, 509, 84, 59,
+37 and 37 violations in 56 minutes at a peak of 9.1 GB. In the ninth pass, the first that takes
+the stubborn tiles, memory rose from 8.1 GB to 19.8 GB in 8 minutes, and the kernel stopped the run
+at 40% of that pass.
+
+The source range matcher (`src_range`, 27,606 cells as the flow synthesized it) was stopped on
+`47c55fa` in its first detailed routing pass, 40% through with 1,073 violations open after 50
+minutes. Its global route had no overflow and used 13.8% of the routing resources, so it was slow
+rather than stuck. On `f567ffc` its flow to global routing (26,318 cells) took 22 minutes on two
+cores and peaked at 1.0 GB, with no overflow and 13.75% of the routing resources in use. Its
+detailed routing has not been run there.
+
+The ACL overflow array (38,848 cells on a 121 µm die) was stopped on `ed7199a` in the first
+optimization pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB
+to keep memory for other runs. The ECMP manager, stopped the same way on that tree, passed later
+on four cores.
+
+The ACL engine, the route engine, the host update unit and the ACL bucket bank have not been
+run to the end. The ACL engine and the route engine get dies of about 112 µm, near the 121 µm of
+the overflow array, whose detailed routing passed 13.4 GB.
+
+The control unit is laid out in parts: its queues, its register file and its error log are parts of
+their own. In one piece it has 47,518 cells on `66b0e92` with 5,100 flops and 27 register files, and
+its die of about 150 µm is set by its cells at 40% utilization, not by its pins. The ECMP manager,
+with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing, so the control unit in one
+piece is expected to need as much. Neither the control unit nor its parts have been laid out.
+
+.. TODO-INTEGRATOR: name the control unit's parts above and give their layout results once run
+
+The ACL lookup passed on `3fb971f` with 9.9 ps of hold slack at the fast corner, after routing took
+about 20 ps of the slack that hold repair had left, so its macro row and its 30 ps margin rest on
+that one run. The bank port block has moved into it since, and it has not been laid out with it.
+
+The allocator units, the control unit and the ECMP manager first stopped in the flow's first
+synthesis step on `7168429`, because the cut-out netlist held `$bwmux` cell instances that slang
+cannot read. The overflow array stopped after an hour of synthesis at its 8-entry by 670-bit flop
+array (5,360 bits), which the flow refuses as a memory over 4,096 bits. Extraction now lowers those
+multiplexers and maps such arrays to flops, and all five allocator units have passed since.
 
 Netlist checks
 --------------
@@ -577,3 +701,18 @@ machine. The first run, on the RTL of `47c55fa`, took 104 minutes of library run
      -
      - not measured (10.8 GB for the Icarus compile on `47c55fa`)
      - pass
+
+The small netlist of `68a12f3`, whose credit return leaves out `rst_n`, was synthesized but not
+simulated. The checks have not run on the 1/16-scale netlist, because its libraries alone would
+take about 150 minutes of library runs (the small build's 104 minutes scaled by cell count), after
+a `make synth-scale16` of its own. The memory of the Icarus compile (table above) keeps `make
+netlist-reset` off a machine that runs a large layout.
+
+`make netlist-reset` checks the 200 cycles after reset with every input low, and they end inside
+the small build's init sweep of 1,024 cycles. It therefore sees request tready only while init
+holds it low, and it never sees the credit return with the output ready.
+
+The netlist libraries are built with Verilator's lint and style warnings off and its warnings not
+fatal, so a port mismatch between a module and its library wrapper would not stop the build. Of the
+145 library logs of the run on `b0ce9e3`, 10 hold warnings, all 541 of them UNOPTFLAT (a vector
+whose bits Verilator cannot order through the cells), and none was looked into further.
