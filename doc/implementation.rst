@@ -33,8 +33,8 @@ timing"). None of these targets is part of `make ci`:
 Synthesis
 ---------
 
-A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000
-cells as a whole is laid out in parts along its module boundaries: its row names the sub-instances
+A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000 cells
+as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. Every layout unit that `make synth-units` ran is under 40,000
 cells. The figures below were printed by `make synth-units` on the RTL of `7168429` (worst setup
@@ -42,10 +42,11 @@ slack at the slow corner against the port budget of the unit timing script). The
 result stage were run again on `dba0fa0`, which has the credit bypass, the credit return without
 ``rst_n`` and the bypass split of Port delays. The front end's worst path runs from the returned
 credit to the commit token's taken output (7 logic levels), and the result stage's is the bypass arc
-from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. The RTL of `acl_engine_ports`, `acl_engine_sequencer` and `control` has changed
-since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
-ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
-path report. The whole-chip run times it.
+from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. The RTL of
+`acl_engine_ports` and `acl_engine_sequencer` has changed since `7168429`, and those rows have not
+been run again. The control unit and its four parts were run on `9692289`. `top` cannot be timed
+this way: with its ten parts black boxes its own logic has no timed path, and the timing script
+stops at the missing path report. The whole-chip run times it.
 
 .. list-table::
    :header-rows: 1
@@ -187,10 +188,30 @@ path report. The whole-chip run times it.
      - 2,094
      - 703.4
    * - `control`
+     - `command_queue`, `completion_queue`, `registers`
+     - 10,840
+     - 1,813
+     - 729.5
+   * - `command_queue`
      -
-     - 38,873
-     - 5,106
-     - 762.0
+     - 242
+     - 40
+     - 1,461.5
+   * - `completion_queue`
+     -
+     - 232
+     - 44
+     - 1,015.4
+   * - `registers`
+     - `error_log`
+     - 4,261
+     - 275
+     - 1,597.5
+   * - `error_log`
+     -
+     - 23,678
+     - 2,950
+     - 553.5
 
 The rows not printed here were not run on that tree: walk stages other than 8, node allocators other
 than 1 and 5, the default-build node bank, and the rows added for layout (`top`, `walk`,
@@ -383,8 +404,16 @@ Layout units
      - the 16 bucket tables without their banks
    * - `acl_bucket_bank`
      - the 16 bucket banks
-   * - `acl_overflow`, `acl_priority`, `acl_rule_bank`, `control`, `host_update`, `ecmp_manager`, `acl_engine_ports`, `acl_engine_sequencer`
+   * - `acl_overflow`, `acl_priority`, `acl_rule_bank`, `host_update`, `ecmp_manager`, `acl_engine_ports`, `acl_engine_sequencer`
      - themselves
+   * - `control`
+     - the control unit without its two queues and its register file
+   * - `command_queue`, `completion_queue`
+     - themselves, with their register files
+   * - `registers`
+     - the register file without its error log
+   * - `error_log`
+     - itself
    * - `route_engine`
      - the route engine without host update
    * - `acl_engine`
@@ -405,6 +434,46 @@ banks differ only in the table number that error injection compares. The eight A
 same logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in
 `syn/units.txt`, so that `make synth-units` and a layout run can take it apart from the allocator
 set.
+
+The control unit is laid out in four parts, because the flow synthesized it whole to 47,518 cells.
+On `9692289` the flow's synthesis step, run after the extraction of `make pnr`, gives the cells
+below, with the register files of the two queues counted as cells. The three engines' copies of the
+command queue's 1,024-bit head, and the error and free-count inputs of the register file, are then
+left to the routing between units, so `control` has 3,767 pins in place of 8,196. The error log and
+the register file get the flop budget on the inputs that bank error registers, allocator free counts
+and queue counters drive (`registered=`).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Layout unit
+     - Cells
+     - Register files
+     - Pins
+   * - `control`
+     - 12,836
+     - 0
+     - 3,767
+   * - `command_queue`
+     - 261
+     - 23
+     - 2,082
+   * - `completion_queue`
+     - 272
+     - 4
+     - 542
+   * - `registers`
+     - 5,829
+     - 0
+     - 2,371
+   * - `error_log`
+     - 27,475
+     - 0
+     - 1,803
+
+The result stage stays in one piece. Its 45,207 cells are those of its layout, and the flow
+synthesizes it to 11,948 cells, of which 35 are its fakeram macros.
 
 Port delays
 ~~~~~~~~~~~
