@@ -33,8 +33,8 @@ timing"). None of these targets is part of `make ci`:
 Synthesis
 ---------
 
-A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000
-cells as a whole is laid out in parts along its module boundaries: its row names the sub-instances
+A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000 cells
+as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. Every layout unit that `make synth-units` ran is under 40,000
 cells. The figures below were printed by `make synth-units` on the RTL of `7168429` (worst setup
@@ -45,7 +45,7 @@ credit to the commit token's taken output (7 logic levels), and the result stage
 from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. On
 `7168429` the ACL engine's bank port block was a unit of its own (`acl_engine_ports`). It now sits
 inside the ACL lookup (Layout). The RTL of the ACL engine, its sequencer, the ACL lookup and the
-control unit has changed since `7168429`, and those rows have not been run again. `top` cannot be timed this way: with its
+control unit has changed since `7168429`, and those rows have not been run again. The control unit and its four parts were run on `9692289`. `top` cannot be timed this way: with its
 ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
 path report. The whole-chip run times it.
 
@@ -189,10 +189,30 @@ path report. The whole-chip run times it.
      - 2,094
      - 703.4
    * - `control`
+     - `command_queue`, `completion_queue`, `registers`
+     - 10,840
+     - 1,813
+     - 729.5
+   * - `command_queue`
      -
-     - 38,873
-     - 5,106
-     - 762.0
+     - 242
+     - 40
+     - 1,461.5
+   * - `completion_queue`
+     -
+     - 232
+     - 44
+     - 1,015.4
+   * - `registers`
+     - `error_log`
+     - 4,261
+     - 275
+     - 1,597.5
+   * - `error_log`
+     -
+     - 23,678
+     - 2,950
+     - 553.5
 
 The rows not printed here were not run on that tree: walk stages other than 8, node allocators other
 than 1 and 5, the default-build node bank, and the rows added for layout (`top`, `walk`,
@@ -392,6 +412,14 @@ Layout units
      - the 16 bucket banks
    * - `acl_overflow`, `acl_priority`, `acl_rule_bank`, `host_update`, `ecmp_manager`, `acl_engine_sequencer`
      - themselves
+   * - `control`
+     - the control unit without its two queues and its register file
+   * - `command_queue`, `completion_queue`
+     - themselves, with their register files
+   * - `registers`
+     - the register file without its error log
+   * - `error_log`
+     - itself
    * - `route_engine`
      - the route engine without host update
    * - `acl_engine`
@@ -404,10 +432,6 @@ Layout units
      - node allocators 6 and 11
    * - `alloc_node_5`, `alloc_result`, `alloc_bucket`
      - themselves
-   * - `control`
-     - the control unit without its parts (its queues, register file and error log)
-
-.. TODO-INTEGRATOR: add the rows of the control unit's parts and name them in the row above
 
 A walk stage differs from another of the same bank depth only in the key nibble it reads and in
 its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node
@@ -431,6 +455,46 @@ area and an estimate of 1.3 m, but it was never placed or routed further. Pins o
 platform's routing layers and its RC correlation. A trial that left the request copies to the
 routing between units (13,243 pins on a 228 µm die) was stopped in global placement after 18
 minutes, and it would have left no unit to time the 17-way fan-out of the 670-bit request bus.
+
+The control unit is laid out in four parts, because the flow synthesized it whole to 47,518 cells.
+On `9692289` the flow's synthesis step, run after the extraction of `make pnr`, gives the cells
+below, with the register files of the two queues counted as cells. The three engines' copies of the
+command queue's 1,024-bit head, and the error and free-count inputs of the register file, are then
+left to the routing between units, so `control` has 3,767 pins in place of 8,196. The error log and
+the register file get the flop budget on the inputs that bank error registers, allocator free counts
+and queue counters drive (`registered=`).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Layout unit
+     - Cells
+     - Register files
+     - Pins
+   * - `control`
+     - 12,836
+     - 0
+     - 3,767
+   * - `command_queue`
+     - 261
+     - 23
+     - 2,082
+   * - `completion_queue`
+     - 272
+     - 4
+     - 542
+   * - `registers`
+     - 5,829
+     - 0
+     - 2,371
+   * - `error_log`
+     - 27,475
+     - 0
+     - 1,803
+
+The result stage stays in one piece. Its 45,207 cells are those of its layout, and the flow
+synthesizes it to 11,948 cells, of which 35 are its fakeram macros.
 
 Port delays
 ~~~~~~~~~~~
@@ -628,13 +692,11 @@ The ACL engine, the route engine, the host update unit and the ACL bucket bank h
 run to the end. The ACL engine and the route engine get dies of about 112 µm, near the 121 µm of
 the overflow array, whose detailed routing passed 13.4 GB.
 
-The control unit is laid out in parts: its queues, its register file and its error log are parts of
-their own. In one piece it has 47,518 cells on `66b0e92` with 5,100 flops and 27 register files, and
+The control unit is laid out in five units (`control`, `command_queue`, `completion_queue`,
+`registers` and `error_log`, Synthesis). In one piece it has 47,518 cells on `66b0e92` with 5,100 flops and 27 register files, and
 its die of about 150 µm is set by its cells at 40% utilization, not by its pins. The ECMP manager,
 with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing, so the control unit in one
 piece is expected to need as much. Neither the control unit nor its parts have been laid out.
-
-.. TODO-INTEGRATOR: name the control unit's parts above and give their layout results once run
 
 The ACL lookup passed on `3fb971f` with 9.9 ps of hold slack at the fast corner, after routing took
 about 20 ps of the slack that hold repair had left, so its macro row and its 30 ps margin rest on

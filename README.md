@@ -192,8 +192,8 @@ layout detail.
   `acl_engine`, `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end.
 - `acl_lookup` passed before the bank port block moved into it and has not been laid out with it.
   Its pass had 9.9 ps of hold slack, so its 30 ps hold margin rests on one run.
-- The control unit is laid out in parts (its queues, register file and error log), and neither
-  the unit nor its parts have been laid out. <!-- TODO-INTEGRATOR: name the control unit's parts -->
+- `control` is laid out with `command_queue`, `completion_queue`, `registers` and `error_log` as
+  parts of their own, and none of the five has been laid out.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
 - The unit and chip timing runs leave `rst_n` untimed, so the paths by which it gates the valid
