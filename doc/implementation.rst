@@ -373,13 +373,12 @@ Layout units
    * - Layout unit
      - Stands for
    * - `top`
-     - the logic of `apl_top` outside its ten units (error-injection fan-out, init-done gather)
+     - the logic of `apl_top` and of the walk wrapper outside their units (error-injection fan-out,
+       its answer gather and the init-done gather)
    * - `front_end`
      - the front end without its two range matchers
    * - `src_range`
      - both range matchers
-   * - `walk`
-     - the walk wrapper's own logic (error-injection fan-out)
    * - `root_stage`
      - itself
    * - `walk_stage_8`
@@ -573,7 +572,6 @@ ones). The tree column names the commit of the run.
    `front_end`, "`dba0fa0`, one core", "3,781", 588, 46.0%, 496.5, 26.6, 705.4, 23.1, 0, 12 min, 1.5 GB, pass
    `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
    `top`, `7168429`, 132, 7, 7.6%, "1,491.0", 65.1, "1,587.9", 40.0, 0, 2 min, 0.9 GB, pass
-   `walk`, `7168429`, 141, 8, 7.9%, 832.4, 97.6, 988.7, 57.6, 0, 34 min, 0.9 GB, pass
    `acl_group`, `7168429`, "3,364", 429, 46.8%, "1,015.8", 89.2, "1,068.5", 50.6, 0, 7 min, 1.7 GB, pass
    `alloc_bucket`, `39d2ce0`, "5,500", 912, 40.8%, 476.3, 49.6, 819.8, 18.1, 0, 58 min, 3.6 GB, pass
    `alloc_node_1`, `47c55fa`, "6,732", "1,077", 41.3%, 404.9, 42.0, 803.2, 16.0, 0, 39 min, 3.5 GB, pass
@@ -604,7 +602,10 @@ on `b621b03` to +496.5 ps. The epoch unit was laid out alone from its own row of
 although `alloc_set` is the layout unit that contains it. Its detailed routing took seven passes
 (2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL lookup wrapper ended global
 routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739, 107,
-94, 3 and 0 violations) at a load of about 13. `top` and `walk` were laid out on their fixed cores.
+94, 3 and 0 violations) at a load of about 13. `top` was laid out on its fixed core. The walk
+wrapper, whose own logic is three OR gates of its banks' error-injection answers, was a layout
+unit of its own and passed on `7168429` (141 cells). Its pins were a merge of status bits whose
+ends `top` holds, so its logic is now part of `top`, whose parts are the walk's stages and banks.
 The RTL changes after `7168429` (the ACL engine's sequencer and port block, and the audit lane count
 of the control unit's command check) touch none of these units, apart from the move of the port
 block into the ACL lookup, which came after the ACL lookup's run on `3fb971f`. From `47c55fa` to the
