@@ -18,6 +18,7 @@ common/apl_command_if.sv
 common/apl_order_if.sv
 common/apl_alloc_if.sv
 common/apl_inject_if.sv
+acl/apl_acl_slot_if.sv
 common/apl_secded_enc.sv
 common/apl_secded_fix.sv
 common/apl_secded_dec.sv
@@ -70,16 +71,17 @@ ecmp/apl_ecmp_map.sv
 ecmp/apl_ecmp_ports.sv
 ecmp/apl_ecmp_manager.sv
 acl/apl_acl_hash.sv
+acl/apl_acl_answer_merge.sv
 acl/apl_acl_bucket_table.sv
 acl/apl_acl_group.sv
 acl/apl_acl_overflow.sv
+acl/apl_acl_slot_port.sv
 acl/apl_acl_priority.sv
 acl/apl_acl_lookup.sv
 acl/apl_acl_engine_pkg.sv
 acl/apl_acl_engine_decode.sv
 acl/apl_acl_engine_lane.sv
 acl/apl_acl_engine_directory.sv
-acl/apl_acl_engine_ports.sv
 acl/apl_acl_engine_probe.sv
 acl/apl_acl_engine_rules.sv
 acl/apl_acl_engine_sequencer.sv

@@ -17,9 +17,8 @@ module apl_acl_engine
     apl_commit_if.engine  commit,
 
     // Tables
-    apl_maint_if.engine rule_maint,
-    apl_maint_if.engine bucket_maint  [BucketTables],
-    apl_maint_if.engine overflow_maint,
+    apl_acl_slot_if.engine slot,
+    apl_maint_if.engine    rule_maint,
 
     // Group patterns
     output logic                   pattern_write_valid,
@@ -113,6 +112,8 @@ module apl_acl_engine
   apl_maint_op_e                                                     slot_rsp_op;
   apl_maint_op_e                                                     rule_rsp_op;
   logic                    [     MaintTagWidth-1:0]                  slot_rsp_tag;
+  // Rule table requests carry no tag, because only one rule operation is open at a time.
+  logic                    [     MaintTagWidth-1:0]                  unused_rule_tag;
   // verilator lint_on UNUSEDSIGNAL
   apl_acl_slot_t                                                     slot_rsp_data;
   apl_ecc_e                                                          slot_rsp_ecc;
@@ -516,38 +517,54 @@ module apl_acl_engine
       .rsp_ecc      (rule_rsp_ecc)
   );
 
-  apl_acl_engine_ports u_ports (
-      .slot_req_valid   (slot_req_valid),
-      .slot_req_ready   (slot_req_ready),
-      .slot_req_bank    (slot_req_bank),
-      .slot_req_op      (slot_req_op),
-      .slot_req_addr    (slot_req_addr),
-      .slot_req_slice   (slot_req_slice),
-      .slot_req_data    (slot_req_data),
-      .slot_req_tag     (slot_req_tag),
-      .slot_rsp_valid   (slot_rsp_valid),
-      .slot_rsp_op      (slot_rsp_op),
-      .slot_rsp_tag     (slot_rsp_tag),
-      .slot_rsp_data    (slot_rsp_data),
-      .slot_rsp_ecc     (slot_rsp_ecc),
-      .slot_rsp_lane_ecc(slot_rsp_lane_ecc),
-      .rule_req_valid   (rule_req_valid),
-      .rule_req_ready   (rule_req_ready),
-      .rule_req_op      (rule_req_op),
-      .rule_req_addr    (rule_req_addr),
-      .rule_req_data    (rule_req_data),
-      .rule_rsp_valid   (rule_rsp_valid),
-      .rule_rsp_op      (rule_rsp_op),
-      .rule_rsp_data    (rule_rsp_data),
-      .rule_rsp_ecc     (rule_rsp_ecc),
-      .rule_rsp_lane_ecc(rule_rsp_lane_ecc),
-      .commit_table     (commit.req_table),
-      .staged           (staged),
-      .commit_done      (commit_done),
-      .rule_maint       (rule_maint),
-      .bucket_maint     (bucket_maint),
-      .overflow_maint   (overflow_maint)
-  );
+  // Drive the slot port
+  assign slot.req_valid = slot_req_valid;
+  assign slot.req_bank = slot_req_bank;
+  assign slot.req_op = slot_req_op;
+  assign slot.req_addr = slot_req_addr;
+  assign slot.req_slice = slot_req_slice;
+  assign slot.req_data = slot_req_data;
+  assign slot.req_tag = slot_req_tag;
+  assign slot_req_ready = slot.req_ready;
+  assign slot_rsp_valid = slot.rsp_valid;
+  assign slot_rsp_op = slot.rsp_op;
+  assign slot_rsp_tag = slot.rsp_tag;
+  assign slot_rsp_data = slot.rsp_data;
+  assign slot_rsp_ecc = slot.rsp_ecc;
+  assign slot_rsp_lane_ecc = slot.rsp_lane_ecc;
+
+  // Drive the rule port
+  assign rule_maint.req_valid = rule_req_valid;
+  assign rule_maint.req_op = rule_req_op;
+  assign rule_maint.req_addr = rule_req_addr;
+  assign rule_maint.req_data = rule_req_data;
+  assign rule_maint.req_tag = '0;
+  assign rule_req_ready = rule_maint.req_ready;
+  assign rule_rsp_valid = rule_maint.rsp_valid;
+  assign rule_rsp_op = rule_maint.rsp_op;
+  assign rule_rsp_data = rule_maint.rsp_data;
+  assign rule_rsp_ecc = rule_maint.rsp_ecc;
+  assign rule_rsp_lane_ecc = rule_maint.rsp_lane_ecc;
+  assign unused_rule_tag = rule_maint.rsp_tag;
+
+  // Select the staging flags of the committed table
+  always_comb begin
+    staged = 1'b1;
+    commit_done = 1'b0;
+    if (commit.req_table == TableRule) begin
+      staged = rule_maint.staged;
+      commit_done = rule_maint.commit_done;
+    end else if (commit.req_table == TableOverflow) begin
+      staged = slot.staged[BucketTables];
+      commit_done = slot.commit_done[BucketTables];
+    end
+    for (int bank = 0; bank < BucketTables; bank++) begin
+      if (commit.req_table == TableAclBucket0 + apl_table_t'(bank)) begin
+        staged = slot.staged[bank];
+        commit_done = slot.commit_done[bank];
+      end
+    end
+  end
 
   // File the deleted rule ID with the commit
   assign commit.free_valid = now.state == StateFree && !pending_full;

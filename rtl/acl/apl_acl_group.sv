@@ -25,6 +25,8 @@ module apl_acl_group
 
            apl_maint_if.bank                             table0_maint,
            apl_maint_if.bank                             table1_maint,
+    input  apl_acl_answer_t                              answer_in,
+    output apl_acl_answer_t                              answer_out,
            apl_inject_if.target                          inject,
     input  logic                [ScrubIntervalWidth-1:0] scrub_interval,
     output logic                [                   1:0] init_done,
@@ -34,12 +36,13 @@ module apl_acl_group
   localparam apl_table_t Table0 = bucket_table(GROUP, 0);
   localparam apl_table_t Table1 = bucket_table(GROUP, 1);
 
-  logic [       AclKeyWidth-1:0] pattern;
-  logic [AclBucketAddrWidth-1:0] hash0;
-  logic [AclBucketAddrWidth-1:0] hash1;
-  logic [AclBucketAddrWidth-1:0] index0;
-  logic [AclBucketAddrWidth-1:0] index1;
-  logic [                   1:0] table_ecc;
+  logic            [       AclKeyWidth-1:0] pattern;
+  logic            [AclBucketAddrWidth-1:0] hash0;
+  logic            [AclBucketAddrWidth-1:0] hash1;
+  logic            [AclBucketAddrWidth-1:0] index0;
+  logic            [AclBucketAddrWidth-1:0] index1;
+  logic            [                   1:0] table_ecc;
+  apl_acl_answer_t [                   1:0] table_answers;
 
   apl_inject_if table_inject[2] ();
 
@@ -111,5 +114,31 @@ module apl_acl_group
   );
 
   assign ecc_error = |table_ecc;
+
+  // Merge the two tables' answers into the chain
+  assign table_answers[0] = '{
+          valid: table0_maint.rsp_valid,
+          op: table0_maint.rsp_op,
+          tag: table0_maint.rsp_tag,
+          data: table0_maint.rsp_data,
+          ecc: table0_maint.rsp_ecc,
+          lane_ecc: table0_maint.rsp_lane_ecc
+      };
+  assign table_answers[1] = '{
+          valid: table1_maint.rsp_valid,
+          op: table1_maint.rsp_op,
+          tag: table1_maint.rsp_tag,
+          data: table1_maint.rsp_data,
+          ecc: table1_maint.rsp_ecc,
+          lane_ecc: table1_maint.rsp_lane_ecc
+      };
+
+  apl_acl_answer_merge #(
+      .INPUTS(2)
+  ) u_answer_merge (
+      .answer_in (answer_in),
+      .answers   (table_answers),
+      .answer_out(answer_out)
+  );
 
 endmodule

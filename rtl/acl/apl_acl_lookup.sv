@@ -16,10 +16,9 @@ module apl_acl_lookup
     input apl_acl_action_t       default_action,
           apl_side_if.acl_source side,
 
-    // Table maintenance
-    apl_maint_if.bank bucket_maint  [AclTables],
-    apl_maint_if.bank rule_maint,
-    apl_maint_if.bank overflow_maint,
+    // Table maintenance, the bucket tables and overflow array behind the slot port
+    apl_acl_slot_if.bank slot,
+    apl_maint_if.bank    rule_maint,
 
     input logic                   pattern_write_valid,
     input logic [            2:0] pattern_write_group,
@@ -106,7 +105,23 @@ module apl_acl_lookup
   apl_rule_word_t                                         rule_word;
   // verilator lint_on UNUSEDSIGNAL
 
+  apl_acl_answer_t                                        overflow_answer;
+  apl_acl_answer_t    [      AclGroups-1:0]               group_answer_in;
+  apl_acl_answer_t    [      AclGroups-1:0]               group_answer_out;
+  apl_acl_answer_t                                        slot_answer;
+
   apl_inject_if unit_inject[AclGroups+1] ();
+
+  apl_maint_if #(
+      .ADDR_W(AclBucketAddrWidth),
+      .DATA_W($bits(apl_acl_slot_t)),
+      .SLICES(AclSlots)
+  ) bucket_maint[AclTables] ();
+
+  apl_maint_if #(
+      .ADDR_W(AclOverflowAddrWidth),
+      .DATA_W($bits(apl_acl_slot_t))
+  ) overflow_maint ();
 
   apl_lookup_if #(
       .ADDR_W(AclRuleAddrWidth),
@@ -190,6 +205,8 @@ module apl_acl_lookup
         .ecc_error        (group_ecc[group]),
         .table0_maint     (bucket_maint[2*group]),
         .table1_maint     (bucket_maint[2*group+1]),
+        .answer_in        (group_answer_in[group]),
+        .answer_out       (group_answer_out[group]),
         .inject           (unit_inject[group+1]),
         .scrub_interval   (scrub_interval),
         .init_done        (bucket_init_done[2*group+:2]),
@@ -208,6 +225,40 @@ module apl_acl_lookup
       .maint     (overflow_maint),
       .init_done (overflow_init_done)
   );
+
+  // Decode slot requests
+  apl_acl_slot_port u_slot_port (
+      .slot          (slot),
+      .bucket_maint  (bucket_maint),
+      .overflow_maint(overflow_maint)
+  );
+
+  // Chain the answers from the overflow array through the groups
+  // The overflow array clears its answer fields while it does not answer, so it joins the chain
+  // without a merge of its own.
+  assign overflow_answer = '{
+          valid: overflow_maint.rsp_valid,
+          op: overflow_maint.rsp_op,
+          tag: overflow_maint.rsp_tag,
+          data: overflow_maint.rsp_data,
+          ecc: overflow_maint.rsp_ecc,
+          lane_ecc: overflow_maint.rsp_lane_ecc
+      };
+
+  always_comb begin
+    group_answer_in[0] = overflow_answer;
+    for (int group = 1; group < AclGroups; group++) begin
+      group_answer_in[group] = group_answer_out[group-1];
+    end
+  end
+
+  assign slot_answer = group_answer_out[AclGroups-1];
+  assign slot.rsp_valid = slot_answer.valid;
+  assign slot.rsp_op = slot_answer.op;
+  assign slot.rsp_tag = slot_answer.tag;
+  assign slot.rsp_data = slot_answer.data;
+  assign slot.rsp_ecc = slot_answer.ecc;
+  assign slot.rsp_lane_ecc = slot_answer.lane_ecc;
 
   // Resolve priority over cycles 28 to 33
   assign candidates = {overflow_candidates, bucket_candidates};

@@ -140,12 +140,15 @@ module apl_acl_overflow
     end
   end
 
+  // Clear the answer fields in a cycle without an answer, because the slot port merges the
+  // answers of every bank by OR
   always_ff @(posedge clk) begin
     response_op_p1   <= maint.req_op;
     response_tag_p1  <= maint.req_tag;
     response_addr_p1 <= maint.req_addr;
-    response_op      <= response_op_p1;
-    response_tag     <= response_tag_p1;
+    response_op      <= response_p1 ? response_op_p1 : apl_maint_op_e'('0);
+    response_tag     <= response_p1 ? response_tag_p1 : '0;
+    response_entry   <= '0;
     if (response_p1 && response_op_p1 == MaintRead) begin
       response_entry <= entries[response_addr_p1];
       response_entry.valid <= entry_valid[response_addr_p1];

@@ -27,6 +27,16 @@ package apl_acl_pkg;
     logic [RuleIdWidth-1:0]  rule_id;
   } apl_acl_candidate_t;
 
+  // One maintenance answer on the slot port's answer chain
+  typedef struct packed {
+    logic                      valid;
+    apl_maint_op_e             op;
+    logic [MaintTagWidth-1:0]  tag;
+    apl_acl_slot_t             data;
+    apl_ecc_e                  ecc;
+    apl_ecc_e [MaintLanes-1:0] lane_ecc;
+  } apl_acl_answer_t;
+
   function automatic apl_table_t bucket_table(input int unsigned group,
                                               input int unsigned table_sel);
     return TableAclBucket0 + apl_table_t'(2 * group + table_sel);

@@ -157,22 +157,13 @@ module apl_top
       .DATA_W($bits(apl_next_hop_word_t))
   ) next_hop_maint ();
 
-  // ACL bank maintenance ports, bucket tables in ascending table id
+  // ACL slot port and rule table port
+  apl_acl_slot_if acl_slot ();
+
   apl_maint_if #(
       .ADDR_W(width_of(AclRules)),
       .DATA_W($bits(apl_rule_word_t))
   ) acl_rule_maint ();
-
-  apl_maint_if #(
-      .ADDR_W(width_of(AclBuckets)),
-      .DATA_W($bits(apl_acl_slot_t)),
-      .SLICES(AclSlots)
-  ) acl_bucket_maint[2*AclGroups] ();
-
-  apl_maint_if #(
-      .ADDR_W(width_of(AclOverflow)),
-      .DATA_W($bits(apl_acl_slot_t))
-  ) acl_overflow_maint ();
 
   logic pattern_write_valid;
   logic [2:0] pattern_write_group;
@@ -355,9 +346,8 @@ module apl_top
       .token              (acl_token),
       .default_action     (acl_default_action),
       .side               (side),
-      .bucket_maint       (acl_bucket_maint),
+      .slot               (acl_slot),
       .rule_maint         (acl_rule_maint),
-      .overflow_maint     (acl_overflow_maint),
       .pattern_write_valid(pattern_write_valid),
       .pattern_write_group(pattern_write_group),
       .pattern_write_value(pattern_write_value),
@@ -578,9 +568,8 @@ module apl_top
       .rst_n              (rst_n),
       .command            (acl_command),
       .commit             (acl_commit),
+      .slot               (acl_slot),
       .rule_maint         (acl_rule_maint),
-      .bucket_maint       (acl_bucket_maint),
-      .overflow_maint     (acl_overflow_maint),
       .pattern_write_valid(pattern_write_valid),
       .pattern_write_group(pattern_write_group),
       .pattern_write_value(pattern_write_value),
