@@ -22,3 +22,22 @@ bind apl_acl_lookup apl_acl_lookup_chk u_acl_lookup_chk (
     .commit_done    (overflow_maint.commit_done),
     .init_done      (overflow_init_done)
 );
+
+bind apl_acl_lookup apl_acl_slot_chk u_acl_slot_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(slot.req_valid),
+    .req_ready(slot.req_ready),
+    .req_bank (slot.req_bank),
+    .req_op   (slot.req_op),
+    .rsp_valid(slot.rsp_valid)
+);
+
+bind apl_acl_group apl_acl_answer_chk #(
+    .SOURCES(2)
+) u_acl_answer_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .answer_in   (answer_in),
+    .source_valid({table1_maint.rsp_valid, table0_maint.rsp_valid})
+);

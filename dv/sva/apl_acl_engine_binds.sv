@@ -67,3 +67,13 @@ bind apl_acl_engine apl_acl_move_chk #(
     .slot_req_data (slot_req_data),
     .commit_done   (commit_done)
 );
+
+bind apl_acl_engine apl_acl_slot_chk u_acl_slot_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(slot.req_valid),
+    .req_ready(slot.req_ready),
+    .req_bank (slot.req_bank),
+    .req_op   (slot.req_op),
+    .rsp_valid(slot.rsp_valid)
+);

@@ -23,6 +23,8 @@ apl_acl_lookup_chk.sv
 apl_cuckoo_plan_chk.sv
 apl_acl_engine_chk.sv
 apl_acl_move_chk.sv
+apl_acl_slot_chk.sv
+apl_acl_answer_chk.sv
 apl_host_table_chk.sv
 apl_host_stash_chk.sv
 apl_host_update_chk.sv

@@ -10,7 +10,10 @@ module apl_acl_lookup_tb
     localparam int unsigned BucketWordWidth = $bits(apl_acl_bucket_word_t),
     localparam int unsigned RuleWordWidth = $bits(apl_rule_word_t),
     localparam int unsigned SlotWidth = $bits(apl_acl_slot_t),
-    localparam int unsigned MaintAddrWidth = 16
+    localparam int unsigned MaintAddrWidth = 16,
+    localparam int unsigned BankIndexWidth = $clog2(AclBanks),
+    localparam int unsigned SlotAddrWidth = AclBucketAddrWidth > AclOverflowAddrWidth ?
+        AclBucketAddrWidth : AclOverflowAddrWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,80 +73,67 @@ module apl_acl_lookup_tb
   apl_side_if side ();
   apl_inject_if inject ();
 
-  apl_maint_if #(
-      .ADDR_W(AclBucketAddrWidth),
-      .DATA_W(SlotWidth),
-      .SLICES(AclSlots)
-  ) bucket_maint[AclTables] ();
+  apl_acl_slot_if slot ();
 
   apl_maint_if #(
       .ADDR_W(AclRuleAddrWidth),
       .DATA_W(RuleWordWidth)
   ) rule_maint ();
 
-  apl_maint_if #(
-      .ADDR_W(AclOverflowAddrWidth),
-      .DATA_W(SlotWidth)
-  ) overflow_maint ();
+  localparam int unsigned RulePort = AclTables;
+  localparam int unsigned OverflowPort = AclTables + 1;
 
-  logic [Ports-1:0] req_ready;
-  logic [Ports-1:0][1:0] rsp_op;
-  logic [Ports-1:0][MaintTagWidth-1:0] rsp_tag;
-  logic [Ports-1:0][BucketWordWidth-1:0] rsp_data;
-  logic [Ports-1:0][1:0] rsp_ecc;
+  logic rule_selected;
+  logic [BankIndexWidth-1:0] slot_bank;
+  logic [BankIndexWidth-1:0] answer_bank;
 
-  // Steer the request port
-  for (genvar port = 0; port < AclTables; port++) begin : gen_bucket_port
-    assign bucket_maint[port].req_valid = maint_req_valid && 32'(maint_select) == port;
-    assign bucket_maint[port].req_op = apl_maint_op_e'(maint_req_op);
-    assign bucket_maint[port].req_addr = maint_req_addr[AclBucketAddrWidth-1:0];
-    assign bucket_maint[port].req_slice = maint_req_slice;
-    assign bucket_maint[port].req_data = maint_req_data[SlotWidth-1:0];
-    assign bucket_maint[port].req_tag = maint_req_tag;
-    assign req_ready[port] = bucket_maint[port].req_ready;
-    assign maint_rsp_valid[port] = bucket_maint[port].rsp_valid;
-    assign rsp_op[port] = bucket_maint[port].rsp_op;
-    assign rsp_tag[port] = bucket_maint[port].rsp_tag;
-    assign rsp_data[port] = BucketWordWidth'(bucket_maint[port].rsp_data);
-    assign rsp_ecc[port] = bucket_maint[port].rsp_ecc;
-    assign maint_staged[port] = bucket_maint[port].staged;
-    assign maint_commit_done[port] = bucket_maint[port].commit_done;
-  end
+  // Steer rule requests to the rule port and the others to the slot port, the overflow array at
+  // bank index AclTables
+  assign rule_selected = 32'(maint_select) == RulePort;
+  assign slot_bank = 32'(maint_select) == OverflowPort ? BankIndexWidth'(AclTables) :
+      BankIndexWidth'(maint_select);
 
-  assign rule_maint.req_valid = maint_req_valid && 32'(maint_select) == AclTables;
+  assign slot.req_valid = maint_req_valid && !rule_selected;
+  assign slot.req_bank = slot_bank;
+  assign slot.req_op = apl_maint_op_e'(maint_req_op);
+  assign slot.req_addr = maint_req_addr[SlotAddrWidth-1:0];
+  assign slot.req_slice = maint_req_slice;
+  assign slot.req_data = maint_req_data[SlotWidth-1:0];
+  assign slot.req_tag = maint_req_tag;
+
+  assign rule_maint.req_valid = maint_req_valid && rule_selected;
   assign rule_maint.req_op = apl_maint_op_e'(maint_req_op);
   assign rule_maint.req_addr = maint_req_addr[AclRuleAddrWidth-1:0];
   assign rule_maint.req_data = maint_req_data[RuleWordWidth-1:0];
   assign rule_maint.req_tag = maint_req_tag;
-  assign req_ready[AclTables] = rule_maint.req_ready;
-  assign maint_rsp_valid[AclTables] = rule_maint.rsp_valid;
-  assign rsp_op[AclTables] = rule_maint.rsp_op;
-  assign rsp_tag[AclTables] = rule_maint.rsp_tag;
-  assign rsp_data[AclTables] = BucketWordWidth'(rule_maint.rsp_data);
-  assign rsp_ecc[AclTables] = rule_maint.rsp_ecc;
-  assign maint_staged[AclTables] = rule_maint.staged;
-  assign maint_commit_done[AclTables] = rule_maint.commit_done;
 
-  assign overflow_maint.req_valid = maint_req_valid && 32'(maint_select) == AclTables + 1;
-  assign overflow_maint.req_op = apl_maint_op_e'(maint_req_op);
-  assign overflow_maint.req_addr = maint_req_addr[AclOverflowAddrWidth-1:0];
-  assign overflow_maint.req_data = maint_req_data[SlotWidth-1:0];
-  assign overflow_maint.req_tag = maint_req_tag;
-  assign req_ready[AclTables+1] = overflow_maint.req_ready;
-  assign maint_rsp_valid[AclTables+1] = overflow_maint.rsp_valid;
-  assign rsp_op[AclTables+1] = overflow_maint.rsp_op;
-  assign rsp_tag[AclTables+1] = overflow_maint.rsp_tag;
-  assign rsp_data[AclTables+1] = BucketWordWidth'(overflow_maint.rsp_data);
-  assign rsp_ecc[AclTables+1] = overflow_maint.rsp_ecc;
-  assign maint_staged[AclTables+1] = overflow_maint.staged;
-  assign maint_commit_done[AclTables+1] = overflow_maint.commit_done;
+  // Tie each slot answer to the port of the last slot grant
+  // The bench keeps one request in flight, so the answer belongs to the last grant.
+  always_ff @(posedge clk) begin
+    if (slot.req_valid && slot.req_ready) answer_bank <= slot_bank;
+  end
+
+  for (genvar port = 0; port < AclTables; port++) begin : gen_bucket_port
+    assign maint_rsp_valid[port] = slot.rsp_valid && 32'(answer_bank) == port;
+    assign maint_staged[port] = slot.staged[port];
+    assign maint_commit_done[port] = slot.commit_done[port];
+  end
+
+  assign maint_rsp_valid[RulePort] = rule_maint.rsp_valid;
+  assign maint_staged[RulePort] = rule_maint.staged;
+  assign maint_commit_done[RulePort] = rule_maint.commit_done;
+
+  assign maint_rsp_valid[OverflowPort] = slot.rsp_valid && 32'(answer_bank) == AclTables;
+  assign maint_staged[OverflowPort] = slot.staged[AclTables];
+  assign maint_commit_done[OverflowPort] = slot.commit_done[AclTables];
 
   // Return the selected port's answer
-  assign maint_req_ready = req_ready[maint_select];
-  assign maint_rsp_op = rsp_op[maint_select];
-  assign maint_rsp_tag = rsp_tag[maint_select];
-  assign maint_rsp_data = rsp_data[maint_select];
-  assign maint_rsp_ecc = rsp_ecc[maint_select];
+  assign maint_req_ready = rule_selected ? rule_maint.req_ready : slot.req_ready;
+  assign maint_rsp_op = rule_selected ? rule_maint.rsp_op : slot.rsp_op;
+  assign maint_rsp_tag = rule_selected ? rule_maint.rsp_tag : slot.rsp_tag;
+  assign maint_rsp_data = rule_selected ? BucketWordWidth'(rule_maint.rsp_data) :
+      BucketWordWidth'(slot.rsp_data);
+  assign maint_rsp_ecc = rule_selected ? rule_maint.rsp_ecc : slot.rsp_ecc;
 
   // Connect error injection
   assign inject.valid = inject_valid;
@@ -170,9 +160,8 @@ module apl_acl_lookup_tb
       .token('{valid: token_valid, table_id: token_table, epoch_advance: token_advance}),
       .default_action(apl_acl_action_t'(default_action)),
       .side(side),
-      .bucket_maint(bucket_maint),
+      .slot(slot),
       .rule_maint(rule_maint),
-      .overflow_maint(overflow_maint),
       .pattern_write_valid(pattern_write_valid),
       .pattern_write_group(pattern_write_group),
       .pattern_write_value(pattern_write_value),

@@ -2,6 +2,7 @@
 
 module apl_acl_engine_tb
   import apl_pkg::*;
+  import apl_acl_pkg::*;
 #(
     localparam int unsigned BucketTables = 2 * AclGroups,
     localparam int unsigned Banks = BucketTables + 2,
@@ -80,6 +81,8 @@ module apl_acl_engine_tb
       .DATA_W($bits(apl_rule_word_t))
   ) rule_maint ();
 
+  apl_acl_slot_if slot ();
+
   apl_maint_if #(
       .ADDR_W(width_of(AclBuckets)),
       .DATA_W(SlotBits),
@@ -102,6 +105,9 @@ module apl_acl_engine_tb
   ) bucket_slot[BucketTables] ();
 
   logic [BucketTables:0] bank_init_done;
+  apl_acl_answer_t [BucketTables:0] bank_answers;
+  apl_acl_answer_t slot_answer;
+  logic [BucketTables:0] answer_valid;
 
   assign command.valid = command_valid;
   assign command.descriptor = command_descriptor;
@@ -191,6 +197,15 @@ module apl_acl_engine_tb
     assign tap_slice[bank+1] = bucket_maint[bank].req_slice;
     assign tap_data[bank+1] = bucket_maint[bank].req_data;
     assign tap_commit_done[bank+1] = bucket_maint[bank].commit_done;
+
+    assign bank_answers[bank] = '{
+            valid: bucket_maint[bank].rsp_valid,
+            op: bucket_maint[bank].rsp_op,
+            tag: bucket_maint[bank].rsp_tag,
+            data: bucket_maint[bank].rsp_data,
+            ecc: bucket_maint[bank].rsp_ecc,
+            lane_ecc: bucket_maint[bank].rsp_lane_ecc
+        };
   end
 
   // Overflow array, in flops behind the same port
@@ -209,6 +224,50 @@ module apl_acl_engine_tb
   assign tap_data[OverflowBank] = overflow_maint.req_data;
   assign tap_commit_done[OverflowBank] = overflow_maint.commit_done;
 
+  assign bank_answers[BucketTables] = '{
+          valid: overflow_maint.rsp_valid,
+          op: overflow_maint.rsp_op,
+          tag: overflow_maint.rsp_tag,
+          data: overflow_maint.rsp_data,
+          ecc: overflow_maint.rsp_ecc,
+          lane_ecc: overflow_maint.rsp_lane_ecc
+      };
+
+  // Decode slot requests and merge the answers as the lookup does
+  apl_acl_slot_port u_slot_port (
+      .slot          (slot),
+      .bucket_maint  (bucket_maint),
+      .overflow_maint(overflow_maint)
+  );
+
+  apl_acl_answer_merge #(
+      .INPUTS(BucketTables + 1)
+  ) u_answer_merge (
+      .answer_in ('0),
+      .answers   (bank_answers),
+      .answer_out(slot_answer)
+  );
+
+  assign slot.rsp_valid = slot_answer.valid;
+  assign slot.rsp_op = slot_answer.op;
+  assign slot.rsp_tag = slot_answer.tag;
+  assign slot.rsp_data = slot_answer.data;
+  assign slot.rsp_ecc = slot_answer.ecc;
+  assign slot.rsp_lane_ecc = slot_answer.lane_ecc;
+
+  always_comb begin
+    for (int bank = 0; bank <= BucketTables; bank++) answer_valid[bank] = bank_answers[bank].valid;
+  end
+
+  apl_acl_answer_chk #(
+      .SOURCES(BucketTables + 1)
+  ) u_answer_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .answer_in   ('0),
+      .source_valid(answer_valid)
+  );
+
   assign init_done = &bank_init_done;
 
   apl_acl_engine u_engine (
@@ -216,9 +275,8 @@ module apl_acl_engine_tb
       .rst_n              (rst_n),
       .command            (command),
       .commit             (commit),
+      .slot               (slot),
       .rule_maint         (rule_maint),
-      .bucket_maint       (bucket_maint),
-      .overflow_maint     (overflow_maint),
       .pattern_write_valid(pattern_write_valid),
       .pattern_write_group(pattern_write_group),
       .pattern_write_value(pattern_write_value),
