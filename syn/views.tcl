@@ -1,5 +1,5 @@
 # Pin-only Liberty and LEF views of a module for its parent
-# Brackets inside a port name (bucket_maint[0].req_addr) are escaped in the LEF view only. The
+# Brackets inside a port name (node_maint[1].req_addr) are escaped in the LEF view only. The
 # Liberty reader escapes them itself and would escape an escape again.
 proc escape_pin {pin} {
   if {[regexp {^(.*)(\[[0-9]+\])$} $pin -> base index]} {
