@@ -30,7 +30,8 @@ module apl_acl_lookup_tb
     output logic [ActionWidth-1:0] acl_action,
     output logic                   acl_ecc_error,
 
-    // One request port, steered to bucket table p, the rule table (p = 2G) or the overflow array
+    // One request port, steered to bucket table p, the rule table (p = 2G), the overflow array
+    // (p = 2G + 1) or a slot bank index past it
     input  logic [PortSelectWidth-1:0] maint_select,
     input  logic                       maint_req_valid,
     output logic                       maint_req_ready,
@@ -87,11 +88,12 @@ module apl_acl_lookup_tb
   logic [BankIndexWidth-1:0] slot_bank;
   logic [BankIndexWidth-1:0] answer_bank;
 
-  // Steer rule requests to the rule port and the others to the slot port, the overflow array at
-  // bank index AclTables
+  // Steer the rule port's number to the rule table and every other number to the slot port, those
+  // above the rule port one bank lower, so that the overflow array is bank AclTables and the
+  // numbers past it reach the indices that address no bank
   assign rule_selected = 32'(maint_select) == RulePort;
-  assign slot_bank = 32'(maint_select) == OverflowPort ? BankIndexWidth'(AclTables) :
-      BankIndexWidth'(maint_select);
+  assign slot_bank = 32'(maint_select) < RulePort ? BankIndexWidth'(maint_select) :
+      BankIndexWidth'(maint_select - 1'b1);
 
   assign slot.req_valid = maint_req_valid && !rule_selected;
   assign slot.req_bank = slot_bank;

@@ -313,6 +313,27 @@ async def acl_reset_in_traffic(dut):
     bench.report("reset in traffic")
 
 
+@cocotb.test()
+async def acl_slot_bank_range(dut):
+    """A slot request to a bank index past the overflow array is never ready"""
+    bench = await AclBench.start(dut, SEED + 5)
+    banks = bench.tables + 1
+    indices = 1 << (banks - 1).bit_length()
+
+    # Take the overflow array's ready as the reference, then every index past it
+    for port in [bench.overflow_port] + list(range(bench.overflow_port + 1, indices + 1)):
+        dut.maint_select.value = port
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+            ready = int(dut.maint_req_ready.value)
+            if port == bench.overflow_port:
+                assert ready == 1, "overflow array not ready while idle"
+            else:
+                assert ready == 0, f"slot bank {port - 1} past the overflow array is ready"
+    bench.log.info(f"slot bank indices {banks} to {indices - 1} never ready")
+    dut.maint_select.value = 0
+
+
 # Runner
 
 @pytest.mark.parametrize("build", ["small"])
