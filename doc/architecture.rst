@@ -76,14 +76,16 @@ Units and interfaces
    * - ACL groups
      - Builds the key, hashes it per group, reads and compares the bucket tables, compares the
        overflow array, resolves priority, reads the rule table
-     - ``apl_side_if`` ACL source, ``apl_lookup_if`` per bucket table and for the rule table
+     - ``apl_side_if`` ACL source, ``apl_lookup_if`` per bucket table and for the rule table,
+       ``apl_acl_slot_if`` bank side, ``apl_maint_if`` bank for the rule table
    * - Route engine
      - Route insert, replace and delete, host-table updates, audits of its tables
      - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 15 allocators,
        ``apl_commit_if`` engine
    * - ACL engine
      - Rule insert and delete, group patterns, range tables, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_commit_if`` engine
+     - ``apl_acl_slot_if`` engine for the bucket tables and overflow array, ``apl_maint_if``
+       engine for the rule table, ``apl_commit_if`` engine
    * - ECMP manager
      - Next-hop writes, group and member commands, audits of its tables
      - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
@@ -739,6 +741,34 @@ cycle, the engine must use it only on an entry that no lookup can match, and it 
 other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
 then raises its ``init_done``.
 
+The ACL engine reaches the bucket tables and the overflow array through one slot port
+(``apl_acl_slot_if``) and the rule table through its own ``apl_maint_if``. A slot request names
+its bank by index, the 2G bucket tables in table order and then the overflow array at index 2G.
+``apl_acl_slot_port`` in the lookup decodes the index into one request valid per bank, sends the
+other request fields to every bank as wires and returns the addressed bank's ``req_ready``. An
+index above 2G addresses no bank and is never granted. The slot port also gathers the ``staged``
+and ``commit_done`` flags of every bank into two vectors in the same order, and the engine selects
+the pair of the table it commits.
+
+The answers return on a chain through the groups. Each group merges its two bucket tables'
+answers into the chain with ``apl_acl_answer_merge``, which ORs in every input whose valid bit is
+set. The overflow array's answer enters group 0, each group passes the chain to the next, and the
+last group's output is the slot port's answer. An OR merge needs two rules, which the slot
+interface states:
+
+* A bank drives its answer fields zero in every cycle in which it does not answer. The merge masks
+  the bucket tables by their valid bits, and the overflow array clears its answer registers
+  itself, because it joins the chain without a merge.
+* At most one bank answers per cycle. Reads answer a fixed time after their grant, at most one
+  request is granted per cycle, and the engine sends nothing while a write is open.
+
+No register sits between the engine and the lookup. The grant loop runs from an engine flop
+through the bank index, the decode, the bank's ``req_ready`` and the select back to the engine's
+flops, and only the whole-chip run (``make synth``) times it from flop to flop. The answer chain
+starts at the bank flops and passes up to eight groups, one AND and one OR level each. The merge
+sits in the groups rather than in the lookup wrapper because a merge in the wrapper would make
+every 731-bit answer a pin of the ``acl_lookup`` layout unit.
+
 Rule placement
 ~~~~~~~~~~~~~~
 
@@ -851,8 +881,9 @@ the slot (``req_slice``) and 670 bits of data, and the bank merges a written slo
 (a read-modify-write for ``MaintWrite``, the staged word for ``MaintStage``). The engine therefore
 never holds a bucket word. The command's step and its one slot register are held by
 ``apl_acl_engine_sequencer``, which also drives the bucket, overflow and rule table ports for each
-step. The engine around it decodes the command, keeps the directory and connects the planner, the
-mover, the rule table update queue and the bank ports. The planner's client is
+step. The engine around it decodes the command, keeps the directory, connects the planner, the
+mover and the rule table update queue, drives the slot port and the rule table port, and selects
+the staging flags of the committed table. The planner's client is
 ``apl_acl_engine_probe``. It turns each bucket read that the planner asks for into four slot reads,
 hashes each returned rule into the other table, and answers the planner once the fourth slot is
 in. Any uncorrectable answer among the four marks the bucket as uncorrectable.

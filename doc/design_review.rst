@@ -13,7 +13,8 @@ finding 22 was found in that bank once built. Findings 23 to 26 come from the re
 update engine's change to one rule slot per bucket-table request. Findings 27 and 28 were found by
 top-level scrub and interrupt tests. Finding 29 was found by the top-level lookup test, and findings
 30 and 31 come from the review of its fix, the credit bypass. Finding 32 comes from the review of
-taking ``rst_n`` out of the credit return, which the result stage's layout needed. Every fix is part of :doc:`architecture` and :doc:`interface`.
+taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
+35 come from the review of moving the ACL engine's bank ports into the lookup. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -386,3 +387,31 @@ the pipeline drain.
        nothing for the credit bypass output.
      - ``apl_intake_chk`` (64 credits after every reset cycle), ``top/test_top_backpressure.py``
        (``ResetLeavingTest``), ``make pnr`` for ``result_stage``
+   * - 33
+     - The move put the AND-OR merge of the 17 bank answers into the ACL lookup wrapper's own logic.
+       Every answer (731 bits in the default build) would then be a pin of the ``acl_lookup``
+       layout unit, about 19,500 pins.
+     - medium
+     - The answers return on a chain through the groups. Each group ORs the answers of its two
+       bucket tables into the chain, the overflow array's answer enters group 0 and the last
+       group's output is the slot port's answer, so the wrapper holds only wires of the chain. The
+       overflow array clears its answer fields in every cycle without an answer.
+     - The port count of the extracted ``acl_lookup`` and ``acl_engine`` units (extraction step of
+       ``make pnr``), ``apl_acl_answer_chk`` (one answer per cycle, no fields without one)
+   * - 34
+     - The grant loop (an engine flop, the bank index, the decode, the bank's ready, the select and
+       the engine's flops) now crosses from ``acl_engine`` into ``acl_lookup``, and no layout unit
+       times it whole.
+     - low
+     - No register stage is added, because the loop has the logic depth it had inside the engine.
+       The whole-chip run times it from flop to flop.
+     - ``make synth``
+   * - 35
+     - A request to a bank index past the overflow array (17 to 31 in the default build) matched no
+       bucket table, and the ready select took the overflow array's ready whenever no bucket table
+       matched, so the request would have been granted with no bank seeing it.
+     - low
+     - The overflow array's ready is selected only on its own index, so an index past it is never
+       ready.
+     - ``apl_acl_slot_chk`` (no slot request past the overflow array), ``unit/acl/test_acl_lookup.py``
+       (``acl_slot_bank_range``), mutant m055

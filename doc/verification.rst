@@ -219,8 +219,8 @@ Unit tests
        slot, the bound, the search from h1 after h0, uncorrectable buckets, and 300 random tables
    * - ``unit/acl_engine/test_acl_engine.py``
      - the ACL engine's own testbench: real table banks for the rule and bucket tables, a flop model
-       of the overflow array, lookups on a random 83% of every bank's cycles, and the commit
-       sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move chain
+       of the overflow array behind the lookup's own slot port decode and answer merge, lookups on
+       a random 83% of every bank's cycles, and the commit sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move chain
        with the new copy's bank held busy, chains that fail at their bound, overflow and TABLE_FULL
        changing nothing, delete and re-insert of one rule ID, audit write of a broken bucket
        followed by reuse of its slot and the delete of the lost rule, patterns, range tables, use
@@ -235,7 +235,9 @@ Unit tests
        checker fails the test in any cycle in which a committed rule is in no slot. The bound
        checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule still held in the
        slot it left. An insert with a chain of eight moves runs with the rule table held busy, so
-       that every relocation waits in the update queue
+       that every relocation waits in the update queue. The bound checker ``apl_acl_slot_chk`` fails
+       a slot request past the overflow array and a grant while a write is open, and
+       ``apl_acl_answer_chk`` fails two answers in one cycle
 
 Top-level tests
 ---------------
@@ -926,6 +928,14 @@ assertion that a leaving credit counts once. Each was also run on a copy without
 checkers, where the testbench alone must catch it. m053 then takes a request in none of the 200
 one-cycle pulses. m054 lets A(t) - L(t) reach 1,641 against the 64 entries of the output FIFO,
 and 1,539 lookups never come out, so the test fails on lost results.
+
+Rows m055 and m056 were not drawn either. They are placed by hand on the ACL slot port, whose lines
+came after the draws. m055 takes the overflow array's ready whenever no bucket table is addressed,
+so an index past the overflow array is granted, and ``unit/acl/test_acl_lookup.py``
+(``acl_slot_bank_range``) kills it on the first such index. m056 drops the valid mask of the
+answer merge, so the fields of banks that do not answer reach the engine, and the first insert of
+``unit/acl_engine/test_acl_engine.py`` (``acl_statuses``) stops on ``apl_cuckoo_plan_chk``. Both
+were run by hand through the runner's own functions.
 
 Formal proofs
 -------------
