@@ -402,9 +402,10 @@ Layout units
    * - `host_way_0`
      - both host way banks
    * - `acl_lookup`
-     - the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out, bank port block)
+     - the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out, slot
+       request decode and ready select)
    * - `acl_group`
-     - the eight ACL groups without their bucket tables
+     - the eight ACL groups without their bucket tables, each with its link of the answer chain
    * - `acl_bucket_table`
      - the 16 bucket tables without their banks
    * - `acl_bucket_bank`
@@ -441,19 +442,23 @@ same logic, and so are the 16 bucket tables. The epoch unit also has a row of it
 set.
 
 The ACL engine and the ACL lookup meet on one slot port (request and answer) and one rule port.
-The bank port block, which decodes a slot request to the 16 bucket tables and the overflow array
-and merges their answers, sits inside the ACL lookup beside the bucket tables. It was a layout
-unit of the ACL engine (`acl_engine_ports`) until it moved, and it was never laid out there.
-On `66b0e92` it had 26,007 pins for 21,672 cells (2,023 µm²), and 24,382 of them faced the ACL
-lookup: a 670-bit request copy and a 670-bit answer for each of the 16 bucket tables and the
-overflow array, and the rule table's port. With a pin on every track of M4 to M7 and a quarter of
-the edge to spare they needed a 223 µm die (178 µm with none to spare). The pin placer fitted them
-there (32,280 slots) and estimated 2.6 m of wire on the pin nets, against 0.19 m for the sequencer
-on its 73 µm die. A die of 396 µm by 50 µm held the same pins (32,282 slots) with 39% of the core
-area and an estimate of 1.3 m, but it was never placed or routed further. Pins on M8 and M9 would have brought the side to 166 µm, but those layers are outside the
-platform's routing layers and its RC correlation. A trial that left the request copies to the
+The lookup wrapper decodes a slot request to the 16 bucket tables and the overflow array and
+selects the addressed bank's ready. The answers merge by OR along a chain that starts at the
+overflow array and passes through the eight groups, each of which ORs in its two tables' answers,
+so no answer field is logic of the wrapper. On the extraction of `6c54fd5` the wrapper has 6,094
+pins (6,053 before), the ACL engine without its sequencer 9,392 (9,362) and each ACL group 3,589
+(665, the four 731-bit answers of its chain and tables). The request fields reach the 17 banks as
+wires between units, so no unit run times their fan-out, and the whole-chip run times it without
+wire delay.
+
+Until that change the decode and merge sat in a layout unit of the ACL engine,
+`acl_engine_ports`, which was never laid out. On `66b0e92` it had 26,007 pins for 21,672 cells
+(2,023 µm²), and 24,382 of them faced the ACL lookup: a 670-bit request copy and a 670-bit answer
+for each of the 16 bucket tables and the overflow array, and the rule table's port. With a pin on
+every track of M4 to M7 and a quarter of the edge to spare they needed a 223 µm die, on which the
+pin placer estimated 2.6 m of wire on the pin nets. A trial that left the request copies to the
 routing between units (13,243 pins on a 228 µm die) was stopped in global placement after 18
-minutes, and it would have left no unit to time the 17-way fan-out of the 670-bit request bus.
+minutes.
 
 The control unit is laid out in four parts, because the flow synthesized it whole to 47,518 cells.
 On `9692289` the flow's synthesis step, run after the extraction of `make pnr`, gives the cells
