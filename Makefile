@@ -238,22 +238,41 @@ NETLIST ?= $(APL_SYNTH_DIR)/$(NETLIST_BUILD).v
 NETLIST_DIR = build/netlist
 NETLIST_JOBS ?= 2
 
-.PHONY: netlist netlist-sim netlist-reset
+.PHONY: netlist netlist-sim netlist-reset netlist-ports
 
 netlist: netlist-sim netlist-reset
 
 # Build the netlist model without coverage, which would count every cell
-netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD)/netlist.f
+netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD)/netlist.f netlist-ports
 	@echo "netlist: Verilator libraries of the $(NETLIST_BUILD) netlist, $(NETLIST_JOBS) at a time"
 	@$(MAKE) -f dv/netlist.mk -j $(NETLIST_JOBS) NETLIST_DIR=$(NETLIST_DIR) NETLIST_BUILD=$(NETLIST_BUILD)
 	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
 	APL_COVERAGE= APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
-	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
+	  $(PYTHON) -m pytest -s -m netlist dv/tests/top/test_top_netlist.py -k routes
 
 netlist-reset:
 	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth-$(NETLIST_BUILD) first" >&2; exit 1; }
 	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
-	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
+	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) APL_NETLIST_BUILD=$(NETLIST_BUILD) \
+	  $(PYTHON) -m pytest -s -m netlist dv/tests/top/test_top_netlist.py -k reset
+
+# Build the libraries of a small netlist whose modules miss, add, leave empty or resize a port of
+# their child, and require the one without a mismatch to pass and each other to stop on its rule
+NETLIST_PORT_CASES = missing:PINMISSING extra:PINNOTFOUND empty:PINCONNECTEMPTY narrow:WIDTHEXPAND wide:WIDTHTRUNC
+
+netlist-ports: $(NETLIST_DIR)/cells.v
+	@echo "netlist: port mismatches against library wrappers"
+	@rm -rf $(NETLIST_DIR)/ports
+	@$(PYTHON) dv/netlist_split.py --top port_top dv/tests/cases/netlist_ports.v $< $(NETLIST_DIR)/ports > /dev/null
+	@! $(MAKE) -f dv/netlist.mk -k -j $(NETLIST_JOBS) NETLIST_DIR=$(NETLIST_DIR) NETLIST_BUILD=ports \
+	  > $(NETLIST_DIR)/ports.log 2>&1 || { echo "netlist: the libraries with port mismatches were built" >&2; exit 1; }
+	@test -f $(NETLIST_DIR)/ports/libraries/port_match.done || \
+	  { cat $(NETLIST_DIR)/ports/libraries/port_match.log; echo "netlist: the library without a mismatch failed" >&2; exit 1; }
+	@for case in $(NETLIST_PORT_CASES); do \
+	  name=$${case%%:*}; rule=$${case#*:}; log=$(NETLIST_DIR)/ports/libraries/port_$$name.log; \
+	  if test -f $(NETLIST_DIR)/ports/libraries/port_$$name.done || ! grep -q "%Error-$$rule" $$log; then \
+	    echo "netlist: port_$$name was not stopped by $$rule (see $$log)" >&2; exit 1; fi; \
+	  echo "netlist: port_$$name stopped by $$rule"; done
 
 $(NETLIST_DIR)/$(NETLIST_BUILD)/netlist.f: $(NETLIST) $(NETLIST_DIR)/cells.v dv/netlist_split.py
 	$(PYTHON) dv/netlist_split.py $< $(NETLIST_DIR)/cells.v $(@D)

@@ -541,7 +541,7 @@ synth-<build>` writes it (`NETLIST_BUILD`, small by default). The fakeram macros
      - `RouteChurnTest` of `dv/tests/top/test_top_routes.py` (inserts, replaces and deletes of both families under lookups) passes as on the RTL
    * - `make netlist-reset`
      - Icarus, with the platform's `*RVT*.v` and `empty.v` cell models, all state unknown at start
-     - every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known from the last reset cycle to 200 cycles after reset, with all inputs held low
+     - every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known and low in the last reset cycle and known in every cycle after it. With `m_axis_res_tready` high from cycle 0 and every other input low, `s_axis_req_tready` is first high in cycle D + 1 (1,025 in the small build). Three requests then go in back to back (a route miss of each family and a bad VRF), and each result equals the model's and leaves 41 cycles after its request. The run ends 16 cycles after the last result
 
 For `make netlist-sim`, `dv/netlist_split.py` writes each kept module of the netlist to a file of
 its own and gives escaped port names (`inject.valid`) plain ones, because Verilator writes the
@@ -550,11 +550,25 @@ library wrapper with the names unescaped. `dv/netlist.mk` then builds a static V
 time (`NETLIST_JOBS`), and the test links them under the top model. A library is built again only
 when its module, a child, the cell functions or a macro model has changed.
 
-Both checks pass on the small netlist of the RTL of `b0ce9e3`, which has the credit bypass, made
-from scratch by `make synth-small SYNTH_JOBS=2` in 14 minutes (1,137,804 cells, 138,651 flops,
-worst setup slack +706.2 ps, credit bypass +1,537.9 ps). Each run used two cores of the shared
-machine. The first run, on the RTL of `47c55fa`, took 104 minutes of library runs and passed with
-8,912 lookups.
+A module whose instance does not match the wrapper of a child library must stop the build, because
+Verilator would otherwise leave the port open or extend or cut it. The library builds and the top
+model therefore make five of Verilator's lint warnings errors: a missing pin (PINMISSING), a pin
+that the wrapper does not have (PINNOTFOUND), an empty pin (PINCONNECTEMPTY) and a width mismatch
+either way (WIDTHEXPAND, WIDTHTRUNC). The other lint and style warnings stay off, and the remaining
+warnings, such as the UNOPTFLAT that the cell functions raise on working logic, stay warnings.
+`make netlist-sim` first runs `make netlist-ports`, which builds the libraries of
+`dv/tests/cases/netlist_ports.v` through the same rule. In that netlist five modules each break
+one of these rules against the wrapper of a shared child, and the check passes only when the module
+without a mismatch builds and each of the others stops on its own rule. It takes about 4 s. On a
+copy of the small netlist's libraries, an intake wrapper with a wider `epoch_current` or an extra
+input stopped the front end's library on WIDTHEXPAND or PINMISSING, where the earlier options built
+it.
+
+Both checks pass on the small netlist of the tree `9692289`, whose credit return leaves out
+`rst_n`, made from scratch by `make synth-small SYNTH_JOBS=2` in 12 minutes (1,137,804 cells,
+138,651 flops, worst setup slack +706.2 ps, credit bypass +1,551.9 ps). Each run used at most two
+cores of the shared machine. The earlier runs on the RTL of `b0ce9e3` passed the route test with
+8,913 lookups in 33 minutes of wall time, and the reset check over 200 cycles in 263 s.
 
 .. list-table::
    :header-rows: 1
@@ -566,14 +580,14 @@ machine. The first run, on the RTL of `47c55fa`, took 104 minutes of library run
      - Peak memory
      - Result
    * - `make netlist-sim`
-     - small, `b0ce9e3`
-     - the split and 145 libraries two at a time, then the top model, in 33 minutes of wall time and 58 minutes of CPU time
-     - 67 s, to 46,880 ns of simulated time
-     - not measured (3.5 GB with two library runs on `47c55fa`)
-     - pass with 8,913 lookups checked, 0 mismatches and 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high. Every figure and cycle count that the test prints equals that of `RouteChurnTest` run alone on the small-build RTL with the same seed
+     - small, `9692289`
+     - the split in 10 s, then 145 libraries in 3,405 s of library runs (9 one at a time, then 136 two at a time in 27 minutes of wall time), then the top model in 22 s
+     - 65 s, to 46,844 ns of simulated time
+     - 2.6 GB for one library run
+     - pass with 8,908 lookups checked, 0 mismatches and 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high. All 145 library logs and the top model are free of the five port errors, and 10 library logs and the top model hold warnings, all of them UNOPTFLAT (541 and 9)
    * - `make netlist-reset`
-     - small, `b0ce9e3`
-     - 263 s for compile and run together
-     -
-     - not measured (10.8 GB for the Icarus compile on `47c55fa`)
-     - pass
+     - small, `9692289`
+     - Icarus compile in 131 s
+     - 274 s, of which 211 s for the 1,093 simulated cycles
+     - 11.4 GB
+     - pass. Every control output is known and low in the last reset cycle and known up to cycle 1,084, `s_axis_req_tready` opens in cycle 1,025, and the three results leave in cycles 1,066 to 1,068 as the model gives them

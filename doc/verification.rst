@@ -563,8 +563,10 @@ Top-level tests
    * - ``top/test_top_netlist.py``
      - the synthesized whole-chip netlist of ``make synth-small``, outside ``make test``.
        ``make netlist-sim`` runs ``RouteChurnTest`` of ``top/test_top_routes.py`` on it in
-       Verilator, and ``make netlist-reset`` starts it from unknown state in Icarus and checks that
-       every valid and ready output and ``irq`` is known for 200 cycles after reset
+       Verilator, and ``make netlist-reset`` starts it from unknown state in Icarus. There every
+       valid and ready output and ``irq`` must be known from the last reset cycle on, through the
+       init sweep, until three lookups sent when the request port opens have left with the model's
+       results
 
 Build ranges
 ~~~~~~~~~~~~

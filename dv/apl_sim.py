@@ -49,6 +49,11 @@ if shutil.which("ccache") and "OBJCACHE" not in os.environ:
     )
 
 
+# Stop a netlist model on a port mismatch with a library wrapper, as the library builds do
+NETLIST_PORT_RULES = ("PINMISSING", "PINNOTFOUND", "PINCONNECTEMPTY", "WIDTHEXPAND", "WIDTHTRUNC")
+NETLIST_PORT_CHECKS = [f"-W{level}-{rule}" for rule in NETLIST_PORT_RULES for level in ("warn", "error")]
+
+
 # Keep public only the top level and the signals that dv/verilator.vlt names. The stock runner
 # makes every signal public, which multiplies the C++ of a large build several times over.
 PUBLIC = ["--public-depth", "1"]
@@ -189,6 +194,8 @@ def run(
         *VERILATOR_FLAGS,
         *COMPILE_FLAGS,
     ]
+    if netlist:
+        build_args += NETLIST_PORT_CHECKS
     coverage = bool(os.environ.get("APL_COVERAGE"))
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]

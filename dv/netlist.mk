@@ -9,6 +9,13 @@ unexport CFLAGS CXXFLAGS
 # compiling it took most of the 15 to 20 s of a library of a few hundred cells
 COMPILE_OPTIONS = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_GLOBAL_OBJS=
 
+# Make a port mismatch between a module and the wrapper of a child library an error
+# Verilator's lint and style groups stay off for the cells, so the pin and width rules are turned
+# on again one by one. Other warnings such as UNOPTFLAT stay warnings, because the cell functions
+# raise them on working logic.
+PORT_RULES = PINMISSING PINNOTFOUND PINCONNECTEMPTY WIDTHEXPAND WIDTHTRUNC
+PORT_CHECKS = $(foreach rule,$(PORT_RULES),-Wwarn-$(rule) -Werror-$(rule))
+
 include $(DIRECTORY)/libraries.deps
 
 .PHONY: all
@@ -20,7 +27,8 @@ $(LIBRARIES)/%.done: $(NETLIST_DIR)/cells.v rtl/apl_macros.f $(addprefix rtl/,$(
 	@rm -rf $(LIBRARIES)/$* && mkdir -p $(LIBRARIES)/$*
 	@start=$$SECONDS; \
 	  verilator --cc --lib-create $* --top-module $* -Mdir $(LIBRARIES)/$* \
-	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(PORT_CHECKS) \
+	  --timescale 1ns/1ps \
 	  -F rtl/apl_macros.f -v $(NETLIST_DIR)/cells.v \
 	  $(foreach child,$(CHILDREN_$*),$(LIBRARIES)/$(child)/$(child).sv) $(DIRECTORY)/modules/$*.v \
 	  > $(LIBRARIES)/$*.log 2>&1 && \

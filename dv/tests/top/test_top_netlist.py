@@ -1,7 +1,8 @@
-"""Top-level route test on a synthesized netlist"""
+"""Top-level tests on a synthesized netlist"""
 
 import os
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -34,7 +35,9 @@ def test_top_netlist_reset():
     root = HERE.parents[2]
     macros = sorted((root / "rtl" / "macros").glob("*.sv"))
     build_dir = root / "build" / "sim" / "netlist_reset"
+    build = os.environ.get("APL_NETLIST_BUILD", "small")
     print(f"netlist: compiling {netlist} with {len(models)} cell model files in Icarus", flush=True)
+    started = time.monotonic()
     runner = get_runner("icarus")
     runner.build(
         sources=[netlist.resolve(), *models, *macros],
@@ -43,14 +46,17 @@ def test_top_netlist_reset():
         timescale=("1ns", "1ps"),
         always=True,
     )
-    print("netlist: running reset from unknown state", flush=True)
+    compiled = time.monotonic()
+    print(f"netlist: compiled in {compiled - started:.0f} s, running the {build} build from unknown state", flush=True)
     results = runner.test(
         test_module="netlist_reset",
         hdl_toplevel="apl_top",
         build_dir=build_dir,
         test_dir=build_dir,
         results_xml=str(build_dir / "results.xml"),
+        extra_env={"APL_NETLIST_BUILD": build},
     )
+    print(f"netlist: run took {time.monotonic() - compiled:.0f} s", flush=True)
     total, failed = get_results(results)
     if total == 0 or failed:
         raise AssertionError(f"reset from unknown state: {failed} of {total} cocotb tests failed")

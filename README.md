@@ -134,7 +134,7 @@ each run, and the netlist checks.
 | Whole chip, 1/16-scale build, RTL of `37197eb` (with the credit bypass), and default build, RTL of `39d2ce0` | 0 failing endpoints at the slow corner | worst setup slack +632.4 ps (1/16 scale, credit bypass +1,537.9 ps) and +448.9 ps (default, not run again with the credit bypass) | `make synth` |
 | Whole chip, small build, RTL of `68a12f3` (credit return without `rst_n`) | 0 failing endpoints at the slow corner | worst setup slack +706.2 ps, credit bypass +1,551.9 ps | `make synth-small` |
 | Layout, 1/16 scale | 26 of the 37 layout units of `syn/pnr/units.txt` pass, and the others are listed under Known issues | `node_bank_5` misses hold | `make pnr` |
-| Linked small-build netlist, RTL of `b0ce9e3` | the route churn test and the reset from unknown state pass | 8,913 lookups checked against the model, 0 mismatches, 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high; every control output known 200 cycles after reset | `make netlist-sim`, `make netlist-reset` |
+| Linked small-build netlist, tree `9692289` | the route churn test and the reset from unknown state to the first results pass | 8,908 lookups checked against the model, 0 mismatches, 0 cycles of `s_axis_req_tready` low while `m_axis_res_tready` is high; every control output known from the last reset cycle to cycle 1,084, request port open in cycle 1,025, three results as the model gives them | `make netlist-sim`, `make netlist-reset` |
 
 ## Measured results
 
@@ -178,8 +178,8 @@ Targets are the requirements' figures.
 | Cells per layout unit, 1/16 scale | under 40,000 | every layout unit run under 40,000 (the units not run are listed in the implementation document, Synthesis); largest the ACL bucket bank 39,053, control 38,873, ACL overflow 38,848 and host update 38,484 (implementation document, Synthesis) | `make synth-units` on the RTL of `7168429` |
 | Setup slack per layout unit at 360 MHz, ASAP7 slow corner, 1/16 scale | 0 or more | every unit timed meets 2,780 ps; least margins walk stage 8 +100.8 ps (to an output budgeted at 30% of the period), the result stage +188.9 ps (the credit bypass arc against its 250 ps, RTL of `dba0fa0`) and the bucket allocator +330.0 ps | `make synth-units` on the RTL of `7168429`, the front end and result stage on `dba0fa0` |
 | Whole-chip setup slack at 360 MHz, ASAP7 slow corner, buffered module netlists linked | 0 or more | small +706.2 ps, 0 failing endpoints (1,137,804 cells, 138,651 flops) on the RTL of `68a12f3` (15 minutes 51 seconds with `SYNTH_JOBS=2`), with +1,551.9 ps on the credit bypass; 1/16 scale +632.4 ps, 0 failing endpoints (1,605,859 cells, 142,160 flops) on the RTL of `37197eb`, with +1,537.9 ps on the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`; default +448.9 ps, 0 failing endpoints (2,726,085 cells, 247,726 flops) on the RTL of `39d2ce0`, before the credit bypass | `make synth-small`, `make synth` (`synth-scale16`, `synth-default`) |
-| Route churn on the linked small-build netlist in Verilator, RTL of `b0ce9e3` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,913 lookups checked, 0 mismatches, 0 cycles of `s_axis_req_tready` low while the output is ready, every printed figure and cycle count equal to the RTL run of the same seed | `make netlist-sim` |
-| Control outputs known after reset from unknown state, linked small-build netlist in Icarus, RTL of `b0ce9e3` | every valid and ready output and `irq` known | passes (200 cycles after reset, inputs held low) | `make netlist-reset` |
+| Route churn on the linked small-build netlist in Verilator, tree `9692289` | one top-level test passes on the synthesized netlist | `RouteChurnTest` passes, 8,908 lookups checked, 0 mismatches, 0 cycles of `s_axis_req_tready` low while the output is ready (on `b0ce9e3`, every printed figure and cycle count equalled the RTL run of the same seed, which was not compared on `9692289`) | `make netlist-sim` |
+| Control outputs known after reset from unknown state, linked small-build netlist in Icarus, tree `9692289` | every valid and ready output and `irq` known | passes from the last reset cycle to cycle 1,084, through the init sweep and three lookups whose results leave 41 cycles after their requests (compile 131 s, run 274 s, 11.4 GB) | `make netlist-reset` |
 | Line and branch coverage of `rtl/`, every `make test` run | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804), tree `722a683`, with the fakeram models waived and the points of functions that run only at elaboration dropped. Every cover point of the test plan is hit, or excluded with its reason in `doc/coverage_waivers.txt` | `make coverage` (in `make ci`) |
 | `make ci` on a clean clone, empty HOME | about half an hour | 2 cores (`taskset -c 6,7`) of a machine whose other cores ran two layouts, a synthesis run and simulations at a load of about 6 to 8, tree `d54df62`: 58 minutes, passed (lint, elaboration and formal 332 s, `make test` 2,272 s with 135 passed and 7 skipped, coverage 27 s with 99.1% of lines and 98.8% of branches, mutants 846 s with 48 killed and 1 waived), 112 CPU-minutes. 2 cores (`taskset -c 4,5`) of a machine whose other six cores ran a layout on four threads, a simulation and other jobs at a load of about 7 to 9, tree `7a2fda7`: 51 minutes, passed (lint, elaboration and formal 292 s, `make test` 2,002 s with 134 passed and 7 skipped, coverage 22 s, mutants 765 s), 99 CPU-minutes. Tree `846dc18` in the same way: 54 minutes, passed (lint, elaboration and formal 284 s, `make test` 2,120 s with 134 passed and 7 skipped by the `long`, `capacity` and `netlist` markers, coverage 31 s, mutants 810 s with 48 killed and 1 waived), 105 CPU-minutes in all. Tree `722a683`, with one top-level test fewer and before the offered-load checks, took 47 minutes and 91 CPU-minutes on two cores of the same machine under a similar load. On all 8 cores of the same machine, one of them shared with a simulation, tree `143b521` (whose code is that of `722a683`): 19 minutes, passed (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, which prints the time of each phase, and `make test`, which sums `build/sim/times.tsv` |
 
@@ -309,18 +309,15 @@ a review, with its reason.
   about 12, took 2 minutes 41 seconds. Its first detailed routing pass left the same 2,438
   violations. `alloc_set`, which contains it, passes on `47c55fa`.
 - The netlist checks run on the small netlist only (implementation document, Netlist checks), last
-  on the RTL of `b0ce9e3`. The small netlist of `68a12f3`, whose credit return leaves out `rst_n`,
-  was synthesized but not simulated. The checks have not been run on the 1/16-scale netlist,
-  because its libraries alone would take about 150 minutes of library runs (the small build's 104
-  minutes scaled by cell count), after a `make synth-scale16` of its own. `make netlist-reset`
-  checks the 200 cycles after reset with every input low, which end inside the small build's init
-  sweep of 1,024 cycles, so it sees request tready only while init holds it low and never sees the
-  credit return with the output ready. It needs 10.8 GB for the Icarus compile of the small
-  netlist, so it cannot share a machine with a large layout run. The netlist libraries are built
-  with Verilator's lint and style warnings off and its warnings not fatal, so a port mismatch
-  between a module and its library wrapper would not stop the build. Of the 145 library logs of
-  the run on `b0ce9e3`, 10 hold warnings, all 541 of them UNOPTFLAT (a vector whose bits Verilator
-  cannot order through the cells), and none was looked into further.
+  on the tree `9692289`. The checks have not been run on the 1/16-scale netlist, because its
+  libraries alone would take about 150 minutes of library runs (the small build's 104 minutes
+  scaled by cell count), after a `make synth-scale16` of its own. `make netlist-reset` sends three
+  lookups, so the request port never uses up its 64 credits there, and the path from
+  `m_axis_res_tready` to `s_axis_req_tready` with every credit taken is not seen at gate level in
+  Icarus. It needs 11.4 GB for the small netlist, so it cannot share a machine with a large layout
+  run. Of the 145 library logs of the run on `9692289`, 10 hold warnings, all 541 of them
+  UNOPTFLAT (a vector whose bits Verilator cannot order through the cells), and none was looked
+  into further.
 - The deferred-free queue cannot fill at the top level. By the epoch rule it holds at most 60
   of its 64 entries, so its full-queue point there is excluded in `doc/coverage_waivers.txt`, and
   `u_deferred_top_fill_chk` asserts the bound. The heaviest filing the engines produce reaches 17
