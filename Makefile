@@ -248,12 +248,13 @@ netlist-sim: $(NETLIST_DIR)/$(NETLIST_BUILD)/netlist.f
 	@$(MAKE) -f dv/netlist.mk -j $(NETLIST_JOBS) NETLIST_DIR=$(NETLIST_DIR) NETLIST_BUILD=$(NETLIST_BUILD)
 	@echo "netlist: route test on the $(NETLIST_BUILD) netlist in Verilator"
 	APL_COVERAGE= APL_NETLIST=$(CURDIR)/$< APL_NETLIST_BUILD=$(NETLIST_BUILD) \
-	  $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k routes
+	  $(PYTHON) -m pytest -s -m netlist dv/tests/top/test_top_netlist.py -k routes
 
 netlist-reset:
 	@test -f $(NETLIST) || { echo "netlist: $(NETLIST) is missing, run make synth-$(NETLIST_BUILD) first" >&2; exit 1; }
 	@echo "netlist: reset from unknown state on the $(NETLIST_BUILD) netlist in Icarus"
-	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) $(PYTHON) -m pytest -m netlist dv/tests/top/test_top_netlist.py -k reset
+	APL_GATE_NETLIST=$(CURDIR)/$(NETLIST) APL_NETLIST_BUILD=$(NETLIST_BUILD) \
+	  $(PYTHON) -m pytest -s -m netlist dv/tests/top/test_top_netlist.py -k reset
 
 $(NETLIST_DIR)/$(NETLIST_BUILD)/netlist.f: $(NETLIST) $(NETLIST_DIR)/cells.v dv/netlist_split.py
 	$(PYTHON) dv/netlist_split.py $< $(NETLIST_DIR)/cells.v $(@D)

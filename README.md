@@ -167,8 +167,8 @@ implementation document give the detail of each run.
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints, credit bypass +1,537.9 ps | `make synth` (`synth-scale16`), `37197eb` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 26 units pass. `node_bank_5` misses hold, and the others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
-| Route churn on the synthesized small netlist | one top-level test passes | 8,913 lookups, 0 mismatches, 0 tready cycles, every printed figure equal to the RTL run | `make netlist-sim`, `b0ce9e3` |
-| Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | known for the 200 cycles after reset, inputs held low | `make netlist-reset`, `b0ce9e3` |
+| Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles | `make netlist-sim`, `9692289` |
+| Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | known from the last reset cycle to cycle 1,084, request port open in cycle 1,025, three results as the model gives them 41 cycles after their requests | `make netlist-reset`, `9692289` |
 | Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804). Every cover point is hit or excluded with its reason | `make coverage`, `722a683` |
 | Mutants | 30 rows or more, at most two waived | 49 rows, 48 killed, 1 waived (m010, proved equivalent), 704 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass | `make mutants`, `722a683` |
 | `make ci` on a clean clone, two cores of a loaded machine | about half an hour | 58 minutes and 112 CPU-minutes (lint, elaboration and formal 332 s, `make test` 2,272 s with 135 passed and 7 skipped, coverage 27 s, mutants 846 s). Earlier trees took 51 minutes on `7a2fda7`, 54 on `846dc18` and 47 on `722a683`, and 112 minutes on `327b9a5` under a heavier load. CPU times varied by up to 15% between runs of one build | `.ci/run`, `d54df62` |
@@ -198,12 +198,10 @@ layout detail.
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
 - The unit and chip timing runs leave `rst_n` untimed, so the paths by which it gates the valid
   and ready outputs are timed only in layout (verification plan, Synthesis and timing).
-- The netlist checks have run on the small netlist of `b0ce9e3` only. The netlist of `68a12f3`
-  and the 1/16-scale netlist are not simulated (implementation document, Netlist checks).
-- `make netlist-reset` checks only the 200 cycles after reset, which end inside the init sweep, so
-  it never sees the credit return with the output ready.
-- The netlist libraries are built with Verilator warnings not fatal, and the 541 UNOPTFLAT and 10
-  other warnings of the 145 library logs have not been looked into.
+- The netlist checks run on the small netlist only. The 1/16-scale netlist is not simulated
+  (implementation document, Netlist checks).
+- `make netlist-reset` never fills the 64 credits, so the credit return with every credit taken is
+  not checked at gate level. The 541 UNOPTFLAT warnings of 10 library logs are not looked into.
 - The deferred-free queue holds at most 60 of its 64 entries at the top level, so its full point
   there is excluded and asserted. The engines reach 17 (verification plan, Cover points).
 - No top-level test makes a commit wait for the epoch (`EPOCH.HOLD` read clear in 516 and 148 reads
