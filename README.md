@@ -196,6 +196,11 @@ layout detail.
   parts of their own, and none of the five has been laid out.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
+- The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
+  and the answers pass through the eight groups in a chain. Each group times its own arc, and only
+  the whole-chip run times the fan-out and the chain, without wire delay.
+- Every engine takes the whole 1,024-bit command descriptor, of which the route engine reads 194
+  bits, so 830 of its pins and 191 of the ECMP manager's connect to nothing.
 - The unit and chip timing runs leave `rst_n` untimed, so the paths by which it gates the valid
   and ready outputs are timed only in layout (verification plan, Synthesis and timing).
 - The netlist checks run on the small netlist only. The 1/16-scale netlist is not simulated
