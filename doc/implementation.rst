@@ -595,7 +595,7 @@ ones). The tree column names the commit of the run.
    `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
    `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
    `ecmp_manager`, "`b0ce9e3`, four cores", "50,111", "7,919", 44.8%, 344.5, 114.2, 925.7, 44.6, 0, 90 min, 15.2 GB, pass
-   `result_stage`, "`b0ce9e3`, four cores", "45,207", "112,630", 40.7%, -512.6, 76.7, -390.3, 47.7, 0, 102 min, 17.5 GB, fails setup
+   `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
@@ -654,16 +654,21 @@ The 40 µm clustering of macro clock pins (Port delays) came after this run, and
 not been laid out with it. A clock buffer per macro or a hold repair after routing has not been
 tried.
 
-The result stage failed setup on one endpoint on `b0ce9e3`, on four cores in 102 minutes at 17.5 GB,
-with 40.7% of a 526 µm core in use. Every net was routed with no DRC violation (3,085, 326, 150, 4
-and 0 violations over five passes in 75 minutes), hold was met at both corners and every other
-endpoint met setup. The failing path ran from `rst_n` to the credit output ``credit.release_credit``
-(-512.6 ps at the slow corner, -390.3 ps at the fast one), because `rst_n` gated `m_axis_res_tvalid`
-and so the leaving result's credit. The constraints of that run gave `rst_n` the late input budget
-(834 ps) and the credit output the bypass budget (2,124 ps on that tree), which left less than
-nothing for the path, and the path took 335 ps across that die. The credit return no longer uses
-`rst_n` (design review finding 32), because the intake reloads its credits and holds request tready
-low in reset, so that path is gone. The result stage's layout on the present RTL has not finished.
+The result stage misses setup after two attempts, and its run on `eebbd16` (the RTL of the
+release tree) is its best figure. On `b0ce9e3` it failed on one endpoint, the path from `rst_n` to
+the credit output ``credit.release_credit`` (-512.6 ps), which the credit return without `rst_n`
+(design review finding 32) has since removed. On `eebbd16`, on four cores in 116 minutes at
+16.8 GB, every net is routed with no DRC violation, hold is met at both corners (+89.2 ps and
++19.2 ps) and setup at the fast corner (+173.0 ps). Three endpoints miss setup at the slow corner
+(-262.8 ps worst, -289.7 ps in all). Each path runs from the bucket pool's maintenance input
+(``bucket_maint.req_op``, given the late input budget of 834 ps) through the bank's write decode
+to the address of a `fakeram7_2048x39` on the far side of the 526 µm core. Its last stretch is a
+chain of buffers that ends in a BUFx2 driving 59.6 fF at 357 ps of slew, and 104 nets miss the
+slew limit. Global routing had estimated -121.4 ps after repair. Clock tree synthesis first
+stopped on one clock buffer that the 40 µm macro clusters had put more than 100 rows from a free
+site, and `syn/pnr/long_clock_cts.tcl` now lets detailed placement search 200 µm by 100 µm for it.
+A register on the maintenance request inside the bank, or a repair after detailed routing, is
+the next step and has not been tried.
 Note that the unit and chip timing runs leave `rst_n` untimed, so the paths by which `rst_n` gates
 the valid and ready outputs are timed only in layout.
 

@@ -184,8 +184,8 @@ layout detail.
   fail or have not finished.
 - `node_bank_5` misses hold by 16.6 ps (slow corner) and 2.9 ps (fast) on `3551a68`, because the
   routed clock load makes its macro clock late and hold repair runs only before routing.
-- `result_stage` failed setup on `b0ce9e3` on a path from `rst_n` to its credit output. The
-  credit return no longer uses `rst_n`, so that path is gone, but the new layout has not finished.
+- `result_stage` misses setup at the slow corner by 262.8 ps on three endpoints after two attempts
+  (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
 - `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
   the ninth pass ran out of memory (19.8 GB).
 - `src_range` and `acl_overflow` were stopped in detailed routing, the overflow array at 13.4 GB.
