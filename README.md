@@ -155,9 +155,9 @@ implementation document give the detail of each run.
 | Scrub correction of single-bit errors, `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, not logged | 9 words in 9 tables corrected within 1.5 bank passes, `ECC_SINGLE_COUNT` 9, a double-bit word logged once and never written | `make test` (`test_top_scrub.py`, `ScrubCorrectionTest`), `d06ae25` |
 | Scrub correction of a word held by a staged commit | corrected after the commit, dropped while scrubbing is off | corrected after the commit (count 2, log empty), and in the next pass when scrubbing was off meanwhile. 18,733 lookups, 0 mismatches | `make test` (`test_top_scrub.py`, `test_top_scrub_deferred_small`), `a89a319` |
 | Default build at the top level, one core | none stated | model build 723 s of CPU (846 s wall) and 1.08 GB peak with one compile job (the cocotb runner starts four), run 521 s wall and 383 s CPU with an init sweep of 262,144 cycles. 389 route inserts in 32,907 cycles, 128 overflow entries filled and the 129th rule TABLE_FULL, 68,493 lookups, 0 mismatches, free counts back at reset values | `pytest -m long` (`test_top_default.py`), `a89a319` |
-| Max build and small build with 1,024 VRFs at the top level, one core | none stated | both pass after 524,288 init cycles, 7,524 and 7,340 lookups, 0 lost, 0 mismatches, latency 41 cycles, 0 tready cycles. 941 s for both, model builds 370 s and 243 s, runs 188 s and 140 s | `pytest -m long` (`test_top_builds.py`), `68a12f3` |
-| Capacity at 1/16 scale, generated data-center mix | 8K IPv4 and 2K IPv6 prefixes | all 8,192 and 2,048 in (612 /128 routes in 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups checked. Fullest node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity`, `6ee097b` |
-| Lookups under changes at full occupancy, 1/16 scale (verification plan, Capacity at 1/16 scale) | 0 lost, every result inside its version window, an insert into a full table changes nothing | 180,852 lookups in 258,314 cycles (70.0% accepted), 0 lost, 0 mismatches, 0 tready cycles, 178,963 with a change in their window and 6,187 of them with different results across it. Every full-table insert TABLE_FULL with the counts unchanged. 864 s after a 446 s model build. Passes again on `2f39595` (180,215 lookups in 257,423 cycles, 852 s) and on `68a12f3` (21 minutes 50 seconds with the model build) | `make capacity`, `6ee097b` |
+| Max build and small build with 1,024 VRFs at the top level, one core each | none stated | both pass after 524,288 init cycles, 7,524 and 7,340 lookups, 0 lost, 0 mismatches, latency 41 cycles, 0 tready cycles. 520 s for both, model builds 143 s and 82 s, runs 176 s and 116 s | `pytest -m long` (`test_top_builds.py`), `c683105` |
+| Capacity at 1/16 scale, generated data-center mix | 8K IPv4 and 2K IPv6 prefixes | all 8,192 and 2,048 in (612 /128 routes in 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups checked. Fullest node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity`, `c683105` |
+| Lookups under changes at full occupancy, 1/16 scale (verification plan, Capacity at 1/16 scale) | 0 lost, every result inside its version window, an insert into a full table changes nothing | 180,215 lookups in 257,423 cycles (70.0% accepted), 0 lost, 0 mismatches, 0 tready cycles, 178,293 with a change in their window and 6,211 of them with different results across it. Every full-table insert TABLE_FULL with the counts unchanged. 784 s of run after a 127 s model build without coverage | `make capacity APL_COVERAGE=`, `c683105` |
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, every free count and ACL use count back after the deletes | `make capacity-full` (2 h 52 min), `ea1eee9` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `ea1eee9` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
@@ -169,9 +169,9 @@ implementation document give the detail of each run.
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 26 units pass. `node_bank_5` misses hold, and the others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles | `make netlist-sim`, `9692289` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | known from the last reset cycle to cycle 1,084, request port open in cycle 1,025, three results as the model gives them 41 cycles after their requests | `make netlist-reset`, `9692289` |
-| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,922 of 3,959) and 98.8% of branches (4,747 of 4,804). Every cover point is hit or excluded with its reason | `make coverage`, `722a683` |
-| Mutants | 30 rows or more, at most two waived | 49 rows, 48 killed, 1 waived (m010, proved equivalent), 704 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass | `make mutants`, `722a683` |
-| `make ci` on a clean clone, two cores of a loaded machine | about half an hour | 58 minutes and 112 CPU-minutes (lint, elaboration and formal 332 s, `make test` 2,272 s with 135 passed and 7 skipped, coverage 27 s, mutants 846 s). Earlier trees took 51 minutes on `7a2fda7`, 54 on `846dc18` and 47 on `722a683`, and 112 minutes on `327b9a5` under a heavier load. CPU times varied by up to 15% between runs of one build | `.ci/run`, `d54df62` |
+| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,911 of 3,948) and 98.8% of branches (4,737 of 4,794). Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c683105` |
+| Mutants | 30 rows or more, at most two waived | 51 rows, 50 killed, 1 waived (m010, proved equivalent), 761 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass, and m055 and m056 sit on the slot port's ready select and answer merge | `make mutants` (in `make ci`), `c683105` |
+| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran a layout on four threads, synthesis and simulations at a load of about 7 to 9 | about half an hour | passed in 51 minutes and 97 CPU-minutes (lint, elaboration and formal 281 s, `make test` 1,982 s with 135 passed and 7 skipped, coverage 28 s, mutants 761 s). Earlier trees took 47 to 58 minutes on two cores of a loaded machine, and CPU times varied by up to 15% between runs of one build | `.ci/run`, `c683105` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
 ## Known issues
