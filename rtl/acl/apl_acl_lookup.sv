@@ -229,6 +229,7 @@ module apl_acl_lookup
   // Decode slot requests
   apl_acl_slot_port u_slot_port (
       .slot          (slot),
+      .answer        (slot_answer),
       .bucket_maint  (bucket_maint),
       .overflow_maint(overflow_maint)
   );
@@ -253,15 +254,9 @@ module apl_acl_lookup
   end
 
   assign slot_answer = group_answer_out[AclGroups-1];
-  assign slot.rsp_valid = slot_answer.valid;
-  assign slot.rsp_op = slot_answer.op;
-  assign slot.rsp_tag = slot_answer.tag;
-  assign slot.rsp_data = slot_answer.data;
-  assign slot.rsp_ecc = slot_answer.ecc;
-  assign slot.rsp_lane_ecc = slot_answer.lane_ecc;
 
   // Resolve priority over cycles 28 to 33
-  assign candidates = {overflow_candidates, bucket_candidates};
+  assign candidates  = {overflow_candidates, bucket_candidates};
 
   apl_acl_priority u_priority (
       .clk           (clk),

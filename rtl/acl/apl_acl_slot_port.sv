@@ -5,6 +5,7 @@ module apl_acl_slot_port
   import apl_acl_pkg::*;
 (
     apl_acl_slot_if.bank slot,
+    input apl_acl_answer_t answer,
 
     apl_maint_if.engine bucket_maint  [AclTables],
     apl_maint_if.engine overflow_maint
@@ -43,5 +44,13 @@ module apl_acl_slot_port
   // matches no bank and is never granted.
   assign slot.req_ready = |(bucket_hit & bucket_ready) ||
       (slot.req_bank == OverflowBank && overflow_maint.req_ready);
+
+  // Return the chain's answer
+  assign slot.rsp_valid = answer.valid;
+  assign slot.rsp_op = answer.op;
+  assign slot.rsp_tag = answer.tag;
+  assign slot.rsp_data = answer.data;
+  assign slot.rsp_ecc = answer.ecc;
+  assign slot.rsp_lane_ecc = answer.lane_ecc;
 
 endmodule

@@ -236,6 +236,7 @@ module apl_acl_engine_tb
   // Decode slot requests and merge the answers as the lookup does
   apl_acl_slot_port u_slot_port (
       .slot          (slot),
+      .answer        (slot_answer),
       .bucket_maint  (bucket_maint),
       .overflow_maint(overflow_maint)
   );
@@ -248,12 +249,6 @@ module apl_acl_engine_tb
       .answer_out(slot_answer)
   );
 
-  assign slot.rsp_valid = slot_answer.valid;
-  assign slot.rsp_op = slot_answer.op;
-  assign slot.rsp_tag = slot_answer.tag;
-  assign slot.rsp_data = slot_answer.data;
-  assign slot.rsp_ecc = slot_answer.ecc;
-  assign slot.rsp_lane_ecc = slot_answer.lane_ecc;
 
   always_comb begin
     for (int bank = 0; bank <= BucketTables; bank++) answer_valid[bank] = bank_answers[bank].valid;
