@@ -116,6 +116,8 @@ $(SYNTH_BUILDS:%=synth-%) synth-small: synth-%: $(APL_SYNTH_DIR)/%.il
 	  { echo "synth: a module run of the $* build failed or timed out" >&2; exit 1; }
 	@test $$(ls $(APL_SYNTH_DIR)/$*/*.done | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
 	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
+	@if grep -l "Driver-driver conflict.*constant 1'x" $(APL_SYNTH_DIR)/$*/*.log; then \
+	  echo "synth: a net of the $* build above is driven by logic and by x" >&2; exit 1; fi
 	@$(MAKE) synth-sta-$*
 
 # Link and time one build from its module netlists
