@@ -117,7 +117,7 @@ $(SYNTH_BUILDS:%=synth-%) synth-small: synth-%: $(APL_SYNTH_DIR)/%.il
 	@test $$(ls $(APL_SYNTH_DIR)/$*/*.done | wc -l) -eq $$(wc -l < $(APL_SYNTH_DIR)/$*.modules) || \
 	  { echo "synth: a module netlist of the $* build is missing" >&2; exit 1; }
 	@if grep -l "Driver-driver conflict.*constant 1'x" $(APL_SYNTH_DIR)/$*/*.log; then \
-	  echo "synth: a net of the $* build above is driven by logic and by x" >&2; exit 1; fi
+	  echo "synth: a net in the module logs above is driven by logic and by x" >&2; exit 1; fi
 	@$(MAKE) synth-sta-$*
 
 # Link and time one build from its module netlists
@@ -177,6 +177,8 @@ $(UNITS:%=synth-unit-%): synth-unit-%:
 	  { echo "synth: the checkpoint of unit $* is missing" >&2; exit 1; }; \
 	  echo "synth: yosys unit $* ($$build build)"
 	@APL_UNIT=$* timeout $(UNIT_TIMEOUT) nice yosys -q -l $(APL_SYNTH_DIR)/$*.log -c syn/unit.tcl > /dev/null
+	@if grep -q "Driver-driver conflict.*constant 1'x" $(APL_SYNTH_DIR)/$*.log; then \
+	  echo "synth: a net of unit $* is driven by logic and by x ($(APL_SYNTH_DIR)/$*.log)" >&2; exit 1; fi
 	@echo "synth: openroad unit $*"
 	@APL_UNIT=$* timeout $(UNIT_TIMEOUT) nice openroad -no_splash -exit syn/unit_sta.tcl \
 	  > $(APL_SYNTH_DIR)/$*.sta 2>&1 || { cat $(APL_SYNTH_DIR)/$*.sta; exit 1; }
@@ -221,6 +223,8 @@ $(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
 	  echo "pnr: extracting $* from the $$build build"
 	@APL_UNIT=$* APL_UNIT_DIR=$(PNR_DIR)/$* yosys -q -l $(PNR_DIR)/$*/extract.log \
 	  -c syn/pnr/extract.tcl > /dev/null || { tail -5 $(PNR_DIR)/$*/extract.log; exit 1; }
+	@if grep -q "Driver-driver conflict.*constant 1'x" $(PNR_DIR)/$*/extract.log; then \
+	  echo "pnr: a net of unit $* is driven by logic and by x ($(PNR_DIR)/$*/extract.log)" >&2; exit 1; fi
 	@echo "pnr: openroad flow $* on $(PNR_CORES) cores"
 	@MAKEFLAGS= timeout $(PNR_TIMEOUT) nice $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk APL_UNIT=$* WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
