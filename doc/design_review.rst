@@ -14,7 +14,8 @@ update engine's change to one rule slot per bucket-table request. Findings 27 an
 top-level scrub and interrupt tests. Finding 29 was found by the top-level lookup test, and findings
 30 and 31 come from the review of its fix, the credit bypass. Finding 32 comes from the review of
 taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
-35 come from the review of moving the ACL engine's bank ports into the lookup. Every fix is part of :doc:`architecture` and :doc:`interface`.
+35 come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was
+found in the synthesis logs of the built change. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -415,3 +416,13 @@ the pipeline drain.
        ready.
      - ``apl_acl_slot_chk`` (no slot request past the overflow array), ``unit/acl/test_acl_lookup.py``
        (``acl_slot_bank_range``), mutant m055
+   * - 36
+     - The slot port decode took the slot interface's bank modport, whose answer fields it did not
+       drive, while the lookup drove them from the answer chain. Read with its hierarchy kept, the
+       decode got output ports driven with x, and flattening the lookup (unit synthesis and layout
+       extraction) resolved each of the 731 answer bits to that x. Simulation was correct.
+     - high
+     - The slot port decode drives the answer from the chain's end, so one module drives every
+       output of its modport.
+     - ``make synth``, ``make synth-units`` and the extraction of ``make pnr`` stop on a net driven by
+       logic and by x
