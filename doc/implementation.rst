@@ -36,18 +36,15 @@ Synthesis
 A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000 cells
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
-only the paths that stay outside them. Every layout unit that `make synth-units` ran is under 40,000
-cells. The figures below were printed by `make synth-units` on the RTL of `7168429` (worst setup
-slack at the slow corner against the port budget of the unit timing script). The front end and the
-result stage were run again on `dba0fa0`, which has the credit bypass, the credit return without
-``rst_n`` and the bypass split of Port delays. The front end's worst path runs from the returned
-credit to the commit token's taken output (7 logic levels), and the result stage's is the bypass arc
-from `m_axis_res_tready` to the returned credit (2 levels) against its 250 ps budget. On
-`7168429` the ACL engine's bank port block was a unit of its own (`acl_engine_ports`). It now sits
-inside the ACL lookup (Layout). The RTL of the ACL engine, its sequencer, the ACL lookup and the
-control unit has changed since `7168429`, and those rows have not been run again. The control unit and its four parts were run on `9692289`. `top` cannot be timed this way: with its
-ten parts black boxes its own logic has no timed path, and the timing script stops at the missing
-path report. The whole-chip run times it.
+only the paths that stay outside them. The figures below were printed by `make synth-units` on
+`86036e8` in 8 minutes with two units at a time (worst setup slack at the slow corner against the
+port budget of the unit timing script). Every one of the 76 units is under 40,000 cells, and 75
+meet 360 MHz. `top` has no timed path, because with its parts black boxes its own logic (the
+error-injection fan-out and the answer gathers of the walk and the chip) runs only between part
+pins, so the timing script stops at the missing path report and the target exits non-zero. The
+whole-chip run times that logic. The front end's worst path runs from the returned credit to the
+commit token's taken output, and the result stage's is the bypass arc from `m_axis_res_tready` to
+the returned credit against its 250 ps budget.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +56,7 @@ path report. The whole-chip run times it.
      - Flops
      - Worst setup slack (ps)
    * - `front_end`
-     - `src_range`, `dst_range`
+     - `u_src_range`, `u_dst_range`
      - 2,214
      - 993
      - 610.6
@@ -72,7 +69,7 @@ path report. The whole-chip run times it.
      -
      - 532
      - 220
-     - 670.8
+     - 686.1
    * - `walk_stage_8` (the walk stage with the least margin)
      -
      - 646
@@ -80,31 +77,36 @@ path report. The whole-chip run times it.
      - 100.8
    * - `node_bank_5`
      -
-     - 2,690
+     - 2,429
      - 257
-     - 885.5
+     - 905.8
    * - `result_stage`
      -
      - 11,052
      - 1,849
      - 188.9
    * - `host_table`
-     - `host_way_0`, `host_way_1`
+     - `u_way0_bank`, `u_way1_bank`
      - 14,885
      - 2,540
      - 1,402.7
    * - `host_way_0` (`host_way_1` is the same module)
      -
-     - 13,771
+     - 13,787
      - 1,406
-     - 877.0
+     - 871.4
+   * - `acl_lookup`
+     - groups, overflow array, priority unit, rule bank
+     - 1,604
+     - 1,259
+     - 828.6
    * - `acl_group` (each of 8)
-     - its two bucket tables
-     - 2,545
+     - `u_table0`, `u_table1`
+     - 3,438
      - 330
-     - 1,411.4
+     - 1,055.7
    * - `acl_bucket_table` (compare, each of 16)
-     - `acl_bucket_bank`
+     - `u_bank`
      - 3,316
      - 122
      - 1,529.0
@@ -115,81 +117,76 @@ path report. The whole-chip run times it.
      - 888.1
    * - `acl_overflow`
      -
-     - 38,848
+     - 38,079
      - 6,973
-     - 1,021.9
+     - 1,021.7
    * - `acl_priority`
      -
-     - 12,517
+     - 12,296
      - 792
-     - 702.3
+     - 756.8
    * - `acl_rule_bank`
      -
-     - 2,065
+     - 2,070
      - 246
-     - 842.0
+     - 842.6
    * - `route_engine`
-     - `host_update`
-     - 33,354
+     - `u_host`
+     - 33,363
      - 5,555
      - 1,114.5
    * - `host_update`
      -
-     - 38,484
+     - 38,433
      - 4,430
-     - 721.9
+     - 724.0
    * - `acl_engine`
-     - `acl_engine_ports`, `acl_engine_sequencer`
-     - 30,648
+     - `u_sequencer`
+     - 30,651
      - 5,995
-     - 870.4
-   * - `acl_engine_ports` (the bank port block, now inside the ACL lookup)
-     -
-     - 8,370
-     - 0
-     - 472.3
+     - 655.8
    * - `acl_engine_sequencer`
      -
-     - 12,932
+     - 12,882
      - 1,306
-     - 819.4
+     - 819.7
    * - `ecmp_manager`
      -
-     - 34,415
+     - 34,564
      - 6,137
-     - 984.3
+     - 937.1
    * - `alloc_set` (with the epoch unit)
-     - the 16 buddy allocators
+     - 16 allocators
      - 11,102
      - 2,087
      - 766.3
    * - `alloc_node_1`
      -
-     - 5,564
+     - 5,592
      - 743
-     - 337.7
+     - 470.4
    * - `alloc_node_5`
      -
-     - 7,160
+     - 7,164
      - 979
-     - 422.2
+     - 351.7
    * - `alloc_result`
      -
-     - 9,716
+     - 9,717
      - 1,351
-     - 432.6
+     - 414.6
    * - `alloc_bucket`
      -
-     - 4,654
+     - 4,480
      - 537
-     - 330.0
+     - 428.8
    * - `epoch_unit` (inside `alloc_set`)
      -
-     - 11,119
+     - 11,115
      - 2,094
-     - 703.4
+     - 757.4
    * - `control`
-     - `command_queue`, `completion_queue`, `registers`
+     - `u_command_queue`, `u_completion_queue`, `u_registers`
      - 10,840
      - 1,813
      - 729.5
@@ -204,20 +201,21 @@ path report. The whole-chip run times it.
      - 44
      - 1,015.4
    * - `registers`
-     - `error_log`
+     - `u_error_log`
      - 4,261
      - 275
      - 1,597.5
    * - `error_log`
      -
-     - 23,678
+     - 23,410
      - 2,950
-     - 553.5
+     - 614.3
 
-The rows not printed here were not run on that tree: walk stages other than 8, node allocators other
-than 1 and 5, the default-build node bank, and the rows added for layout (`top`, `walk`,
-`acl_lookup`, the root and short banks and the node banks other than 5). The unit timing checks a
-path that crosses a unit port only against the port budget.
+The rows not printed here stand for units of the same logic (walk stages, node banks and node
+allocators of other depths, `dst_range`, `host_way_1`), which the same run printed with figures like those shown, and the default-build
+node bank 5 (10,256 cells, +857.7 ps). The least margins are walk stage 8 (+100.8 ps, to an output budgeted at
+30% of the period), walk stage 12 (+128.3 ps) and walk stages 9 and 11 (+143.3 ps). The unit timing
+checks a path that crosses a unit port only against the port budget.
 
 Whole-chip timing
 -----------------
