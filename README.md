@@ -28,9 +28,14 @@ results. Software sees the block through `sw/apl_regs.h`.
 
 ## Release 1.0
 
-Release 1.0 is the tree `TREE`, on which the release checks of Running the checks, in and outside
-CI, have run. Every figure of the Measured results table marked with tree `TREE` was measured on
-it. The other rows name the tree of their own run.
+Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
+port, the control unit in parts and the netlist checks of this README. The rows of Measured results
+that name `86036e8` were measured on it. The release checks not yet run on it are `make
+capacity-full` (about three hours on one core), `make synth` of the 1/16-scale and default builds,
+and the layout units listed under Known issues. An earlier candidate, `c683105`, passed `make ci`,
+`make capacity` and the build range run (rows that name it), but its unit synthesis and layout
+extraction resolved the ACL slot port's answer to x (design review finding 36), so its synthesis
+runs were stopped and the checks moved to `86036e8`.
 
 ## Features
 
@@ -161,9 +166,9 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, every free count and ACL use count back after the deletes | `make capacity-full` (2 h 52 min), `ea1eee9` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `ea1eee9` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | every unit run, largest the ACL bucket bank at 39,053. The ACL engine, its sequencer, the ACL lookup and the control unit have changed since | `make synth-units`, `7168429` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | every unit run, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period), the result stage at +188.9 ps on the credit bypass arc (`dba0fa0`) and the bucket allocator at +330.0 ps | `make synth-units`, `7168429` (front end and result stage `dba0fa0`) |
-| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints, credit bypass +1,551.9 ps, 15 minutes 51 seconds with `SYNTH_JOBS=2` | `make synth-small`, `68a12f3` |
+| Cells per layout unit, 1/16 scale | under 40,000 | all 76 units, largest the ACL bucket bank at 39,053, host update at 38,433 and the overflow array at 38,079. The control unit's five units have at most 23,410 (the error log) | `make synth-units`, `86036e8` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | 75 of 76 units meet it, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period) and the result stage at +188.9 ps on the credit bypass arc. `top` has no timed path with its parts as black boxes, so the target exits non-zero, and the whole-chip run times it | `make synth-units`, `86036e8` |
+| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints, credit bypass +1,537.9 ps | `make synth` (`synth-scale16`), `37197eb` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 26 units pass. `node_bank_5` misses hold, and the others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
@@ -188,12 +193,15 @@ layout detail.
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
 - `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
   the ninth pass ran out of memory (19.8 GB).
-- `src_range` and `acl_overflow` were stopped in detailed routing, the overflow array at 13.4 GB.
-  `acl_engine`, `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end.
+- `src_range` was stopped by the kernel for memory on `9692289` in its third detailed routing pass
+  (527 violations after the second, 8.7 GB), while the result stage's routing took 16.8 GB.
+- `acl_overflow` was stopped in detailed routing at 13.4 GB on `ed7199a`. `acl_engine`,
+  `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end, because the
+  release checks took the machine.
 - `acl_lookup` passed before the bank port block moved into it and has not been laid out with it.
   Its pass had 9.9 ps of hold slack, so its 30 ps hold margin rests on one run.
 - `control` is laid out with `command_queue`, `completion_queue`, `registers` and `error_log` as
-  parts of their own, and none of the five has been laid out.
+  parts of their own, each under 40,000 cells, and none of the five has been laid out yet.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
@@ -201,6 +209,13 @@ layout detail.
   the whole-chip run times the fan-out and the chain, without wire delay.
 - Every engine takes the whole 1,024-bit command descriptor, of which the route engine reads 194
   bits, so 830 of its pins and 191 of the ECMP manager's connect to nothing.
+- `make synth-units` exits non-zero on `top`, whose logic runs only between black-box part pins
+  and so has no timed path. The whole-chip run times it.
+- `make elab` reads the design flat, so a module output that a module leaves undriven while another
+  drives the same interface net shows only where synthesis keeps the hierarchy. `make synth`,
+  `make synth-units` and the layout extraction stop on such a net driven by x. The slice index of
+  the twelve one-slice maintenance ports is driven 0 twice that way (the interface's tie and the
+  engine's port), which those checks let pass.
 - The unit and chip timing runs leave `rst_n` untimed, so the paths by which it gates the valid
   and ready outputs are timed only in layout (verification plan, Synthesis and timing).
 - The netlist checks run on the small netlist only. The 1/16-scale netlist is not simulated
