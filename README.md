@@ -214,8 +214,8 @@ layout detail.
 - `make elab` reads the design flat, so a module output that a module leaves undriven while another
   drives the same interface net shows only where synthesis keeps the hierarchy. `make synth`,
   `make synth-units` and the layout extraction stop on such a net driven by x. The slice index of
-  the twelve one-slice maintenance ports is driven 0 twice that way (the interface's tie and the
-  engine's port), which those checks let pass.
+  the twelve one-slice maintenance ports has two drivers that way, the interface's tie to 0 and the
+  engine's unused port, and synthesis keeps the tie. Those checks let it pass.
 - The unit and chip timing runs leave `rst_n` untimed, so the paths by which it gates the valid
   and ready outputs are timed only in layout (verification plan, Synthesis and timing).
 - The netlist checks run on the small netlist only. The 1/16-scale netlist is not simulated
