@@ -574,7 +574,7 @@ ones). The tree column names the commit of the run.
    `acl_rule_bank`, "`603ac63`, die sized for macros", "3,648", "2,483", 36.1%, 746.3, 55.9, 953.8, 7.3, 0, 7 min, 2.6 GB, pass
    `front_end`, "`dba0fa0`, one core", "3,781", 588, 46.0%, 496.5, 26.6, 705.4, 23.1, 0, 12 min, 1.5 GB, pass
    `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
-   `top`, `7168429`, 132, 7, 7.6%, "1,491.0", 65.1, "1,587.9", 40.0, 0, 2 min, 0.9 GB, pass
+   `top`, `86036e8`, 193, 12, 12.6%, 767.9, 61.8, 960.9, 38.6, 0, 1 min, 1.0 GB, pass
    `acl_group`, `7168429`, "3,364", 429, 46.8%, "1,015.8", 89.2, "1,068.5", 50.6, 0, 7 min, 1.7 GB, pass
    `alloc_bucket`, `39d2ce0`, "5,500", 912, 40.8%, 476.3, 49.6, 819.8, 18.1, 0, 58 min, 3.6 GB, pass
    `alloc_node_1`, `47c55fa`, "6,732", "1,077", 41.3%, 404.9, 42.0, 803.2, 16.0, 0, 39 min, 3.5 GB, pass
