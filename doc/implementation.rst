@@ -689,8 +689,11 @@ The source range matcher (`src_range`, 27,606 cells as the flow synthesized it) 
 `47c55fa` in its first detailed routing pass, 40% through with 1,073 violations open after 50
 minutes. Its global route had no overflow and used 13.8% of the routing resources, so it was slow
 rather than stuck. On `f567ffc` its flow to global routing (26,318 cells) took 22 minutes on two
-cores and peaked at 1.0 GB, with no overflow and 13.75% of the routing resources in use. Its
-detailed routing has not been run there.
+cores and peaked at 1.0 GB, with no overflow and 13.75% of the routing resources in use. On
+`9692289` its detailed routing on two cores left 3,003 violations at 80% of the first pass after 12
+minutes, 522 after that pass and 527 after the second, at 8.7 GB. The kernel then stopped it for
+memory, 35 minutes into detailed routing, while the result stage's routing held 16.8 GB beside it.
+The run had been marked to be stopped first, so that the result stage could finish.
 
 The ACL overflow array (38,848 cells on a 121 µm die) was stopped on `ed7199a` in the first
 optimization pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB
@@ -698,7 +701,7 @@ to keep memory for other runs. The ECMP manager, stopped the same way on that tr
 on four cores.
 
 The ACL engine, the route engine, the host update unit and the ACL bucket bank have not been
-run to the end. The ACL engine and the route engine get dies of about 112 µm, near the 121 µm of
+run to the end, because the release checks took the machine after the result stage's run. The ACL engine and the route engine get dies of about 112 µm, near the 121 µm of
 the overflow array, whose detailed routing passed 13.4 GB.
 
 The control unit is laid out in five units (`control`, `command_queue`, `completion_queue`,
@@ -709,7 +712,8 @@ piece is expected to need as much. Neither the control unit nor its parts have b
 
 The ACL lookup passed on `3fb971f` with 9.9 ps of hold slack at the fast corner, after routing took
 about 20 ps of the slack that hold repair had left, so its macro row and its 30 ps margin rest on
-that one run. The bank port block has moved into it since, and it has not been laid out with it.
+that one run. The slot request decode and ready select have moved into it since, and its layout on
+`86036e8` has not finished.
 
 The allocator units, the control unit and the ECMP manager first stopped in the flow's first
 synthesis step on `7168429`, because the cut-out netlist held `$bwmux` cell instances that slang
