@@ -115,13 +115,13 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 
 | Target | What it does | Why it is outside CI |
 |---|---|---|
-| `make capacity` | the 1/16-scale capacity run on the generated data-center mix, then route, rule and group changes under lookups at full occupancy | about 22 minutes with the model build (14 minutes of simulation) |
+| `make capacity` | the 1/16-scale capacity run on the generated data-center mix, then route, rule and group changes under lookups at full occupancy | about 13 minutes without coverage, 12 of them simulation |
 | `make capacity-full` | the full-size capacity run on the default build | about 2 hours 52 minutes on one core |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
-| `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | about an hour with three units at a time |
-| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip | 65 minutes for the module runs of the default build three at a time |
-| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results | 14 to 18 minutes for a walk stage on two cores |
+| `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | 8 minutes with two units at a time |
+| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 65 minutes for the module runs of the default build three at a time, 14 minutes for the small build two at a time |
+| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 14 to 18 minutes for a walk stage on two cores |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
