@@ -160,7 +160,7 @@ implementation document give the detail of each run.
 | Scrub correction of single-bit errors, `SCRUB_INTERVAL` 16, 83% load | corrected in place, counted, not logged | 9 words in 9 tables corrected within 1.5 bank passes, `ECC_SINGLE_COUNT` 9, a double-bit word logged once and never written | `make test` (`test_top_scrub.py`, `ScrubCorrectionTest`), `d06ae25` |
 | Scrub correction of a word held by a staged commit | corrected after the commit, dropped while scrubbing is off | corrected after the commit (count 2, log empty), and in the next pass when scrubbing was off meanwhile. 18,733 lookups, 0 mismatches | `make test` (`test_top_scrub.py`, `test_top_scrub_deferred_small`), `a89a319` |
 | Default build at the top level, one core | none stated | model build 723 s of CPU (846 s wall) and 1.08 GB peak with one compile job (the cocotb runner starts four), run 521 s wall and 383 s CPU with an init sweep of 262,144 cycles. 389 route inserts in 32,907 cycles, 128 overflow entries filled and the 129th rule TABLE_FULL, 68,493 lookups, 0 mismatches, free counts back at reset values | `pytest -m long` (`test_top_default.py`), `a89a319` |
-| Max build and small build with 1,024 VRFs at the top level, one core each | none stated | both pass after 524,288 init cycles, 7,524 and 7,340 lookups, 0 lost, 0 mismatches, latency 41 cycles, 0 tready cycles. 520 s for both, model builds 143 s and 82 s, runs 176 s and 116 s | `pytest -m long` (`test_top_builds.py`), `c683105` |
+| Max build and small build with 1,024 VRFs at the top level, one core each | none stated | both pass after 524,288 init cycles, 7,524 and 7,340 lookups, 0 lost, 0 mismatches, latency 41 cycles, 0 tready cycles. 388 s for both with cached objects (model builds 59 s and 39 s), the same figures on `c683105` | `pytest -m long` (`test_top_builds.py`), `86036e8` |
 | Capacity at 1/16 scale, generated data-center mix | 8K IPv4 and 2K IPv6 prefixes | all 8,192 and 2,048 in (612 /128 routes in 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups checked. Fullest node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity`, `86036e8` (also `c683105`) |
 | Lookups under changes at full occupancy, 1/16 scale (verification plan, Capacity at 1/16 scale) | 0 lost, every result inside its version window, an insert into a full table changes nothing | 180,215 lookups in 257,423 cycles (70.0% accepted), 0 lost, 0 mismatches, 0 tready cycles, 178,293 with a change in their window and 6,211 of them with different results across it. Every full-table insert TABLE_FULL with the counts unchanged. 708 s of run after a 57 s model build without coverage, 766 s in all (the same figures on `c683105`) | `make capacity APL_COVERAGE=`, `86036e8` |
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, every free count and ACL use count back after the deletes | `make capacity-full` (2 h 52 min), `ea1eee9` |
