@@ -575,7 +575,6 @@ ones). The tree column names the commit of the run.
    `front_end`, "`dba0fa0`, one core", "3,781", 588, 46.0%, 496.5, 26.6, 705.4, 23.1, 0, 12 min, 1.5 GB, pass
    `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
    `top`, `86036e8`, 193, 12, 12.6%, 767.9, 61.8, 960.9, 38.6, 0, 1 min, 1.0 GB, pass
-   `acl_group`, `7168429`, "3,364", 429, 46.8%, "1,015.8", 89.2, "1,068.5", 50.6, 0, 7 min, 1.7 GB, pass
    `alloc_bucket`, `39d2ce0`, "5,500", 912, 40.8%, 476.3, 49.6, 819.8, 18.1, 0, 58 min, 3.6 GB, pass
    `alloc_node_1`, `47c55fa`, "6,732", "1,077", 41.3%, 404.9, 42.0, 803.2, 16.0, 0, 39 min, 3.5 GB, pass
    `alloc_node_6`, `47c55fa`, "6,850", "1,110", 41.3%, 591.8, 52.4, 885.0, 18.6, 0, 39 min, 2.7 GB, pass
@@ -584,7 +583,7 @@ ones). The tree column names the commit of the run.
    `acl_bucket_table`, "`47c55fa`, die sized for pins", "7,654", 692, 8.2%, "1,169.5", 15.7, "1,574.4", 15.7, 0, 35 min, 5.3 GB, pass
    `acl_priority`, `47c55fa`, "16,308", "1,798", 44.6%, 665.2, 55.3, "1,365.2", 28.0, 0, 70 min, 4.5 GB, pass
    `root_bank`, `3551a68`, "4,428", "13,855", 40.5%, 720.0, 89.3, 935.6, 29.3, 0, 42 min, 7.5 GB, pass
-   `acl_lookup`, "`3fb971f`, die sized for pins", "11,022", "1,824", 17.6%, 882.7, 44.9, "1,001.1", 9.9, 0, 39 min, 5.8 GB, pass
+   `acl_lookup`, "`86036e8`, die sized for pins", "11,378", "1,849", 17.5%, 698.9, 43.3, 925.4, 8.6, 0, 21 min, 5.8 GB, pass
    `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
    `short_b_bank`, "`603ac63`, die sized for macros", "2,566", "1,721", 39.6%, 745.6, 47.7, 953.5, 12.1, 0, 6 min, 2.0 GB, pass
    `alloc_result`, `ed7199a`, "11,427", "3,557", 40.0%, 471.4, 52.5, 823.8, 18.5, 0, 29 min, 4.8 GB, pass
@@ -710,10 +709,14 @@ its die of about 150 µm is set by its cells at 40% utilization, not by its pins
 with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing, so the control unit in one
 piece is expected to need as much. Neither the control unit nor its parts have been laid out.
 
-The ACL lookup passed on `3fb971f` with 9.9 ps of hold slack at the fast corner, after routing took
-about 20 ps of the slack that hold repair had left, so its macro row and its 30 ps margin rest on
-that one run. The slot request decode and ready select have moved into it since, and its layout on
-`86036e8` has not finished.
+The ACL lookup passes on `86036e8` with the slot request decode and ready select, on a 105 µm die,
+with 8.6 ps of hold slack at the fast corner (9.9 ps on `3fb971f` before the change), so its macro
+row and its 30 ps margin still leave routing little hold slack to take.
+
+The ACL group passed on `7168429` (3,364 cells, 665 pins). With its link of the answer chain it has
+3,589 pins on a 37 µm die, and its layout on `c683105` (the group's RTL is that of `86036e8`) cut
+detailed routing from 4,432 violations after the first pass to 1 after the twelfth, where it stayed
+through the stubborn-tile passes to the 53rd. The run was stopped there to end the work.
 
 The allocator units, the control unit and the ECMP manager first stopped in the flow's first
 synthesis step on `7168429`, because the cut-out netlist held `$bwmux` cell instances that slang

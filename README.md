@@ -171,7 +171,7 @@ implementation document give the detail of each run.
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints, credit bypass +1,537.9 ps | `make synth` (`synth-scale16`), `37197eb` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
-| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 26 units pass. `node_bank_5` misses hold, and the others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
+| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 24 of the 39 units pass, among them `top` and `acl_lookup` on `86036e8`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles | `make netlist-sim`, `9692289` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | known from the last reset cycle to cycle 1,084, request port open in cycle 1,025, three results as the model gives them 41 cycles after their requests | `make netlist-reset`, `9692289` |
 | Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,911 of 3,948) and 98.8% of branches (4,737 of 4,794). Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c683105` |
@@ -198,8 +198,9 @@ layout detail.
 - `acl_overflow` was stopped in detailed routing at 13.4 GB on `ed7199a`. `acl_engine`,
   `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end, because the
   release checks took the machine.
-- `acl_lookup` passed before the bank port block moved into it and has not been laid out with it.
-  Its pass had 9.9 ps of hold slack, so its 30 ps hold margin rests on one run.
+- `acl_lookup` passes with the slot decode, but with 8.6 ps of hold slack at the fast corner.
+- `acl_group`, which now carries a link of the ACL answer chain (3,589 pins on a 37 µm die), was
+  stopped with one DRC violation left after 53 detailed routing passes.
 - `control` is laid out with `command_queue`, `completion_queue`, `registers` and `error_log` as
   parts of their own, each under 40,000 cells, and none of the five has been laid out yet.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
