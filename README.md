@@ -30,10 +30,11 @@ results. Software sees the block through `sw/apl_regs.h`.
 
 Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
 port, the control unit in parts and the netlist checks of this README. The rows of Measured results
-that name `86036e8` were measured on it. The release checks not yet run on it are `make
-capacity-full` (about three hours on one core), `make synth` of the 1/16-scale and default builds,
-and the layout units listed under Known issues. An earlier candidate, `c683105`, passed `make ci`,
-`make capacity` and the build range run (rows that name it), but its unit synthesis and layout
+that name `86036e8` were measured on it. `make ci`, `make synth-units`, `make synth-small`,
+`make capacity`, the build range run and both netlist checks passed on it. The release checks not
+yet run on it are `make capacity-full` (about three hours on one core), `make synth` of the
+1/16-scale and default builds, and the layout units listed under Known issues. An earlier candidate, `c683105`, passed `make ci`,
+`make capacity` and the build range run, but its unit synthesis and layout
 extraction resolved the ACL slot port's answer to x (design review finding 36), so its synthesis
 runs were stopped and the checks moved to `86036e8`.
 
@@ -172,11 +173,11 @@ implementation document give the detail of each run.
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints, credit bypass +1,537.9 ps | `make synth` (`synth-scale16`), `37197eb` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 24 of the 39 units pass, among them `top` and `acl_lookup` on `86036e8`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
-| Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles | `make netlist-sim`, `9692289` |
-| Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | known from the last reset cycle to cycle 1,084, request port open in cycle 1,025, three results as the model gives them 41 cycles after their requests | `make netlist-reset`, `9692289` |
-| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,911 of 3,948) and 98.8% of branches (4,737 of 4,794). Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c683105` |
-| Mutants | 30 rows or more, at most two waived | 51 rows, 50 killed, 1 waived (m010, proved equivalent), 761 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass, and m055 and m056 sit on the slot port's ready select and answer merge | `make mutants` (in `make ci`), `c683105` |
-| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran a layout on four threads, synthesis and simulations at a load of about 7 to 9 | about half an hour | passed in 51 minutes and 97 CPU-minutes (lint, elaboration and formal 281 s, `make test` 1,982 s with 135 passed and 7 skipped, coverage 28 s, mutants 761 s). Earlier trees took 47 to 58 minutes on two cores of a loaded machine, and CPU times varied by up to 15% between runs of one build | `.ci/run`, `c683105` |
+| Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
+| Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
+| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,911 of 3,948) and 98.8% of branches (4,737 of 4,794). Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `86036e8` |
+| Mutants | 30 rows or more, at most two waived | 51 rows, 50 killed, 1 waived (m010, proved equivalent), 662 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass, and m055 and m056 sit on the slot port's ready select and answer merge | `make mutants` (in `make ci`), `86036e8` |
+| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts, synthesis and simulations at a load of about 8 to 10 | about half an hour | passed in 49 minutes and 93 CPU-minutes (lint, elaboration and formal 313 s, `make test` 1,955 s with 135 passed and 7 skipped, coverage 27 s, mutants 662 s). `c683105` passed in 51 minutes the same way. CPU times varied by up to 15% between runs of one build | `.ci/run`, `86036e8` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
 ## Known issues
