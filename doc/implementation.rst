@@ -765,7 +765,10 @@ it.
 Both checks pass on the small netlist of the tree `9692289`, whose credit return leaves out
 `rst_n`, made from scratch by `make synth-small SYNTH_JOBS=2` in 12 minutes (1,137,804 cells,
 138,651 flops, worst setup slack +706.2 ps, credit bypass +1,551.9 ps). Each run used at most two
-cores of the shared machine. The earlier runs on the RTL of `b0ce9e3` passed the route test with
+cores of the shared machine. Both pass again on `86036e8` (the ACL slot port): the route test with
+8,908 lookups after 145 libraries, 30 minutes in all, and the reset check in 7 minutes 21 seconds
+with the port open in cycle 1,025 and the three results as before. The earlier runs on the RTL of
+`b0ce9e3` passed the route test with
 8,913 lookups in 33 minutes of wall time, and the reset check over 200 cycles in 263 s.
 
 .. list-table::

@@ -30,13 +30,13 @@ results. Software sees the block through `sw/apl_regs.h`.
 
 Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
 port, the control unit in parts and the netlist checks of this README. The rows of Measured results
-that name `86036e8` were measured on it. `make ci`, `make synth-units`, `make synth-small`,
-`make capacity`, the build range run and both netlist checks passed on it. The release checks not
-yet run on it are `make capacity-full` (about three hours on one core), `make synth` of the
-1/16-scale and default builds, and the layout units listed under Known issues. An earlier candidate, `c683105`, passed `make ci`,
-`make capacity` and the build range run, but its unit synthesis and layout
-extraction resolved the ACL slot port's answer to x (design review finding 36), so its synthesis
-runs were stopped and the checks moved to `86036e8`.
+that name `86036e8` were measured on it: `make ci`, `make synth-units` (every unit but `top`, which
+has no timed path), `make synth-small`, `make capacity`, the build range run and both netlist
+checks passed there. The release checks not yet run on it are `make capacity-full` (about three
+hours on one core), `make synth` of the 1/16-scale and default builds, and the layout units listed
+under Known issues. An earlier candidate, `c683105`, passed `make ci`, `make capacity` and the build
+range run, but its unit synthesis and layout extraction resolved the ACL slot port's answer to x
+(design review finding 36), so its synthesis runs were stopped and the checks moved to `86036e8`.
 
 ## Features
 
@@ -241,7 +241,7 @@ layout detail.
 - The ECMP element and member register files are per-command scratch without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` takes about an hour on two cores (Measured results), against the half hour it aims at.
+- `make ci` takes about 50 minutes on two cores (Measured results), against the half hour it aims at.
   Each bank, stage and group instance has its own parameters, so Verilator compiles each apart.
   Making them ports would cut the top-level builds (58% of build time) but change layout unit RTL.
 - No test changes the tables with a full ECMP pool or full ACL buckets, because `make capacity`
