@@ -406,7 +406,8 @@ the pipeline drain.
      - low
      - No register stage is added, because the loop has the logic depth it had inside the engine.
        The whole-chip run times it from flop to flop.
-     - ``make synth``
+     - ``make synth``: on `86036e8` the worst paths from the sequencer through the slot port have
+       +832.4 ps at 1/16 scale, and the small build fails at no endpoint
    * - 35
      - A request to a bank index past the overflow array (17 to 31 in the default build) matched no
        bucket table, and the ready select took the overflow array's ready whenever no bucket table

@@ -31,7 +31,7 @@ results. Software sees the block through `sw/apl_regs.h`.
 Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
 port, the control unit in parts and the netlist checks of this README. The rows of Measured results
 that name `86036e8` were measured on it: `make ci`, `make synth-units` (every unit but `top`, which
-has no timed path), `make synth-small`, `make capacity`, the build range run and both netlist
+has no timed path), `make synth-small`, `make synth-scale16`, `make capacity`, the build range run and both netlist
 checks passed there. The release checks not yet run on it are `make capacity-full` (about three
 hours on one core), `make synth` of the 1/16-scale and default builds, and the layout units listed
 under Known issues. An earlier candidate, `c683105`, passed `make ci`, `make capacity` and the build
@@ -170,7 +170,7 @@ implementation document give the detail of each run.
 | Cells per layout unit, 1/16 scale | under 40,000 | all 76 units, largest the ACL bucket bank at 39,053, host update at 38,433 and the overflow array at 38,079. The control unit's five units have at most 23,410 (the error log) | `make synth-units`, `86036e8` |
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | 75 of 76 units meet it, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period) and the result stage at +188.9 ps on the credit bypass arc. `top` has no timed path with its parts as black boxes, so the target exits non-zero, and the whole-chip run times it | `make synth-units`, `86036e8` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
-| The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints, credit bypass +1,537.9 ps | `make synth` (`synth-scale16`), `37197eb` |
+| The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 24 of the 39 units pass, among them `top` and `acl_lookup` on `86036e8`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
