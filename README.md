@@ -31,12 +31,12 @@ results. Software sees the block through `sw/apl_regs.h`.
 Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
 port, the control unit in parts and the netlist checks of this README. The rows of Measured results
 that name `86036e8` were measured on it: `make ci`, `make synth-units` (every unit but `top`, which
-has no timed path), `make synth-small`, `make synth-scale16`, `make capacity`, the build range run and both netlist
-checks passed there. The release checks not yet run on it are `make capacity-full` (about three
-hours on one core), `make synth` of the 1/16-scale and default builds, and the layout units listed
-under Known issues. An earlier candidate, `c683105`, passed `make ci`, `make capacity` and the build
-range run, but its unit synthesis and layout extraction resolved the ACL slot port's answer to x
-(design review finding 36), so its synthesis runs were stopped and the checks moved to `86036e8`.
+has no timed path), `make synth-small`, `make synth-scale16`, `make capacity`, the build range run
+and both netlist checks passed there. The release checks not yet run on it are `make capacity-full`
+(about three hours on one core), `make synth-default`, and the layout units listed under Known
+issues. An earlier candidate, `c683105`, passed `make ci`, `make capacity` and the build range run,
+but its unit synthesis and layout extraction resolved the ACL slot port's answer to x (design review
+finding 36), so its synthesis runs were stopped and the checks moved to `86036e8`.
 
 ## Features
 
