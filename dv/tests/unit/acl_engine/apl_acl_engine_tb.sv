@@ -249,7 +249,6 @@ module apl_acl_engine_tb
       .answer_out(slot_answer)
   );
 
-
   always_comb begin
     for (int bank = 0; bank <= BucketTables; bank++) answer_valid[bank] = bank_answers[bank].valid;
   end
