@@ -166,11 +166,15 @@ ifeq ($(APL_UNIT),acl_lookup)
 endif
 export HOLD_SLACK_MARGIN ?= $(if $(APL_LONG_CLOCK),60,10)
 
-# Let hold repair of a unit with the 60 ps margin insert up to 40% of its instances
+# Lift the hold repair buffer cap of a unit with macros
 # The host way's 1,186 macro write inputs stopped clock tree synthesis at the stock cap of 20%
-# (3,258 buffers) with the margin not reached. The cap matters only to a unit that reaches it.
+# (3,258 buffers) with the margin not reached, and so did the two control queues. The cap matters
+# only to a unit that reaches it.
 ifneq ($(APL_LONG_CLOCK),)
   export PRE_CTS_TCL = $(APL_ROOT)/syn/pnr/long_clock_cts.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
+else ifneq ($(APL_HAS_MACRO),)
+  export PRE_CTS_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
   export PRE_GLOBAL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
 endif
 
