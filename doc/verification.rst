@@ -158,8 +158,9 @@ Unit tests
      - root stage, 14 stages and real banks against a longest-prefix search, exact cycle 30 for
        both families, ECC stops, commits under traffic, maintenance round trips, reset
    * - ``unit/result/test_result_stage.py``
-     - every outcome of the precedence, ECMP buckets of 64 and 256, ECC in each table, commits
-       of each table, backpressure and reset
+     - every outcome of the precedence, ECMP buckets of 64 and 256, groups of 1, 3, 64 and 256
+       members with flow hashes that differ only in ignored bits, ECC in each table, commits of
+       each table, backpressure and reset
    * - ``unit/ctrl/test_ctrl_*.py``
      - command and completion windows, queue full, dispatch checks, absent engines, commit order
        across engines, holds on a full completion queue and on the epoch, full order and
@@ -174,9 +175,11 @@ Unit tests
        never Full)
    * - ``unit/acl/test_acl_lookup.py``
      - the ACL lookup path against a linear priority scan of the rules, every group and both
-       tables, overflow entries, priority ties, rule-table actions, token commits under traffic at
-       each ACL table, double-bit errors in a bucket word and a rule entry, single-bit
-       correction, audit reads of the wide word, scrub, reset in mid-traffic
+       tables, overflow entries, priority ties, equal priorities across groups and the overflow
+       array, wildcard and exact rules, a winner removed between back-to-back lookups,
+       rule-table actions, token commits under traffic at each ACL table, double-bit errors in a
+       bucket word and a rule entry, single-bit correction, audit reads of the wide word, scrub,
+       reset in mid-traffic
    * - ``unit/route/test_route_engine.py``
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit

@@ -18,6 +18,7 @@ from acl_bench import (  # noqa: E402
     ECC_CLEAN,
     ECC_CORRECTED,
     MAINT_READ,
+    MAINT_STAGE,
     MAINT_WRITE,
     SOURCE_LOOKUP,
     SOURCE_SCRUB,
@@ -332,6 +333,93 @@ async def acl_slot_bank_range(dut):
                 assert ready == 0, f"slot bank {port - 1} past the overflow array is ready"
     bench.log.info(f"slot bank indices {banks} to {indices - 1} never ready")
     dut.maint_select.value = 0
+
+
+@cocotb.test()
+async def acl_ties_and_wildcards(dut):
+    """Equal priorities across groups and the overflow array, wildcard and exact rules, and a
+    winner committed and removed between back-to-back lookups"""
+    bench = await AclBench.start(dut, SEED + 6)
+    rng = bench.rng
+    ones = model.KEY_MASK
+
+    # Give group 0 a pattern and leave group 1 empty, so every key shares its home buckets
+    await bench.write_pattern(0, random_bits(rng, 8))
+    await bench.write_pattern(1, 0)
+    key = rng.getrandbits(model.KEY_BITS)
+    exact_key = rng.getrandbits(model.KEY_BITS)
+    action = {rule_id: random_action(rng) for rule_id in range(bench.geometry["rules"])}
+
+    def rule(rule_id, prio, mask, value=key):
+        return model.Rule(rule_id, prio, mask, value & mask)
+
+    def rules_and_slots():
+        mask0 = bench.patterns[0] | random_bits(rng, 16)
+        return [
+            ("group 0, table 0", rule(10, 7, mask0), 0, 0, 0),
+            ("group 0, table 1", rule(5, 7, mask0), 0, 1, 0),
+            ("group 1, table 0", rule(9, 7, random_bits(rng, 16)), 1, 0, 0),
+            ("overflow", rule(3, 7, random_bits(rng, 16)), None, None, 0),
+            ("group 1, table 1", rule(0, 7, random_bits(rng, 16)), 1, 1, 0),
+            ("overflow, better priority, last rule ID", rule(63, 6, random_bits(rng, 16)), None, None, 1),
+            ("wildcard at the worst priority", rule(1, 0xFFFF, 0), 1, 0, 1),
+            ("exact key at the worst priority", rule(2, 0xFFFF, ones, exact_key), None, None, 2),
+        ]
+
+    async def step(label, keys):
+        traffic(bench, keys, 60, load=1.0)
+        await bench.settle()
+        outcome = model.resolve(bench.visible, bench.actions, key, bench.default_action)
+        bench.log.info(f"{label}: key wins rule {outcome.rule_id if outcome.hit else 'none'}")
+
+    # Add the rules one by one, each tie settled by the lower rule ID
+    keys = [key, exact_key, rng.getrandbits(model.KEY_BITS)]
+    for label, new_rule, group, table, slot in rules_and_slots():
+        if group is None:
+            await bench.place_overflow(new_rule, action[new_rule.rule_id], slot)
+        else:
+            await bench.place(new_rule, action[new_rule.rule_id], group, table, slot)
+        await step(label, keys)
+    winner = model.resolve(bench.visible, bench.actions, key, bench.default_action)
+    assert winner.hit and winner.rule_id == 63, f"winner {winner}"
+    for other, expected in ((exact_key, 1), (rng.getrandbits(model.KEY_BITS), 1)):
+        outcome = model.resolve(bench.visible, bench.actions, other, bench.default_action)
+        assert outcome.rule_id == expected, f"key {other:#x} wins {outcome}, expected rule {expected}"
+
+    # Commit the removal of each winner between back-to-back lookups of its key
+    for rule_id in (63, 0, 3, 5, 9, 10):
+        entry = next((index for index, r in enumerate(bench.overflow_image) if r and r.rule_id == rule_id), None)
+        if entry is not None:
+            port, address, table_id, data = bench.overflow_port, entry, model.TABLE_OVERFLOW, 0
+
+            def show(entry=entry):
+                bench.overflow_image[entry] = None
+                bench._refresh()
+        else:
+            (port, address), slots = next(
+                (place, slots) for place, slots in bench.buckets_image.items()
+                if any(r and r.rule_id == rule_id for r in slots)
+            )
+            image = [None if r is not None and r.rule_id == rule_id else r for r in slots]
+            table_id, data = model.TABLE_BUCKET0 + port, model.bucket_word(image)
+
+            def show(place=(port, address), image=image):
+                bench.buckets_image[place] = image
+                bench._refresh()
+
+        for request in bench.requests_of(port, MAINT_STAGE, address, data):
+            while request.response is None:
+                await FallingEdge(dut.clk)
+        for _ in range(30):
+            bench.lookup(key)
+        bench.token(table_id, show)
+        for _ in range(30):
+            bench.lookup(key)
+        await bench.settle()
+        outcome = model.resolve(bench.visible, bench.actions, key, bench.default_action)
+        bench.log.info(f"rule {rule_id} removed between lookups: key wins rule {outcome.rule_id}")
+    assert model.resolve(bench.visible, bench.actions, key, bench.default_action).rule_id == 1
+    bench.report("ties and wildcards")
 
 
 # Runner

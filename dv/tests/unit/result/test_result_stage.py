@@ -380,6 +380,50 @@ async def ecmp_buckets(dut):
 
 
 @cocotb.test()
+async def ecmp_member_counts(dut):
+    """Groups of one member, three members and a member in every bucket, with flow hashes that
+    differ only in the bits the bucket choice ignores"""
+    bench = await ResultBench.start(dut, SEED + 5, cycle_limit=20000)
+    rng = bench.rng
+    for index in range(bench.sizes.next_hop_depth):
+        bench.write_next_hop(index, NextHop(0xB0000000 | index, model.ACTION_FORWARD, True))
+
+    # Fill the buckets as a create of these members would, bucket b to member b mod m
+    cases = [
+        ("one member", Group(bucket_base=0, members=1, wide=False, valid=True), [7]),
+        ("three members", Group(bucket_base=8, members=3, wide=False, valid=True), [20, 9, 31]),
+        ("64 members", Group(bucket_base=16, members=64, wide=False, valid=True), list(range(64, 128))),
+        ("256 members", Group(bucket_base=32, members=256, wide=True, valid=True), list(range(256))),
+    ]
+    for number, (label, group, members) in enumerate(cases):
+        buckets = 256 if group.wide else 64
+        owners = [members[bucket % len(members)] for bucket in range(buckets)]
+        bench.write_group(number, group)
+        for word in range(buckets // 8):
+            bench.write_buckets(group.bucket_base + word, owners[8 * word : 8 * word + 8])
+        bench.write_route(number + 1, model.ROUTE_GROUP, number)
+
+    # Look each bucket up twice, the second time with every ignored hash bit changed
+    checks = []
+    for number, (label, group, members) in enumerate(cases):
+        used = 8 if group.wide else 6
+        for bucket in range(256 if group.wide else 64):
+            ignored = rng.randrange(1, 1 << (16 - used)) << used
+            expected = members[bucket % len(members)]
+            for flow_hash in (bucket, bucket | ignored):
+                walk = Walk(route_hit=True, result_ptr=number + 1, flow_hash=flow_hash)
+                checks.append((label, flow_hash, expected, bench.lookup(walk, label=label)))
+    await bench.drain()
+    for label, flow_hash, expected, slot in checks:
+        got = slot.expected
+        assert got.reason == model.REASON_NEXT_HOP and got.next_hop == expected, (
+            f"{label}, flow hash {flow_hash:#06x}: model gives {got}, specification next hop {expected}"
+        )
+    bench.report()
+    bench.log.info(f"{len(checks)} lookups on groups of 1, 3, 64 and 256 members")
+
+
+@cocotb.test()
 async def random_backpressure(dut):
     """Random tables and lookups at 83% load under open, random and stalling output"""
     bench = await ResultBench.start(dut, SEED + 2, cycle_limit=200000)
@@ -537,7 +581,10 @@ async def reset_mid_traffic(dut):
 
 # Run the random traffic on the smallest and largest builds and the reset on the small one only,
 # because the 1/16-scale depths lie between the two and only lengthen the init sweeps
-BUILD_TESTS = {"small": None, "scale16": ["directed_outcomes", "ecmp_buckets", "commit_tokens"]}
+BUILD_TESTS = {
+    "small": None,
+    "scale16": ["directed_outcomes", "ecmp_buckets", "ecmp_member_counts", "commit_tokens"],
+}
 
 
 @pytest.mark.parametrize("build", list(BUILD_TESTS))
