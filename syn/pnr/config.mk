@@ -99,6 +99,13 @@ APL_DENSE_PIN_EDGE := 0.0549
 # wrapper with 1,319 global routing overflows on an 83 µm die, with its macros against the die
 # edges.
 APL_TRACK_PIN_EDGE := 0.0274
+
+# Keep the ACL group's pins two tracks apart
+# With a pin on every track its 3,589 pins took a 37 µm die, and detailed routing still had one
+# violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm.
+ifeq ($(APL_UNIT),acl_group)
+  APL_TRACK_PIN_EDGE :=
+endif
 APL_HAS_MACRO := $(shell grep -q -E '^ *($(subst $(eval) ,|,$(strip $(APL_MACROS)))) ' \
   $(VERILOG_FILES) && echo 1)
 
