@@ -742,19 +742,21 @@ other change by ``MaintStage`` and a token. After reset the array clears one ent
 then raises its ``init_done``.
 
 The ACL engine reaches the bucket tables and the overflow array through one slot port
-(``apl_acl_slot_if``) and the rule table through its own ``apl_maint_if``. A slot request names
-its bank by index, the 2G bucket tables in table order and then the overflow array at index 2G.
+(``apl_acl_slot_if``) and the rule table through its own ``apl_maint_if``. A slot request names its
+bank by index, the 2G bucket tables in table order and then the overflow array at index 2G.
 ``apl_acl_slot_port`` in the lookup decodes the index into one request valid per bank, sends the
-other request fields to every bank as wires and returns the addressed bank's ``req_ready``. An
-index above 2G addresses no bank and is never granted. The slot port also gathers the ``staged``
-and ``commit_done`` flags of every bank into two vectors in the same order, and the engine selects
-the pair of the table it commits.
+other request fields to every bank as wires and returns the addressed bank's ``req_ready``. An index
+above 2G addresses no bank and is never granted. The slot port module also drives the answer fields
+of the slot interface, because synthesis that keeps the hierarchy reads a modport output driven from
+another module as driven by x (:doc:`design_review`, finding 36). The slot port also gathers the
+``staged`` and ``commit_done`` flags of every bank into two vectors in the same order, and the
+engine selects the pair of the table it commits.
 
-The answers return on a chain through the groups. Each group merges its two bucket tables'
-answers into the chain with ``apl_acl_answer_merge``, which ORs in every input whose valid bit is
-set. The overflow array's answer enters group 0, each group passes the chain to the next, and the
-last group's output is the slot port's answer. An OR merge needs two rules, which the slot
-interface states:
+The answers return on a chain through the groups. Each group merges its two bucket tables' answers
+into the chain with ``apl_acl_answer_merge``, which ORs in every input whose valid bit is set. The
+overflow array's answer enters group 0, each group passes the chain to the next, and the last
+group's output goes to ``apl_acl_slot_port``, which returns it as the slot port's answer. An OR
+merge needs two rules, which the slot interface states:
 
 * A bank drives its answer fields zero in every cycle in which it does not answer. The merge masks
   the bucket tables by their valid bits, and the overflow array clears its answer registers
@@ -876,17 +878,17 @@ rule IDs filed for deferred free in a list of 66 entries (the deferred-free queu
 path), so an insert can tell whether its rule ID is pending by comparing it with every entry.
 Rule IDs come back on ``rule_release`` in filing order and leave the list from its head.
 
-The engine reaches the bucket tables one rule slot at a time. Every bucket-table request carries
-the slot (``req_slice``) and 670 bits of data, and the bank merges a written slot into its word
-(a read-modify-write for ``MaintWrite``, the staged word for ``MaintStage``). The engine therefore
+The engine reaches the bucket tables one rule slot at a time. Every bucket-table request carries the
+slot (``req_slice``) and 670 bits of data, and the bank merges a written slot into its word (a
+read-modify-write for ``MaintWrite``, the staged word for ``MaintStage``). The engine therefore
 never holds a bucket word. The command's step and its one slot register are held by
-``apl_acl_engine_sequencer``, which also drives the bucket, overflow and rule table ports for each
-step. The engine around it decodes the command, keeps the directory, connects the planner, the
-mover and the rule table update queue, drives the slot port and the rule table port, and selects
-the staging flags of the committed table. The planner's client is
+``apl_acl_engine_sequencer``, which also drives the slot request (bucket tables and overflow array)
+and the rule table request for each step. The engine around it decodes the command, keeps the
+directory, connects the planner, the mover and the rule table update queue, drives the slot port and
+the rule table port, and selects the staging flags of the committed table. The planner's client is
 ``apl_acl_engine_probe``. It turns each bucket read that the planner asks for into four slot reads,
-hashes each returned rule into the other table, and answers the planner once the fourth slot is
-in. Any uncorrectable answer among the four marks the bucket as uncorrectable.
+hashes each returned rule into the other table, and answers the planner once the fourth slot is in.
+Any uncorrectable answer among the four marks the bucket as uncorrectable.
 
 An insert checks its fields, waits while its rule ID is pending, and reads the rule table entry.
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
