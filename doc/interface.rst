@@ -382,8 +382,8 @@ which ``m_axis_res_tready`` is high, at any request rate and after any backpress
 credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
 valid and ready output, this is the block's only combinational path from an input to an output.
 The chip constraints give it the period less the input and output delays of the two ports (1,668
-ps at 360 MHz with 556 ps on each side), and the layout units split it as Implementation, Port
-delays describes. The consumer's ``m_axis_res_tready`` must not depend
+ps at 360 MHz with 556 ps on each side), and the layout units split it as described in
+:doc:`implementation` (section Port delays). The consumer's ``m_axis_res_tready`` must not depend
 combinationally on ``s_axis_req_tready``, because the two would then form a loop.
 
 Outcome
@@ -873,7 +873,8 @@ A rule matches a lookup when (key AND mask) equals (value AND mask), and among m
 lowest priority wins, then the lowest rule ID. The range matcher gives a port the labels of the
 highest-numbered valid entry whose boundary is at most the port, or zero when there is none.
 Placement, the group order and the overflow array are described in :doc:`architecture`. A rule
-stays where it was placed until it is deleted.
+in a group can be moved to its home bucket in the group's other table by the cuckoo chain of a later
+insert, and a rule in the overflow array stays in its entry until it is deleted.
 
 Audit commands
 ~~~~~~~~~~~~~~
@@ -890,7 +891,7 @@ Audit commands
      - table id, ``apl_table_t``
    * - 17
      - lane
-     - SECDED lane of the word, below ceil(word bits / 128)
+     - SECDED lane of the word, below the table's lane count given below
    * - 20 to 23
      - address
      - word address, below the table depth
