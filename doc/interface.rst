@@ -873,8 +873,8 @@ A rule matches a lookup when (key AND mask) equals (value AND mask), and among m
 lowest priority wins, then the lowest rule ID. The range matcher gives a port the labels of the
 highest-numbered valid entry whose boundary is at most the port, or zero when there is none.
 Placement, the group order and the overflow array are described in :doc:`architecture`. A rule
-in a group can be moved to its home bucket in the group's other table by the cuckoo chain of a later
-insert, and a rule in the overflow array stays in its entry until it is deleted.
+in a group can be moved to its home bucket in the group's other table by the cuckoo chain of a
+later insert, and a rule in the overflow array stays in its entry until it is deleted.
 
 Audit commands
 ~~~~~~~~~~~~~~
