@@ -176,7 +176,8 @@ Unit tests
      - the ACL lookup path against a linear priority scan of the rules, every group and both
        tables, overflow entries, priority ties, rule-table actions, token commits under traffic at
        each ACL table, double-bit errors in a bucket word and a rule entry, single-bit
-       correction, audit reads of the wide word, scrub, reset in mid-traffic
+       correction, audit reads of the wide word, scrub, reset in mid-traffic, and no ready on the
+       slot port for a bank index past the overflow array (``acl_slot_bank_range``)
    * - ``unit/route/test_route_engine.py``
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
        random free slots, an independent walk of the table image after every command, one commit
@@ -218,26 +219,28 @@ Unit tests
        read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim
        slot, the bound, the search from h1 after h0, uncorrectable buckets, and 300 random tables
    * - ``unit/acl_engine/test_acl_engine.py``
-     - the ACL engine's own testbench: real table banks for the rule and bucket tables, a flop model
-       of the overflow array behind the lookup's own slot port decode and answer merge, lookups on
-       a random 83% of every bank's cycles, and the commit sequencer and deferred free in Python. Every status, placement in h0 and h1, a two-move chain
-       with the new copy's bank held busy, chains that fail at their bound, overflow and TABLE_FULL
-       changing nothing, delete and re-insert of one rule ID, audit write of a broken bucket
-       followed by reuse of its slot and the delete of the lost rule, patterns, range tables, use
-       counts back at zero, and the rule change rate. Inserts whose chain meets an uncorrectable
-       word are run with the error before any move, after one move, after two moves (at the read
-       that also gives the staged word), in a chain that passes one bucket twice, and in a moved
-       rule's rule table entry. The reference applies the moves written and empties the slot that
-       the last one left, and the last moved rule is then deleted from its one slot. An insert whose
-       first move's write is answered as uncorrectable, because another slot of the free end's word
-       is broken after the mover has read it, must leave every rule where it was. After every
-       command the bank contents and rule table locations must equal the placement reference, and a
-       checker fails the test in any cycle in which a committed rule is in no slot. The bound
-       checker ``apl_acl_move_chk`` fails any insert that ends with a moved rule still held in the
-       slot it left. An insert with a chain of eight moves runs with the rule table held busy, so
-       that every relocation waits in the update queue. The bound checker ``apl_acl_slot_chk`` fails
-       a slot request past the overflow array and a grant while a write is open, and
-       ``apl_acl_answer_chk`` fails two answers in one cycle
+     - the ACL engine's own testbench: real table banks for the rule and bucket tables and a flop
+       model of the overflow array, all behind the lookup's slot port decode (``apl_acl_slot_port``)
+       with one answer merge over every bank in place of the chain through the groups, lookups on a
+       random 83% of every bank's cycles, and the commit sequencer and deferred free in Python.
+       Every status, placement in h0 and h1, a two-move chain with the new copy's bank held busy,
+       chains that fail at their bound, overflow and TABLE_FULL changing nothing, delete and
+       re-insert of one rule ID, audit write of a broken bucket followed by reuse of its slot and
+       the delete of the lost rule, patterns, range tables, use counts back at zero, and the rule
+       change rate. Inserts whose chain meets an uncorrectable word are run with the error before
+       any move, after one move, after two moves (at the read that also gives the staged word), in a
+       chain that passes one bucket twice, and in a moved rule's rule table entry. The reference
+       applies the moves written and empties the slot that the last one left, and the last moved
+       rule is then deleted from its one slot. An insert whose first move's write is answered as
+       uncorrectable, because another slot of the free end's word is broken after the mover has read
+       it, must leave every rule where it was. After every command the bank contents and rule table
+       locations must equal the placement reference, and a checker fails the test in any cycle in
+       which a committed rule is in no slot. The bound checker ``apl_acl_move_chk`` fails any insert
+       that ends with a moved rule still held in the slot it left. An insert with a chain of eight
+       moves runs with the rule table held busy, so that every relocation waits in the update queue.
+       The bound checker ``apl_acl_slot_chk`` fails a slot request past the overflow array and a
+       grant while a write is open, and ``apl_acl_answer_chk`` fails two answers in one cycle and
+       answer fields without an answer
 
 Top-level tests
 ---------------
@@ -568,7 +571,9 @@ Top-level tests
        Verilator, and ``make netlist-reset`` starts it from unknown state in Icarus. There every
        valid and ready output and ``irq`` must be known from the last reset cycle on, through the
        init sweep, until three lookups sent when the request port opens have left with the model's
-       results
+       results. ``make netlist-sim`` builds one Verilator library per kept module of the netlist
+       (``dv/netlist.mk``), and a library or top model whose instance of a child misses a pin, has
+       a pin the child lacks, leaves a pin empty or differs in width stops the build
 
 Build ranges
 ~~~~~~~~~~~~
@@ -686,8 +691,8 @@ chain runs against full buckets.
    * - Top-up to the full point
      - 718 trie routes of the second mix in 55,896 cycles, the last batch with 2 inserts answered
        TABLE_FULL and shown by the free counts, then 359 /128 routes in 23,010 cycles up to the
-       model's first TABLE_FULL. 8,784 IPv4 and 1,562 IPv6 trie routes and 971 /128 routes (963 way
-       slots and all 8 stash entries) in
+       model's first TABLE_FULL. The tables then hold 8,784 IPv4 and 1,562 IPv6 trie routes and
+       971 /128 routes (963 way slots and all 8 stash entries)
    * - Free counts before the changes
      - node bank 4 at 935 of 1,024 words (91.3%), with no free 16-node block outside the reserve;
        node bank 5 at 73.4%, the result table at 66.2%, the bucket pool at 59.8%
@@ -1248,12 +1253,14 @@ Inputs are driven by a ``BUFx2`` cell, and every output carries 2 fF. Paths from
 not timed, because the reset tree is built at placement. Note that a path which has logic in two units on both sides of a port is checked only
 against these shares, and not as a whole.
 
-For each unit the target prints the cell count after Yosys (before OpenROAD adds buffers), the
-flop count and the worst setup slack with the start and end of its path and its logic levels. It
-marks a unit over 40,000 cells, the size that ``make pnr`` lays out at once. It fails when a checkpoint, a report or its slack line is
-missing or cannot be parsed, when a run times out, and when a slack is negative. One unit can be
-run alone, for example ``make synth-unit-walk_stage_6``, once its build's checkpoint exists.
-Netlists, logs and reports are written to ``build/synth``.
+For each unit the target prints the cell count after Yosys (before OpenROAD adds buffers), the flop
+count and the worst setup slack with the start and end of its path and its logic levels. It marks a
+unit over 40,000 cells, the size that ``make pnr`` lays out at once. It fails when a checkpoint, a
+report or its slack line is missing or cannot be parsed, when a run times out, when a slack is
+negative, and when the Yosys log of a unit shows a net driven both by logic and by an undefined
+constant (a driver-driver conflict with ``1'x``). One unit can be run alone, for example ``make
+synth-unit-walk_stage_6``, once its build's checkpoint exists. Netlists, logs and reports are
+written to ``build/synth``.
 
 A row of ``syn/units.txt`` gives the unit name, its build, its module and its instance path below
 ``apl_top`` (a dot for ``apl_top`` itself), followed by optional ``key=value`` fields:
@@ -1306,8 +1313,9 @@ of failing endpoints, the worst paths, one per endpoint (at least 10, up to 200 
 fail), the worst write-data path into each fakeram macro, and the worst endpoint slack of every
 unit. Each path is listed with its slack, its logic levels, whether it stays inside one unit or
 crosses unit ports, and the units it passes through from start to end. The target fails when a
-module run fails or times out, a netlist or report section is missing, a report line cannot be
-parsed, or the worst slack is negative.
+module run fails or times out, a module log shows a net driven both by logic and by ``1'x``, a
+netlist or report section is missing, a report line cannot be parsed, or the worst slack is
+negative.
 
 The figures of these runs, the layout of the 1/16-scale build and the gate-level checks of the
 linked netlist are given in :doc:`implementation`.
