@@ -120,9 +120,11 @@ the pipeline drain.
        rule ID per slot. make pnr runs unit by unit, and an ACL group is laid out in parts (the
        group's own logic, each bucket table and each bucket bank), each under 40,000 cells.
      - ``unit/acl/test_acl_lookup.py`` (compare in the cycle after the read), ``make
-       synth-units`` (at 1/16 scale the group's own logic has 2,545 cells, a bucket table 3,316
-       and a bucket bank 39,053), ``make pnr`` (the group's own logic and the bucket table pass,
-       the table on a die sized for its pins). The bucket bank has not been laid out to the end
+       synth-units`` on ``86036e8`` (at 1/16 scale the group's own logic has 3,438 cells with its
+       link of the answer chain, a bucket table 3,316 and a bucket bank 39,053), ``make pnr`` (the
+       bucket table passes on a die sized for its pins, and the group's own logic passed on
+       ``7168429`` before it carried the answer chain). With the chain the group's layout was
+       stopped with one DRC violation left, and the bucket bank has not been laid out to the end
    * - 9
      - Two-way cuckoo with one entry per bucket fills to about 50%, capping /128 routes near a
        quarter of the IPv6 count, so the 1/16 mix could not reach 2K IPv6 prefixes.
@@ -387,7 +389,8 @@ the pipeline drain.
        ``rst_n`` out because the layout constraints give ``rst_n`` the late input budget, which left
        nothing for the credit bypass output.
      - ``apl_intake_chk`` (64 credits after every reset cycle), ``top/test_top_backpressure.py``
-       (``ResetLeavingTest``), ``make pnr`` for ``result_stage``
+       (``ResetLeavingTest``), ``make pnr`` for ``result_stage`` on ``eebbd16`` (the path from
+       ``rst_n`` to the credit output is gone, but the unit still misses setup on other paths)
    * - 33
      - The move put the AND-OR merge of the 17 bank answers into the ACL lookup wrapper's own logic.
        Every answer (731 bits in the default build) would then be a pin of the ``acl_lookup``
@@ -406,7 +409,7 @@ the pipeline drain.
      - low
      - No register stage is added, because the loop has the logic depth it had inside the engine.
        The whole-chip run times it from flop to flop.
-     - ``make synth``: on `86036e8` the worst paths from the sequencer through the slot port have
+     - ``make synth``: on ``86036e8`` the worst paths from the sequencer through the slot port have
        +832.4 ps at 1/16 scale, and the small build fails at no endpoint
    * - 35
      - A request to a bank index past the overflow array (17 to 31 in the default build) matched no
