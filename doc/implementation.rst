@@ -19,10 +19,10 @@ timing"). None of these targets is part of `make ci`:
      - Why it is outside CI
    * - `make synth-units`
      - each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget
-     - about an hour with three units at a time
+     - 8 minutes with two units at a time (`UNIT_JOBS=2`)
    * - `make synth`
      - the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build)
-     - 65 minutes for the module runs of the default build three at a time, and about 70 minutes for the small and 1/16-scale builds together; 4 to 5 minutes per build for the chip timing (8.7 GB for the default build)
+     - 21 minutes for the default build with three module runs at a time and 22 minutes for the 1/16-scale build with two, each with its chip timing (8.7 GB for the default build)
    * - `make pnr`
      - the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout
      - 14 to 18 minutes for a walk stage and 32 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine
@@ -226,78 +226,61 @@ view of each kept child, before OpenSTA links the buffered netlists and times th
 flop. `make synth-small` does the same for the small build, whose linked netlist
 (`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
 ABC's plain delay mapper gives more cells than the unit runs. The chip report counts a unit with
-every module below it, so its `top` row repeats the chip's count and the `walk` and `acl_lookup`
-rows include their stages, banks and groups.
+every module below it, so its `top` row repeats the chip's count and the `front_end` and
+`acl_lookup` rows include their range matchers and groups. Each row below is a run from scratch on
+the RTL of `86036e8`.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - RTL
      - Cells
      - Flops
      - Worst setup slack (ps)
      - Failing endpoints
+     - Credit bypass slack (ps)
      - Target
    * - small
-     - `b0ce9e3`
-     - 1,137,804
+     - 1,138,720
      - 138,651
      - +706.2
      - 0
+     - +1,551.9
      - `make synth-small`
    * - 1/16 scale
-     - `37197eb`
-     - 1,605,859
+     - 1,602,101
      - 142,160
      - +632.4
      - 0
+     - +1,551.9
      - `make synth` (`synth-scale16`)
    * - default
-     - `39d2ce0`
-     - 2,726,085
-     - 247,726
+     - 2,718,896
+     - 247,725
      - +448.9
      - 0
+     - +1,551.9
      - `make synth` (`synth-default`)
 
-The ACL engine's sequencer drives the slot read and audit requests from the rule location and the
-audit fields, which are registered, and the bank port block selects the addressed bank's ready as
-an AND-OR. Before `876afdc` the slot request came from the sequencer's next state, and the 1/16-scale
-chip missed by 445.4 ps at 45,984 endpoints, all on one path of 84 logic levels (arriving at 3,206
-ps). It ran from a cuckoo planner register through a bucket bank's `req_ready` and a 16-mux chain in
-the port block, then through the next-state slice into `slot_req_slice`, which fans out to every
-bucket bank. The change keeps the cycle behaviour. A SAT miter with the registers as cut points
-showed the two sequencers equal when the change was made (the miter compared against the sequencer
-of the tree before `876afdc` and is not kept in the repository), and the ACL engine unit test and
-the small-build ACL top-level tests pass. The 1/16-scale build was then run from scratch on the RTL
-of `39d2ce0`, whose module runs took about 45 minutes three at a time. The small-build row is a run
-from scratch with `SYNTH_JOBS=2`, which took 27 minutes. In the 1/16-scale chip of `39d2ce0` the
-worst path (+630.6 ps, 56 levels) stays inside the control unit, from the command queue's register
-file to its head register, and the worst path that crosses a unit port (+771.5 ps) runs from the
-ACL engine's sequencer through the port block, then part of the engine, to the completion queue.
+The default build's 153 module runs took 17 minutes three at a time (`SYNTH_JOBS=3`) beside
+layout runs, and OpenSTA timed the linked chip in 3 minutes at 8.7 GB. Its worst path (+448.9 ps,
+69 logic levels) runs inside the ACL engine from its rule directory through the sequencer to the
+rule table update, and the worst path that leaves one unit's logic (+589.6 ps) runs from the
+command queue's register file to its head register. The 1/16-scale build took 22 minutes with
+`SYNTH_JOBS=2`, and its worst path (+632.4 ps) is that command queue path. Paths from the ACL
+engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps
+at 1/16 scale and at +864.2 ps in the default build.
 
-The 1/16-scale row was run again on the RTL of `37197eb`, which adds the credit bypass, with its
-152 module runs one at a time on one core of a loaded machine. Its worst path is the same control
-unit path (+632.4 ps), and the credit bypass from `m_axis_res_tready` to `s_axis_req_tready`, which
-the report now gives on a line of its own, has +1,537.9 ps against the chip's 556 ps input and
-output delays. The default build and the small build have not been run again on that RTL.
-
-The default build was synthesized whole on the RTL of `39d2ce0`, the 128-entry flop overflow array
-included (711,653 cells and 90,985 flops of the array alone after buffering). Its 152 module runs
-took 65 minutes three at a time, the overflow array alone 25 minutes, and OpenSTA timed the linked
-chip in 5 minutes at 8.7 GB. Its worst path (+448.9 ps, 69 levels) runs inside the ACL engine from its rule directory
-through the sequencer to the rule table update, and the worst inside one unit (+585.7 ps) is the
-control unit's command queue head, as at 1/16 scale.
-
-Besides the credit bypass, the default-build run lacks the one other RTL change after `39d2ce0`,
-which widens the lane check of an ACL bucket audit in the control unit's command check from 21 to
-24 lanes. The small-build and 1/16-scale rows include it.
+The sequencer drives the slot read and audit requests from registers (the rule location and the
+audit fields), and the slot port in the ACL lookup selects the addressed bank's ready as an
+AND-OR. When the slot request came from the sequencer's next state, the 1/16-scale chip missed by
+445.4 ps at 45,984 endpoints, all on one path of 84 logic levels from a cuckoo planner register
+through a bucket bank's `req_ready` and a 16-way multiplexer chain into the slot request, which
+fans out to every bucket bank.
 
 A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
 grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
-across a unit port. The linked chip times that path at +848.5 ps at 1/16 scale and +821.5 ps in
-the default build, from the host update unit through the SECDED encoder of a host-table way to
+across a unit port. The linked chip times that path at +821.5 ps in the default build, from the host update unit through the SECDED encoder of a host-table way to
 the write data of its macro, so it keeps no register of its own.
 
 Layout
@@ -458,7 +441,8 @@ pin placer estimated 2.6 m of wire on the pin nets. A trial that left the reques
 routing between units (13,243 pins on a 228 µm die) was stopped in global placement after 18
 minutes.
 
-The control unit is laid out in four parts, because the flow synthesized it whole to 47,518 cells.
+The control unit is laid out as its own logic and four parts, because the flow synthesized it whole
+to 47,518 cells.
 On `9692289` the flow's synthesis step, run after the extraction of `make pnr`, gives the cells
 below, with the register files of the two queues counted as cells. The three engines' copies of the
 command queue's 1,024-bit head, and the error and free-count inputs of the register file, are then
