@@ -1,6 +1,7 @@
 """Top-level change rates on crowded tables"""
 
 import os
+import random
 import sys
 from pathlib import Path
 
@@ -11,11 +12,17 @@ sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV /
 import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 
+import acl_model  # noqa: E402
+import acl_placement as placement  # noqa: E402
+import acl_stimulus  # noqa: E402
+import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
-from apl_model import IPV4, IPV6  # noqa: E402
+from acl_stimulus import PATTERN_PROTOCOL, field_mask, field_value, rule_delete  # noqa: E402
+from apl_model import IPV4, IPV6, AclAction  # noqa: E402
 from route_commands import delete, insert  # noqa: E402
+from test_top_acl import RULE_CHANGE_BUDGET, AclTest  # noqa: E402
 from test_top_routes import ROUTE_CHANGE_BUDGET, RouteRateTest, check_offered, fill_prefix  # noqa: E402
 
 SEED = 7321
@@ -25,6 +32,12 @@ SEED = 7321
 DENSE_PATHS = ((0, 0x0A5C3E97), (1, 0x0A5C3E97), (2, 0xC6336A15), (3, 0x6410F0C2))
 LAST_STAGE = 6
 NIBBLE = 4
+
+# Rules on six protocols in the protocol group, whose home buckets this seed links so that a
+# delete and an insert can be chosen to need a chain of 2 to 7 moves on the small build
+RULE_SEED = 5006
+RULE_PROTOCOLS = 6
+RULE_MASK = PATTERN_PROTOCOL | field_mask("dst_addr", 32) | field_mask("family")
 
 
 def top_aligned(bits, length):
@@ -154,6 +167,159 @@ class DenseRouteRateTest(RouteRateTest):
         return tickets, self.cycle - start
 
 
+def chain_rule(rng, rule_id, protocol):
+    value = field_value("dst_addr", 0x0A000000 | rng.getrandbits(20)) | field_value("protocol", protocol)
+    return placement.Slot(rule_id, rng.randrange(8), value & RULE_MASK, RULE_MASK)
+
+
+def without(work, rule_id):
+    """Copy of a placement with one rule removed"""
+    trial = placement.Placement(work.patterns, work.buckets, len(work.overflow), work.slots, work.overflow)
+    for location in trial.locate(rule_id):
+        trial.write(location, None)
+    return trial
+
+
+@pyuvm.test()
+class AclChainRateTest(AclTest):
+    """Rule changes whose inserts need cuckoo chains, at 83% offered load with route changes running"""
+
+    seed_offset = 100
+    patterns = (PATTERN_PROTOCOL,)
+    ready = 1
+    window = 8
+    serial_pairs = 10
+    sustained_pairs = 50
+
+    async def scenario(self):
+        figures = self.scoreboard.figures
+        self.rule_rng = random.Random(RULE_SEED)
+        self.protocols = self.rule_rng.sample(range(256), RULE_PROTOCOLS)
+        self.work = acl_model.working_copy(self.model.tables(), self.build)
+        self.moves = []
+        self.churn = stimulus.Churn(self.rng, self.build, self.route_traffic, 16)
+
+        # Fill the group up to the first rule that would go to the overflow array
+        self.present = {}
+        inserts = []
+        while True:
+            item = chain_rule(self.rule_rng, len(self.present), self.rule_rng.choice(self.protocols))
+            writes = self.work.place(item)
+            if writes is None or writes[-1][0][0] == "overflow":
+                break
+            self.work.apply(writes)
+            self.present[item.rule_id] = item
+            inserts.append(self.command_for(item))
+        await self.insert_rules(inserts)
+        self.free_ids = [rule_id for rule_id in range(self.build.acl_rules) if rule_id not in self.present]
+        self.traffic.hot = sorted(self.present)
+        self.logger.info(f"chains: {len(inserts)} rules fill the protocol group by cycle {self.cycle}")
+        low_before = figures.tready_low_while_ready
+        mark = self.scoreboard.load_mark()
+
+        # Time each change alone, then keep the queue fed
+        serial = await self.pair_run(self.serial_pairs, window=1)
+        sustained = await self.pair_run(self.sustained_pairs, window=self.window)
+        low = figures.tready_low_while_ready - low_before
+
+        count, mean, worst = self.runner.latency_figures(serial[0])
+        self.logger.info(
+            f"targets: {count} rule changes with cuckoo chains one at a time, push to completion mean "
+            f"{mean:.0f} max {worst} cycles"
+        )
+        if worst > RULE_CHANGE_BUDGET:
+            self.runner.fail(
+                f"{count} rule deletes and chained inserts one at a time at 83% offered load",
+                f"every change completed within {RULE_CHANGE_BUDGET} cycles of its push",
+                f"{worst} cycles",
+            )
+        tickets, cycles = sustained
+        done = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
+        _, mean, worst = self.runner.latency_figures(tickets)
+        rate = RULE_CHANGE_BUDGET * done / cycles
+        self.logger.info(
+            f"targets: {done} rule changes with cuckoo chains and up to {self.window} queued in {cycles} cycles, "
+            f"{rate:.1f} per {RULE_CHANGE_BUDGET} cycles, push to completion mean {mean:.0f} max {worst} cycles"
+        )
+        if rate < 1:
+            self.runner.fail(
+                f"{len(tickets)} rule deletes and chained inserts at 83% offered load",
+                f"at least one change per {RULE_CHANGE_BUDGET} cycles",
+                f"{rate:.2f} per {RULE_CHANGE_BUDGET} cycles",
+            )
+
+        # Check the chains the inserts needed, and every rule's location by audit
+        lengths = sorted(set(self.moves))
+        self.logger.info(
+            f"chains: {len(self.moves)} inserts, moves per insert "
+            + ", ".join(f"{moves}: {self.moves.count(moves)}" for moves in lengths)
+        )
+        if sum(1 for moves in self.moves if moves >= 2) < len(self.moves) // 2:
+            raise AssertionError(f"stimulus: too few inserts with chains of two or more moves ({self.moves})")
+        await self.read_locations(sorted(self.present))
+        check_offered(self, mark, "rule changes with cuckoo chains")
+        if low:
+            self.runner.fail(
+                "rule changes with cuckoo chains at 83% offered load, output ready",
+                "s_axis_req_tready never low",
+                f"low in {low} cycles",
+            )
+
+    def command_for(self, item):
+        """Insert of a rule that redirects to its own next hop and counter, with lookups aimed at it"""
+        self.rules.flows[item.rule_id] = acl_stimulus.slot_request(self.rng, item)
+        if item.rule_id not in self.traffic.live:
+            self.traffic.live.append(item.rule_id)
+        hops = stimulus.FORWARD_HOPS
+        action = AclAction(
+            action=model.ACL_REDIRECT, redirect=hops[item.rule_id % len(hops)], counter=item.rule_id, counter_valid=1
+        )
+        return acl_stimulus.slot_rule_command(item, action)
+
+    def next_pair(self):
+        """A delete and an insert chosen so that the insert needs the longest chain on offer, two
+        moves or more where there is one"""
+        rule_id = self.free_ids[0]
+        options = []
+        for victim in sorted(self.present):
+            trial = without(self.work, victim)
+            for protocol in self.protocols:
+                item = chain_rule(self.rule_rng, rule_id, protocol)
+                writes = trial.place(item)
+                if writes and writes[-1][0][0] != "overflow" and len(writes) > 1:
+                    options.append((len(writes) - 1, victim, item))
+        if not options:
+            raise AssertionError("stimulus: no delete and insert pair needs a cuckoo chain")
+        top = max(moves for moves, _, _ in options)
+        moves, victim, item = self.rule_rng.choice([option for option in options if option[0] >= min(top, 2)])
+
+        # Apply both to the working copy, which then holds what the model will after them
+        self.work = without(self.work, victim)
+        writes = self.work.place(item)
+        self.work.apply(writes)
+        del self.present[victim]
+        self.present[rule_id] = item
+        self.free_ids.pop(0)
+        self.free_ids.append(victim)
+        self.moves.append(moves)
+        return rule_delete(victim), self.command_for(item)
+
+    async def pair_run(self, pairs, window):
+        """Delete and chained insert pairs with a route change every third pair; returns the rule
+        tickets and the cycles taken"""
+        self.runner.window = window
+        start = self.cycle
+        tickets = []
+        for number in range(pairs):
+            for command in self.next_pair():
+                tickets.append(self.runner.submit(command, strict=True))
+            if number % 3 == 0:
+                self.runner.submit(self.churn(), strict=False)
+        await self.runner.settle()
+        self.runner.window = self.window
+        return tickets, self.cycle - start
+
+
 def run(build, testcase, name):
     os.environ["APL_BUILD"] = build
     apl_sim.run("apl_top", "test_top_rate", build=build, seed=SEED, name=f"top_rate/{name}", testcase=testcase)
@@ -162,3 +328,7 @@ def run(build, testcase, name):
 @pytest.mark.scale16
 def test_top_rate_dense_scale16():
     run("scale16", ["DenseRouteRateTest"], "top_rate_dense_scale16")
+
+
+def test_top_rate_acl_chains_small():
+    run("small", ["AclChainRateTest"], "top_rate_acl_chains_small")
