@@ -338,6 +338,35 @@ Top-level tests
        Every result must match the model within its version window, results from the 256-bucket
        groups must be seen, and the free counts must be back at their reset values after
        everything is deleted
+   * - ``top/test_top_rate.py``
+     - the change rate targets on crowded tables. ``DenseRouteRateTest`` fills four IPv4 paths of
+       the 1/16-scale build so that every node on a path holds all 15 internal prefixes and all 16
+       children, and the stage-6 node all 16 /32 routes (724 routes). With lookups on 83% of cycles
+       aimed at the paths and the output held ready, 30 inserts and deletes of the 700 prefixes whose
+       change copies a full child or result array run one at a time, and then 200 with up to 16
+       queued. Each change alone must complete within 1,800 cycles of its push, the queued run
+       must reach one change per 1,800 cycles, and the request port must never be low.
+       ``AclChainRateTest`` fills the protocol group of the small build with rules on six
+       protocols, up to the first rule that would go to the overflow array. It then runs pairs of a
+       rule delete and an insert, chosen with the placement reference so that the insert needs a
+       cuckoo chain of two moves or more where one exists, with a route change every third pair:
+       10 pairs one at a time and 50 with up to 8 queued. Each change alone must complete within
+       18,000 cycles, the queued run must reach one change per 18,000 cycles, at least half of the
+       inserts must have needed two moves or more, and every rule table entry is then audit-read
+       against the placement
+   * - ``top/test_top_reset.py``
+     - ``ResetStateTest`` leaves state in every part of the block before a reset in mid-traffic:
+       every RW register written, ``irq`` high, a double-bit and a single-bit error in spare next
+       hops counted and logged, a lost pool bitmap word (``ALLOC_LOST``), ten completions unread,
+       and beats 0x10 to 0x2F of a descriptor written without its last beat. Requests are offered
+       in every cycle through the reset, and a completion read and a ``MISS_DATA`` write are offered
+       in cycle 0. The read must answer SLVERR with zero data, its address and the write address
+       must be taken in cycle 0, and every register of the map must read its reset value during
+       init (``MISS_DATA`` as written). After init ``STATUS`` must read INIT_DONE and IDLE,
+       ``IRQ_STATUS`` INIT_DONE alone with ``irq`` low throughout, every free count its reset value
+       and ``ALLOC_LOST`` zero, and the broken next hops must audit-read clean and zero. The first
+       push writes only the header and the last beat of a route delete, and it must complete as seq
+       0 with the status of a descriptor whose other bytes are zero
    * - ``top/test_top_builds.py``
      - the builds at the ends of the parameter ranges (see the table below): the ``BUILD_``
        registers, routes of both families in the first and last VRF down to node bank 14, a group
