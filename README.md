@@ -121,7 +121,7 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | 8 minutes with two units at a time |
-| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 65 minutes for the module runs of the default build three at a time, 14 minutes for the small build two at a time |
+| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 21 minutes for the default build three module runs at a time, 22 minutes for the 1/16-scale build two at a time |
 | `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 14 to 18 minutes for a walk stage on two cores |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
@@ -144,6 +144,8 @@ implementation document give the detail of each run.
 | The same with 1,200 ACL rule commands (1,088 changes) and route changes, output ready 70% of cycles | 0 and 0 | 0 of 60,991, 0 mismatches, none outside its version window | `make test` (`test_top_acl.py`, `test_top_acl_churn_small`), `a89a319` |
 | Share of cycles with a request offered over each churn and rate test's window | at least 297.6 / 360 (82.67%) | route changes 83.01% of 17,980 cycles (1/16 scale), rule changes 82.99% of 28,620, mixed commands 83.00% of 24,086 held ready and 85.65% of 22,812 with backpressure (1/16 scale), route churn 88.10% of 10,588 (small) and 88.12% of 10,759 (1/16 scale), rule churn 85.61% of 80,246, /128 churn 87.66% of 34,592. A stalled request counts as offered. The request driver holds its share within 8 cycles of 83%, so a window of 5,000 cycles offers at least 82.8% | `make test` (rate and churn tests of `test_top_routes.py`, `test_top_acl.py`, `test_top_mixed.py`, `test_top_host.py`), `17b4a93` |
 | Route changes at 83% load, 200 IPv4 changes with up to 16 queued, 1/16 scale | at least 1 per 1,800 cycles | 22.96 per 1,800 cycles. One at a time, mean 77 and max 108 cycles to completion | `make test` (`test_top_routes.py`, `test_top_routes_scale16`), `a89a319` |
+| Route changes at 83% load on full child arrays (724 IPv4 routes on four paths, every node full), 1/16 scale | at least 1 per 1,800 cycles, at most 1,800 cycles for one change | 10.41 per 1,800 cycles with 16 queued. One at a time, mean 187 and max 328 cycles to completion. 0 lost, 0 mismatches | `make test` (`test_top_rate.py`, `test_top_rate_dense_scale16`), `04a171d` |
+| Rule changes at 83% load with every insert needing a cuckoo chain (60 inserts, chains of 2 to 5 moves) and route changes running | at least 1 per 18,000 cycles | 79.7 per 18,000 cycles sustained, at most 601 cycles for one change alone, every rule's location audited as the placement model gives it. 0 lost, 0 mismatches | `make test` (`test_top_rate.py`, `test_top_rate_acl_chains_small`), `04a171d` |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles | mean 105, max 215 cycles over 400 changes | `make test` (`test_route_engine.py`, rate), `a89a319` |
 | ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 in 29,342), mean 617 and max 901 cycles to completion with up to 8 queued | `make test` (`test_top_acl.py`, `test_top_acl_small`), `a89a319` |
 | Route and rule changes with an ECMP member command per 20 route and 5 rule changes in the same queue, up to 16 queued, 1/16 scale | 1 route change per 1,800 and 1 rule change per 18,000 cycles, 0 lost | 12.52 and 31.3 with the output ready 70% of cycles (160 and 40 in 23,000 cycles), 11.99 and 30.0 with it held ready (160 and 40 in 24,028, tready never low). At most 2,621 cycles for a route change, 2,673 for a member command and 1,721 between route completions. 0 lost of 41,185, all inside their window, 3,733 from 256-bucket groups | `make test` (`test_top_mixed.py`, `test_top_mixed_scale16`), `a89a319` |
@@ -171,7 +173,7 @@ implementation document give the detail of each run.
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | 75 of 76 units meet it, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period) and the result stage at +188.9 ps on the credit bypass arc. `top` has no timed path with its parts as black boxes, so the target exits non-zero, and the whole-chip run times it | `make synth-units`, `86036e8` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
-| The same, default build | 0 or more | +448.9 ps, 0 failing endpoints, before the credit bypass | `make synth` (`synth-default`), `39d2ce0` |
+| The same, default build | 0 or more | +448.9 ps, 0 failing endpoints (2,718,896 cells, 247,725 flops), credit bypass +1,551.9 ps. The worst path runs inside the ACL engine from its rule directory to the rule table update. 21 minutes with `SYNTH_JOBS=3` | `make synth` (`synth-default`), `86036e8` |
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 24 of the 39 units pass, among them `top` and `acl_lookup` on `86036e8`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
@@ -199,16 +201,24 @@ layout detail.
 - `acl_overflow` was stopped in detailed routing at 13.4 GB on `ed7199a`. `acl_engine`,
   `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end, because the
   release checks took the machine.
+- `command_queue` misses layout after two attempts. Its 1,024 macro write inputs come straight
+  from its ports, hold repair needs 2,955 buffers for them, and global routing then ends with
+  6,794 overflows on its 101 µm die. A register on the write data inside the queue would remove it.
 - `acl_lookup` passes with the slot decode, but with 8.6 ps of hold slack at the fast corner.
-- `acl_group`, which now carries a link of the ACL answer chain (3,589 pins on a 37 µm die), was
-  stopped with one DRC violation left after 53 detailed routing passes.
-- `control` is laid out with `command_queue`, `completion_queue`, `registers` and `error_log` as
-  parts of their own, each under 40,000 cells, and none of the five has been laid out yet.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
   and the answers pass through the eight groups in a chain. Each group times its own arc, and only
   the whole-chip run times the fan-out and the chain, without wire delay.
+- No top-level test queues a route, ECMP or host-table audit read right behind the commit of
+  the same word. Their engines wait for the bank's commit before the next command, which was
+  checked by reading the RTL only.
+- At the top level, scrub correction is checked in node banks 10 and 14 and the root, result,
+  group, pool, next-hop and ACL bucket tables. The other tables' scrub is checked in unit tests.
+- An ECMP add or swap that changes only the affected buckets is checked bucket by bucket in the
+  ECMP unit test and the member proof. At the top level it is seen through random flow hashes.
+- The route change rate is not measured at the top level on the default build, and the rule
+  change rate not with the 1/16-scale or default tables full.
 - Every engine takes the whole 1,024-bit command descriptor, of which the route engine reads 194
   bits, so 830 of its pins and 191 of the ECMP manager's connect to nothing.
 - `make synth-units` exits non-zero on `top`, whose logic runs only between black-box part pins
