@@ -576,6 +576,11 @@ ones). The tree column names the commit of the run.
    `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
    `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
    `ecmp_manager`, "`b0ce9e3`, four cores", "50,111", "7,919", 44.8%, 344.5, 114.2, 925.7, 44.6, 0, 90 min, 15.2 GB, pass
+   `control`, `86036e8`, "14,679", "1,801", 43.9%, 341.5, 44.4, 770.0, 29.3, 0, 32 min, 4.6 GB, pass
+   `registers`, `86036e8`, "8,600", 759, 15.6%, 797.6, 58.2, 948.3, 34.0, 0, 16 min, 4.0 GB, pass
+   `error_log`, `86036e8`, "28,926", "3,769", 41.7%, 268.4, 7.1, 735.4, 9.3, 0, 83 min, 9.4 GB, pass
+   `completion_queue`, "`b31c099`, one core", "2,253", "1,093", 33.8%, 868.7, 44.6, "1,002.8", 4.8, 0, 9 min, 1.6 GB, pass
+   `acl_group`, "`7fcfedf`, die sized for pins", "7,434", 763, 21.3%, 466.5, 84.1, 777.6, 43.6, 0, 20 min, 4.0 GB, pass
    `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
