@@ -693,19 +693,29 @@ run to the end, because the release checks took the machine after the result sta
 the overflow array, whose detailed routing passed 13.4 GB.
 
 The control unit is laid out in five units (`control`, `command_queue`, `completion_queue`,
-`registers` and `error_log`, Synthesis). In one piece it has 47,518 cells on `66b0e92` with 5,100 flops and 27 register files, and
-its die of about 150 µm is set by its cells at 40% utilization, not by its pins. The ECMP manager,
-with 49,009 nets on a 135 µm die, peaked at 15.2 GB in detailed routing, so the control unit in one
-piece is expected to need as much. Neither the control unit nor its parts have been laid out.
+`registers` and `error_log`, Synthesis). Four of them pass. The completion queue first stopped in
+clock tree synthesis on `86036e8`, when hold repair of its 256 macro write inputs reached the
+stock cap of 20% of the instances (321 buffers). Its write data, like the command queue's, comes
+straight from its ports. With the cap lifted for every unit with macros
+(`syn/pnr/hold_buffers.tcl`) it passes on `b31c099`, whose RTL is that of `86036e8`.
+
+The command queue misses layout after two attempts. Its 23 register files take 1,024 bits of
+write data from its ports, whose 20 ps hold budget is well below the 50 ps hold time of the
+macros. On `86036e8` hold repair stopped clock tree synthesis at the stock cap (921 buffers) with
+26.5 ps left. With the cap lifted on `b31c099`, repair met hold with 2,955 buffers, and global
+routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34% use. A
+register on the write data inside the queue would take the repair away, at one more cycle from
+push to head. It has not been tried.
 
 The ACL lookup passes on `86036e8` with the slot request decode and ready select, on a 105 µm die,
 with 8.6 ps of hold slack at the fast corner (9.9 ps on `3fb971f` before the change), so its macro
 row and its 30 ps margin still leave routing little hold slack to take.
 
-The ACL group passed on `7168429` (3,364 cells, 665 pins). With its link of the answer chain it has
-3,589 pins on a 37 µm die, and its layout on `c683105` (the group's RTL is that of `86036e8`) cut
-detailed routing from 4,432 violations after the first pass to 1 after the twelfth, where it stayed
-through the stubborn-tile passes to the 53rd. The run was stopped there to end the work.
+The ACL group passes on `7fcfedf` (the group's RTL is that of `86036e8`) with its link of the
+answer chain. Its 3,589 pins first took a 37 µm die with a pin on every track, and detailed
+routing there went from 4,432 violations after the first pass to 1 after the twelfth, where it
+stayed to the 53rd pass. With its pins two tracks apart on M4 to M7 (`syn/pnr/config.mk`) the die
+is 62 µm, and detailed routing ends with no violation in 20 minutes.
 
 The allocator units, the control unit and the ECMP manager first stopped in the flow's first
 synthesis step on `7168429`, because the cut-out netlist held `$bwmux` cell instances that slang
