@@ -33,6 +33,7 @@ module apl_acl_engine
     output apl_table_t                             range_read_table,
     output logic             [RangeIndexWidth-1:0] range_read_index,
     input  apl_range_entry_t                       range_read_entry,
+    input  logic                                   range_swapped,
 
     // Rule IDs back from deferred free
     input  logic                   rule_release_valid,
@@ -554,6 +555,8 @@ module apl_acl_engine
     if (commit.req_table == TableRule) begin
       staged = rule_maint.staged;
       commit_done = rule_maint.commit_done;
+    end else if (commit.req_table == TableSrcRange || commit.req_table == TableDstRange) begin
+      commit_done = range_swapped;
     end else if (commit.req_table == TableOverflow) begin
       staged = slot.staged[BucketTables];
       commit_done = slot.commit_done[BucketTables];

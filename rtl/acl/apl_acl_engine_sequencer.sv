@@ -467,10 +467,11 @@ module apl_acl_engine_sequencer
         if (free_fire) next.state = StateCommit;
       end
 
+      // Wait for the commit of a range swap too, until the front end has copied the shadow. An
+      // audit read right behind the swap reads the active entry at decode and would get the old one.
       StateCommit: begin
         if (commit_fire) begin
-          next.state = commit_table == TableNone || commit_table == TableSrcRange ||
-              commit_table == TableDstRange ? StateIdle : StateCommitWait;
+          next.state = commit_table == TableNone ? StateIdle : StateCommitWait;
         end
       end
 

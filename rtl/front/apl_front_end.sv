@@ -31,6 +31,9 @@ module apl_front_end
     input  logic             [RANGE_INDEX_W-1:0] range_read_index,
     output apl_range_entry_t                     range_read_entry,
 
+    // Range table swap
+    output logic range_swapped,
+
     // ACL key
     output logic         acl_key_valid,
     output apl_acl_key_t acl_key,
@@ -104,6 +107,7 @@ module apl_front_end
   // Port range matchers
   assign src_swap = entry_token.valid && entry_token.table_id == TableSrcRange;
   assign dst_swap = entry_token.valid && entry_token.table_id == TableDstRange;
+  assign range_swapped = src_swap || dst_swap;
 
   apl_range_matcher u_src_range (
       .clk        (clk),

@@ -187,6 +187,7 @@ module apl_top
   apl_table_t range_read_table;
   logic [RangeIndexWidth-1:0] range_read_index;
   apl_range_entry_t range_read_entry;
+  logic range_swapped;
 
   logic acl_key_valid;
   apl_acl_key_t acl_key;
@@ -271,6 +272,7 @@ module apl_top
       .range_read_table (range_read_table),
       .range_read_index (range_read_index),
       .range_read_entry (range_read_entry),
+      .range_swapped    (range_swapped),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key),
       .acl_token        (acl_token)
@@ -580,6 +582,7 @@ module apl_top
       .range_read_table   (range_read_table),
       .range_read_index   (range_read_index),
       .range_read_entry   (range_read_entry),
+      .range_swapped      (range_swapped),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),
       .rule_release_id    (rule_release_id),

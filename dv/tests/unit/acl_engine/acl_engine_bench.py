@@ -37,6 +37,8 @@ class AclBench:
         self.waiters = {}
         self.current = None
         self.tokens = {}
+        self.swaps = {}
+        self.swapping = None
         self.committing = {}
         self.unlinked = []
         self.releases = deque()
@@ -70,6 +72,7 @@ class AclBench:
             "inject_table",
             "inject_addr",
             "range_read_entry",
+            "range_swapped",
             "rule_release_valid",
             "rule_release_id",
         ):
@@ -136,6 +139,10 @@ class AclBench:
         dut.slot_busy.value = busy
         dut.token_commit.value = tokens
 
+        # Copy a range table when its token reaches the intake register
+        self.swapping = self.swaps.pop(self.cycle, None)
+        dut.range_swapped.value = int(self.swapping is not None)
+
         # Present the next command until the engine takes it
         if self.presented is None and self.commands:
             self.presented = self.commands.popleft()
@@ -186,6 +193,10 @@ class AclBench:
             _, rule_id = self.releases.popleft()
             self.placement.release(rule_id)
 
+        # Copy before this cycle's shadow write, which belongs to the next swap
+        if self.swapping is not None:
+            self.ranges[self.swapping] = list(self.shadows[self.swapping])
+
         if dut.pattern_write_valid.value == 1:
             self.patterns_written[int(dut.pattern_write_group.value)] = int(dut.pattern_write_value.value)
         if dut.range_write_valid.value == 1:
@@ -209,10 +220,10 @@ class AclBench:
             self.errors.append(f"commit for seq {completion.seq} out of turn")
             return
 
-        # Send the token to its bank after a pipeline delay, or copy a range table at once
+        # Send the token to its bank, or to the front end's range table copy, after a delay
         if table in (TABLE_SRC_RANGE, TABLE_DST_RANGE):
-            which = table - TABLE_SRC_RANGE
-            self.ranges[which] = list(self.shadows[which])
+            due = self.cycle + self.rng.randint(2, 30)
+            self.swaps[due] = table - TABLE_SRC_RANGE
         elif table != TABLE_NONE:
             bank = self.bank_of(table)
             due = self.cycle + self.rng.randint(3, 30)
@@ -335,8 +346,8 @@ class AclBench:
             )
 
     async def settle(self):
-        """Wait until every token has written its bank"""
-        while self.tokens or self.staged:
+        """Wait until every token has written its bank or range table"""
+        while self.tokens or self.staged or self.swaps:
             await FallingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
         if self.errors:

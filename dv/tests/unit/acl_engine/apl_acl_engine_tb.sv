@@ -62,6 +62,7 @@ module apl_acl_engine_tb
     output apl_table_t                             range_read_table,
     output logic             [RangeIndexWidth-1:0] range_read_index,
     input  apl_range_entry_t                       range_read_entry,
+    input  logic                                   range_swapped,
 
     input  logic                   rule_release_valid,
     output logic                   rule_release_ready,
@@ -281,6 +282,7 @@ module apl_acl_engine_tb
       .range_read_table   (range_read_table),
       .range_read_index   (range_read_index),
       .range_read_entry   (range_read_entry),
+      .range_swapped      (range_swapped),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),
       .rule_release_id    (rule_release_id),

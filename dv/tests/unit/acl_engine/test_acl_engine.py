@@ -630,22 +630,40 @@ async def acl_patterns(dut):
     await delete_all(bench)
 
 
+async def swap_and_read(bench, field, entry):
+    """Queue a range swap with an audit read of one entry right behind it"""
+    table = TABLE_SRC_RANGE + field
+    swap = bench.submit(Command(model.OP_RANGE_SWAP, {"field": field}))
+    read = bench.submit(audit_command(model.OP_AUDIT_READ, table, entry))
+    completion, _ = await bench.wait(swap)
+    assert completion.status == model.STATUS_OK, f"range swap: status {completion.status}"
+    completion, _ = await bench.wait(read)
+    assert completion.status == model.STATUS_OK, f"audit read: status {completion.status}"
+    return completion.data
+
+
 @cocotb.test()
 async def acl_ranges(dut):
     bench = await start(dut, seed=9)
 
-    # Write the shadow, then swap it in and read it back
+    # Write the shadow, then swap it in and read it back right behind the swap
     for entry, (boundary, labels) in enumerate([(0, 1), (1024, 2), (49152, 4)]):
         fields = {"field": 1, "entry": entry, "valid": 1, "boundary": boundary, "labels": labels}
         await expect(bench, Command(model.OP_RANGE_WRITE, fields), model.STATUS_OK, "range write")
     completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_DST_RANGE, 1))
     assert completion.data == 0, "a range write changed the active copy"
-    await expect(bench, Command(model.OP_RANGE_SWAP, {"field": 1}), model.STATUS_OK, "range swap")
-    completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_DST_RANGE, 1))
-    assert completion.data == (2 | 1024 << 16 | 1 << 32), f"active entry {completion.data:#x}"
+    data = await swap_and_read(bench, 1, 1)
+    assert data == (2 | 1024 << 16 | 1 << 32), f"active entry {data:#x} right after the swap"
     completion, _ = await bench.run(audit_command(model.OP_AUDIT_READ, TABLE_SRC_RANGE, 1))
     assert completion.data == 0, "the swap changed the other field"
-    bench.log("range writes reach the shadow copy and a swap makes them active")
+
+    # Swap the source field the same way
+    fields = {"field": 0, "entry": 2, "valid": 1, "boundary": 8080, "labels": 8}
+    await expect(bench, Command(model.OP_RANGE_WRITE, fields), model.STATUS_OK, "range write")
+    data = await swap_and_read(bench, 0, 2)
+    assert data == (8 | 8080 << 16 | 1 << 32), f"active entry {data:#x} right after the swap"
+    await bench.settle()
+    bench.log("range writes reach the shadow copy, and an audit read right behind a swap sees them")
 
 
 @cocotb.test()

@@ -46,6 +46,9 @@ module apl_front_tb
     input logic [    $clog2(RangeEntries)-1:0] range_write_index,
     input logic [$bits(apl_range_entry_t)-1:0] range_write_entry,
 
+    // Range table swap
+    output logic range_swapped,
+
     // ACL key
     output logic                    acl_key_valid,
     output logic [ AclKeyWidth-1:0] acl_key,
@@ -93,6 +96,7 @@ module apl_front_tb
       .range_read_table (TableSrcRange),
       .range_read_index ('0),
       .range_read_entry (),
+      .range_swapped    (range_swapped),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key_struct),
       .acl_token        (acl_token)
