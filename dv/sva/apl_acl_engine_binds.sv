@@ -23,6 +23,8 @@ bind apl_acl_engine apl_acl_engine_chk #(
     .mover_req_op      (mover_req_op),
     .slot_req_ready    (slot_req_ready),
     .update_busy       (update_busy),
+    .commit_waiting    (now.state == apl_acl_engine_pkg::StateCommitWait),
+    .range_swapped     (range_swapped),
     .pending_push      (u_directory.pending_push),
     .pending_full      (u_directory.pending_full),
     .release_valid     (rule_release_valid),

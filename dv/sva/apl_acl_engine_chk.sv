@@ -26,6 +26,8 @@ module apl_acl_engine_chk
     input apl_maint_op_e mover_req_op,
     input logic slot_req_ready,
     input logic update_busy,
+    input logic commit_waiting,
+    input logic range_swapped,
 
     // Pending rule IDs
     input logic                                        pending_push,
@@ -61,6 +63,12 @@ module apl_acl_engine_chk
       commit_req_valid && commit_status != StatusOk |-> commit_req_table == TableNone &&
       !commit_req_unlinks)
   else $error("failed command commits a table");
+
+  // Take a range swap only while its commit is awaited
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      range_swapped |-> commit_waiting &&
+      (commit_req_table == TableSrcRange || commit_req_table == TableDstRange))
+  else $error("range table swapped while the engine awaits no range commit");
 
   // File a rule ID only with room in the pending list
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pending_push |-> !pending_full)
