@@ -164,6 +164,7 @@ class FrontBench:
             "max_count": 0,
             "acl_keys": 0,
             "swaps": 0,
+            "other_tokens": 0,
             "keys_telling_tables_apart": 0,
             "keys_next_to_swap": 0,
             "max_token_wait": 0,
@@ -428,7 +429,13 @@ class FrontBench:
         dut = self.dut
         if self.reset_age == 0:
             return
-        for name in ("entry_valid", "entry_token_valid", "acl_key_valid", "acl_token_valid"):
+        for name in (
+            "entry_valid",
+            "entry_token_valid",
+            "acl_key_valid",
+            "acl_token_valid",
+            "range_swapped",
+        ):
             assert not int(getattr(dut, name).value), f"cycle {cycle}: {name} high in reset"
         assert dut.epoch_current.value.to_unsigned() == 0, f"cycle {cycle}: epoch not reset"
         assert dut.epoch_busy.value.to_unsigned() == 0, f"cycle {cycle}: busy not reset"
@@ -475,7 +482,13 @@ class FrontBench:
             )
             self.entries.append((cycle, request, expected_key, other_key))
 
-        # Expect the token taken in the previous cycle
+        # Expect the token taken in the previous cycle, and range_swapped with a range table token
+        swapped = bool(dut.range_swapped.value)
+        range_token = self.last_taken is not None and self.last_taken[1][0] in RANGE_TABLES
+        assert swapped == range_token, (
+            f"cycle {cycle}: range_swapped {int(swapped)}, "
+            f"range table token in the intake register {int(range_token)}"
+        )
         if self.last_taken is None:
             assert not token_valid, f"cycle {cycle}: entry slot holds a token nobody sent"
         else:
@@ -493,6 +506,8 @@ class FrontBench:
                 self.active[table] = list(self.shadow[table])
                 self.stats["swaps"] += 1
                 self.swap_cycles.append(cycle)
+            else:
+                self.stats["other_tokens"] += 1
 
     def check_epoch(self, cycle):
         dut = self.dut

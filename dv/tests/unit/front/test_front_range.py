@@ -81,12 +81,15 @@ async def test_range_match(dut):
         await bench.run(600)
         bench.report(f"table pair {round_index}", "acl_keys", "swaps")
 
-    # Writes to other tables must not reach the range tables
+    # Writes and tokens of other tables must not reach the range tables
     for table in (3, 42, 63):
         bench.writes.extend((table, index, (1, 0, 0xFFFF)) for index in range(4))
+    for table in (3, 42, 63):
+        bench.request_token(table)
+        await bench.wait_token()
     await bench.run(300)
     await bench.drain()
-    bench.report("range match", "acl_keys", "swaps", "keys_telling_tables_apart")
+    bench.report("range match", "acl_keys", "swaps", "other_tokens", "keys_telling_tables_apart")
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
