@@ -8,7 +8,6 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV), str(DV / "model"), str(DV / "env"), str(DV / "tests" / "cases")]
 
-import pytest  # noqa: E402
 import pyuvm  # noqa: E402
 
 import acl_model  # noqa: E402
@@ -125,12 +124,6 @@ def run(testcase, name):
     )
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="the ACL engine takes its next command when a range swap is granted, before the token "
-    "copies the shadow, so an audit read of the range table right behind the swap returns the "
-    "old active entry",
-)
 def test_top_audit_order_range_small():
     run("RangeAuditOrderTest", "range_small")
 
