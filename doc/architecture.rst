@@ -660,8 +660,9 @@ r in both its mask and its value.
 
 Each matcher keeps an active copy, which lookups compare in cycle 0, and a shadow copy, which range
 writes change. A range swap is a commit, and the front end copies the shadow into the active copy
-while the token is in the intake register. Both copies then hold the same entries, so later writes
-start from the active set. Both copies reset to all entries invalid.
+while the token is in the intake register. In that cycle it raises ``range_swapped`` to the ACL
+engine. Both copies then hold the same entries, so later writes start from the active set. Both
+copies reset to all entries invalid.
 
 Groups and priority
 ~~~~~~~~~~~~~~~~~~~
@@ -942,7 +943,12 @@ and clears the valid bit of the rule table entry. Its commit files the rule ID a
 with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A pattern change is
 written to the lookup unit and a range entry to the front end's shadow copy when the command's
 commit is granted. A range swap commits with table id 40 or 41, and an audit read of a range table
-returns the front end's active entry.
+takes the front end's active entry at decode. The swap's commit is granted before its token
+reaches the front end, so the engine then waits, as it does after the commit of any other table,
+until the front end raises ``range_swapped`` in the cycle it copies the table. The engine decodes
+its next command no earlier than the cycle after the copy, and an audit read queued right behind
+the swap returns the new entry. The wait lasts until the intake gives the token a slot, which under
+back-to-back requests is the next gap.
 
 The lanes of a bucket word are aligned to its slots, six lanes per slot, so an audit of bucket
 lane L reads slot L / 6 only and selects or replaces lane L mod 6 of that slot. An audit of a rule
@@ -1138,7 +1144,8 @@ and then requests the commit on ``apl_commit_if`` with the completion record. Th
 grants commits in command queue order. A command that commits nothing (a failure, an audit read, a
 nop, a fence) still takes its turn and posts its completion at its turn without a token. An
 engine may prepare its next command while an earlier command of another engine has not yet
-committed, but it starts its next command only after its commit has been written.
+committed, but it starts its next command only after its commit has been written. The commit of a
+range swap is written when the front end copies the table.
 
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
