@@ -15,7 +15,8 @@ top-level scrub and interrupt tests. Finding 29 was found by the top-level looku
 30 and 31 come from the review of its fix, the credit bypass. Finding 32 comes from the review of
 taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
 35 come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was
-found in the synthesis logs of the built change. Every fix is part of :doc:`architecture` and :doc:`interface`.
+found in the synthesis logs of the built change. Finding 37 was found by a top-level directed test
+of audit reads queued right behind their commits. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -430,3 +431,20 @@ the pipeline drain.
        output of its modport.
      - ``make synth``, ``make synth-units`` and the extraction of ``make pnr`` stop on a net driven by
        logic and by x
+   * - 37
+     - A range write, then a range swap with an audit read of the swapped entry queued right behind
+       it, and a route insert queued ahead of both. The ACL engine went idle as soon as the swap's
+       commit was granted and decoded the read before the swap's token had reached the front end,
+       so the read returned the old active entry. The interface specification has the read return
+       the entry after every earlier command.
+     - medium
+     - The engine waits after a range swap's commit, as after the commit of any other table, until
+       the front end copies the table. The front end raises ``range_swapped`` in the cycle the
+       token is in the intake register, and the engine takes it as the commit done of tables 40
+       and 41.
+     - ``top/test_top_audit_order.py`` (``test_top_audit_order_range_small``, eight rounds, four of
+       them behind a route insert), ``unit/acl_engine/test_acl_engine.py`` (``acl_ranges``, an
+       audit read right behind each swap while the testbench copies the table 2 to 30 cycles after
+       the grant), ``unit/front/test_front_*.py`` (``range_swapped`` exactly in the cycles a table
+       40 or 41 token is in the intake register), ``apl_acl_engine_chk`` (a swap only while the
+       engine awaits a range commit), mutant m057
