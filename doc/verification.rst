@@ -147,8 +147,9 @@ Unit tests
      - injection fan-out by table id, unowned targets skipped at once
    * - ``unit/front/test_front_*.py``
      - credits under random backpressure, range matcher against a Python model including
-       unsorted and invalid boundaries and a swap under traffic, token slots and epoch counters,
-       reset and init
+       unsorted and invalid boundaries and a swap under traffic, ``range_swapped`` high in exactly
+       the cycles a table 40 or 41 token is in the intake register and low for tokens of other
+       tables, token slots and epoch counters, reset and init
    * - ``unit/walk/test_trie_image.py``
      - the table image builder of the lookup tests against a longest-prefix search, and the
        Python SECDED model
@@ -225,14 +226,17 @@ Unit tests
      - the ACL engine's own testbench: real table banks for the rule and bucket tables and a flop
        model of the overflow array, all behind the lookup's slot port decode (``apl_acl_slot_port``)
        with one answer merge over every bank in place of the chain through the groups, lookups on a
-       random 83% of every bank's cycles, and the commit sequencer and deferred free in Python.
-       Every status, placement in h0 and h1, a two-move chain with the new copy's bank held busy,
-       chains that fail at their bound, overflow and TABLE_FULL changing nothing, delete and
-       re-insert of one rule ID, audit write of a broken bucket followed by reuse of its slot and
-       the delete of the lost rule, patterns, range tables, use counts back at zero, and the rule
-       change rate. Inserts whose chain meets an uncorrectable word are run with the error before
-       any move, after one move, after two moves (at the read that also gives the staged word), in a
-       chain that passes one bucket twice, and in a moved rule's rule table entry. The reference
+       random 83% of every bank's cycles, and the commit sequencer, deferred free and the front
+       end's range table copy in Python. A swapped range table is copied, with ``range_swapped``
+       raised, 2 to 30 cycles after its commit is granted. Every status, placement in h0 and h1, a
+       two-move chain with the new copy's bank held busy, chains that fail at their bound, overflow
+       and TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
+       bucket followed by reuse of its slot and the delete of the lost rule, patterns, range swaps
+       of both fields each with an audit read of the new entry queued right behind it, use counts
+       back at zero, and the rule change rate. Inserts whose chain meets an uncorrectable word are
+       run with the error before any move, after one move, after two moves (at the read that also
+       gives the staged word), in a chain that passes one bucket twice, and in a moved rule's rule
+       table entry. The reference
        applies the moves written and empties the slot that the last one left, and the last moved
        rule is then deleted from its one slot. An insert whose first move's write is answered as
        uncorrectable, because another slot of the free end's word is broken after the mover has read
@@ -243,7 +247,8 @@ Unit tests
        moves runs with the rule table held busy, so that every relocation waits in the update queue.
        The bound checker ``apl_acl_slot_chk`` fails a slot request past the overflow array and a
        grant while a write is open, and ``apl_acl_answer_chk`` fails two answers in one cycle and
-       answer fields without an answer
+       answer fields without an answer. ``apl_acl_engine_chk`` fails a range swap that arrives while
+       the engine awaits no range commit
 
 Top-level tests
 ---------------
@@ -317,6 +322,13 @@ Top-level tests
        rule in its slot 0. The 20 rules are inserted, one of them is deleted, and the free end is
        broken and checked as above. The planner's move count is not seen at the ports, so these
        tests take the chain from the rule table and lane audits after the repaired insert
+   * - ``top/test_top_audit_order.py``
+     - audit reads queued right behind the command whose change they must see, with lookups on 83%
+       of cycles. Eight rounds write a range entry, then queue a range swap and an audit read of
+       that entry, two rounds on each field in turn. Eight rounds insert and then delete a rule in the
+       overflow array, each followed by audit reads of its overflow entry and its rule table word.
+       Every other round queues a route insert ahead, so that the ACL commands wait for their turn.
+       Every read must return the word as the model holds it after the command ahead of it
    * - ``top/test_top_routes.py``
      - routes, next hops and groups written through commands under traffic with backpressure,
        the /0 default route, shared nodes, replace and insert/delete bursts faster than epochs
@@ -975,6 +987,12 @@ so an index past the overflow array is granted, and ``unit/acl/test_acl_lookup.p
 answer merge, so the fields of banks that do not answer reach the engine, and the first insert of
 ``unit/acl_engine/test_acl_engine.py`` (``acl_statuses``) stops on ``apl_cuckoo_plan_chk``. Both
 were run by hand through the runner's own functions.
+
+Row m057 is placed by hand on the ACL engine's commit wait. It sends the engine back to idle as
+soon as a range swap's commit is granted, before the front end has copied the table, and
+``unit/acl_engine/test_acl_engine.py`` (``acl_ranges``) kills it at the first audit read queued
+right behind a swap, which returns the old entry. It was run through the runner's own functions,
+and the test passed on the unchanged design.
 
 Formal proofs
 -------------
