@@ -16,7 +16,7 @@ top-level scrub and interrupt tests. Finding 29 was found by the top-level looku
 taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
 35 come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was
 found in the synthesis logs of the built change. Finding 37 was found by a top-level directed test
-of audit reads queued right behind their commits. Every fix is part of :doc:`architecture` and :doc:`interface`.
+of audit reads queued right behind their commits, and finding 38 comes from the review of its fix. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -448,3 +448,13 @@ the pipeline drain.
        the grant), ``unit/front/test_front_*.py`` (``range_swapped`` exactly in the cycles a table
        40 or 41 token is in the intake register), ``apl_acl_engine_chk`` (a swap only while the
        engine awaits a range commit), mutant m057
+   * - 38
+     - The ACL engine's unit testbench copied a range table in the cycle the swap's commit was
+       granted, so it could not show finding 37, and it would have left the engine's new
+       ``range_swapped`` input undriven. With that input unknown at 1, the engine left its commit
+       wait after one cycle and ``acl_ranges`` still passed.
+     - low
+     - The testbench drives ``range_swapped`` low in reset and pulses it in the cycle it copies
+       the table, 2 to 30 cycles after the grant.
+     - ``unit/acl_engine/test_acl_engine.py`` (``acl_ranges`` fails with the engine of finding 37),
+       mutant m057
