@@ -527,6 +527,21 @@ class CommandRunner:
         )
 
 
+class CaseReport:
+    """Test base part that logs the runner's failing command cases and fails the test on any"""
+
+    def final_phase(self):
+        runner = getattr(self, "runner", None)
+        cases = runner.cases if runner is not None else []
+        for case in cases[:20]:
+            self.logger.error(f"failing case\n{case}")
+        try:
+            super().final_phase()
+        finally:
+            if cases:
+                raise AssertionError(f"{len(cases)} failing command cases, the first: {cases[0].stimulus}")
+
+
 # Allocator registers
 def reset_free_counts(build):
     """Free counts after reset: only the largest class of every allocator is free"""

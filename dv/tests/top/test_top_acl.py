@@ -78,7 +78,7 @@ ERRLOG_VALID = 1 << 31
 # ACL use counts, which read zero after reset and after every rule is deleted and a fence completes
 
 
-class AclTest(AplTest):
+class AclTest(commands.CaseReport, AplTest):
     """Next hops, groups and routes loaded, lookups running, every rule and route deleted at the end"""
 
     window = 8
@@ -131,17 +131,6 @@ class AclTest(AplTest):
 
     async def scenario(self):
         raise NotImplementedError
-
-    def final_phase(self):
-        runner = getattr(self, "runner", None)
-        cases = runner.cases if runner is not None else []
-        for case in cases[:20]:
-            self.logger.error(f"failing case\n{case}")
-        try:
-            super().final_phase()
-        finally:
-            if cases:
-                raise AssertionError(f"{len(cases)} failing command cases, the first: {cases[0].stimulus}")
 
     # Registers
     async def check_build_registers(self):

@@ -91,7 +91,7 @@ def check_offered(test, mark, name):
         )
 
 
-class RouteTest(AplTest):
+class RouteTest(commands.CaseReport, AplTest):
     """Next hops and groups loaded by command, lookups running, every table cleared at the end"""
 
     window = 8
@@ -142,17 +142,6 @@ class RouteTest(AplTest):
 
     async def scenario(self):
         raise NotImplementedError
-
-    def final_phase(self):
-        runner = getattr(self, "runner", None)
-        cases = runner.cases if runner is not None else []
-        for case in cases[:20]:
-            self.logger.error(f"failing case\n{case}")
-        try:
-            super().final_phase()
-        finally:
-            if cases:
-                raise AssertionError(f"{len(cases)} failing command cases, the first: {cases[0].stimulus}")
 
     # Registers
     async def check_build_registers(self):
