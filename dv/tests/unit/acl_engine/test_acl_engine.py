@@ -243,27 +243,11 @@ async def acl_free_slots_overflow_full(dut):
 async def acl_two_move_chain(dut):
     bench = await start(dut, seed=4)
     rng = random.Random(44)
-    placement = bench.placement
 
-    # Keep group 1 out of the way with a pattern bit no rule masks
-    await set_pattern(bench, 0, 0xFF)
-    await set_pattern(bench, 1, UNUSED_KEY_BIT)
-
-    # Fill with rules that place in the group until the next one needs exactly two moves
-    chain_rule = None
-    next_id = 0
-    for _ in range(2000):
-        candidate = rule(next_id, rng.getrandbits(8), 0xFF)
-        trial = copy.deepcopy(placement)
-        trial.insert(candidate)
-        if trial.last_moves == 2:
-            chain_rule = candidate
-            positions = trial.last_positions
-            break
-        if trial.last_moves is not None:
-            await insert(bench, candidate)
-            next_id += 1
-    assert chain_rule is not None, "no two-move chain found"
+    # Fill with rules that place in group 0 until the next one needs exactly two moves
+    chain_rule, positions, _, _ = await fill_until_chain(
+        bench, rng, lambda positions: len(positions) == 3, tries=2000
+    )
 
     # Hold the bank of the first new copy busy while the moves run
     group, table = positions[2][0], positions[2][1]
@@ -280,24 +264,11 @@ async def acl_move_read_error(dut):
     bench = await start(dut, seed=11)
     rng = random.Random(111)
     placement = bench.placement
-    await set_pattern(bench, 0, 0xFF)
-    await set_pattern(bench, 1, UNUSED_KEY_BIT)
 
     # Fill until the next rule needs a chain
-    chain_rule = None
-    next_id = 0
-    for _ in range(2000):
-        candidate = rule(next_id, rng.getrandbits(8), 0xFF)
-        trial = copy.deepcopy(placement)
-        trial.insert(candidate)
-        if trial.last_moves:
-            chain_rule = candidate
-            positions = trial.last_positions
-            break
-        if trial.last_moves is not None:
-            await insert(bench, candidate)
-            next_id += 1
-    assert chain_rule is not None, "no chain found"
+    chain_rule, positions, _, _ = await fill_until_chain(
+        bench, rng, lambda positions: len(positions) >= 2, tries=2000
+    )
 
     # Once the plan is made, hold the free end's bank and break the first source bucket
     moves = len(positions) - 1
@@ -318,14 +289,16 @@ async def acl_move_read_error(dut):
     bench.log(f"an uncorrectable source bucket found by the mover after a {moves}-move plan changes nothing")
 
 
-async def fill_until_chain(bench, rng, shape):
+async def fill_until_chain(bench, rng, shape, tries=4000):
     """Fill group 0 until the next rule's chain has a shape that gives a value, and return the
     rule, its chain, the rules in the chain's slots and that value"""
     placement = bench.placement
+
+    # Keep group 1 out of the way with a pattern bit no rule masks
     await set_pattern(bench, 0, 0xFF)
     await set_pattern(bench, 1, UNUSED_KEY_BIT)
     next_id = 0
-    for _ in range(4000):
+    for _ in range(tries):
         candidate = rule(next_id, rng.getrandbits(8), 0xFF)
         trial = copy.deepcopy(placement)
         trial.insert(candidate)
