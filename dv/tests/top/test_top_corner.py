@@ -22,6 +22,7 @@ import trie_image as trie  # noqa: E402
 from apl_model import IPV4, IPV6, STATUS_ECC_ERROR, STATUS_OK  # noqa: E402
 from route_commands import delete, insert, replace  # noqa: E402
 from test_top_host import HostTest, error_counts_clear  # noqa: E402
+from test_top_reset import check_first_handshakes, first_handshakes, restart  # noqa: E402
 from test_top_routes import FullTableTest, fill_prefix, route_text  # noqa: E402
 
 SEED = 7321
@@ -389,20 +390,19 @@ class ResetAccessTest(CornerTest):
 
     async def reset_with_accesses(self, length):
         """Reset, and offer a request, a descriptor and a register read from the edge that ends reset"""
-        old = self.runner
-        for task in old.tasks:
-            task.cancel()
-        await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 0
-        for _ in range(length):
-            await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        old = await restart(self, length)
 
         # Start the accesses at once, so that they are offered in cycle 0
         command = insert(*chain_route(8, 0x0B000000), 4)
         push = cocotb.start_soon(self.env.commands.push(command))
         read = cocotb.start_soon(self.env.registers.read("STATUS"))
-        watch = cocotb.start_soon(self.first_handshakes())
+        dut = self.dut
+        channels = {
+            "s_axil read address": (dut.s_axil_arvalid, dut.s_axil_arready),
+            "s_axi write address": (dut.s_axi_awvalid, dut.s_axi_awready),
+            "s_axi write data": (dut.s_axi_wvalid, dut.s_axi_wready),
+        }
+        watch = cocotb.start_soon(first_handshakes(dut, channels))
 
         # Hand the pushed descriptor to a fresh runner once the scoreboard has taken the reset
         await RisingEdge(self.dut.clk)
@@ -426,34 +426,8 @@ class ResetAccessTest(CornerTest):
             self.runner.fail(f"{commands.describe(command)} pushed from cycle 0", "write response OKAY", f"{response}")
         if status & 1:
             self.runner.fail("STATUS read in cycle 0", "INIT_DONE 0", f"{status:#x}")
-        for channel, limit in (("s_axil read address", 0), ("s_axi write address", 0), ("s_axi write data", 1)):
-            if offered[channel] != 0 or accepted[channel] is None or accepted[channel] > limit:
-                self.runner.fail(
-                    f"{channel} offered from cycle 0 after reset",
-                    f"accepted by cycle {limit}",
-                    f"offered in cycle {offered[channel]}, accepted in cycle {accepted[channel]}",
-                )
-
-    async def first_handshakes(self):
-        """Cycles after reset in which the register read and command write channels are first valid and first accepted"""
-        dut = self.dut
-        channels = {
-            "s_axil read address": (dut.s_axil_arvalid, dut.s_axil_arready),
-            "s_axi write address": (dut.s_axi_awvalid, dut.s_axi_awready),
-            "s_axi write data": (dut.s_axi_wvalid, dut.s_axi_wready),
-        }
-        offered, accepted = {}, {}
-        await RisingEdge(dut.clk)
-        for cycle in range(200):
-            await RisingEdge(dut.clk)
-            for name, (valid, ready) in channels.items():
-                if int(valid.value):
-                    offered.setdefault(name, cycle)
-                    if int(ready.value):
-                        accepted.setdefault(name, cycle)
-            if len(accepted) == len(channels):
-                break
-        return {name: offered.get(name) for name in channels}, {name: accepted.get(name) for name in channels}
+        limits = (("s_axil read address", 0), ("s_axi write address", 0), ("s_axi write data", 1))
+        check_first_handshakes(self.runner, offered, accepted, limits)
 
 
 SMALL_TESTS = ["NodeErrorCommitTest", "RepairBehindInsertTest", "ResetAccessTest"]

@@ -113,6 +113,46 @@ def register_address(name):
     return REGISTERS[name]
 
 
+async def restart(test, length):
+    """Stop the runner's tasks and hold rst_n low for the given cycles; returns the stopped runner"""
+    old = test.runner
+    for task in old.tasks:
+        task.cancel()
+    await FallingEdge(test.dut.clk)
+    test.dut.rst_n.value = 0
+    for _ in range(length):
+        await FallingEdge(test.dut.clk)
+    test.dut.rst_n.value = 1
+    return old
+
+
+async def first_handshakes(dut, channels):
+    """Cycles after reset in which each channel, given by its valid and ready, is first valid and first taken"""
+    offered, accepted = {}, {}
+    await RisingEdge(dut.clk)
+    for cycle in range(200):
+        await RisingEdge(dut.clk)
+        for name, (valid, ready) in channels.items():
+            if int(valid.value):
+                offered.setdefault(name, cycle)
+                if int(ready.value):
+                    accepted.setdefault(name, cycle)
+        if len(accepted) == len(channels):
+            break
+    return {name: offered.get(name) for name in channels}, {name: accepted.get(name) for name in channels}
+
+
+def check_first_handshakes(runner, offered, accepted, limits):
+    """Fail each channel not offered in cycle 0 or not accepted by its limit"""
+    for channel, limit in limits:
+        if offered[channel] != 0 or accepted[channel] is None or accepted[channel] > limit:
+            runner.fail(
+                f"{channel} offered from cycle 0 after reset",
+                f"accepted by cycle {limit}",
+                f"offered in cycle {offered[channel]}, accepted in cycle {accepted[channel]}",
+            )
+
+
 @pyuvm.test()
 class ResetStateTest(HostTest):
     """Reset with every register, queue, counter, log and allocator away from its reset value, then
@@ -243,19 +283,18 @@ class ResetStateTest(HostTest):
         """Reset, then offer a completion read and a register write from the edge that ends reset.
 
         Returns the cycles after reset in which irq was high, sampled until the caller's checks end."""
-        old = self.runner
-        for task in old.tasks:
-            task.cancel()
-        await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 0
-        for _ in range(length):
-            await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        old = await restart(self, length)
 
         # Start both accesses at once, so that they are offered in cycle 0
         read = cocotb.start_soon(self.env.commands.master.read(COMPLETION_WINDOW, 8, size=3))
         write = cocotb.start_soon(self.env.registers.master.write_dword(REGISTERS["MISS_DATA"], CYCLE0_MISS_DATA))
-        watch = cocotb.start_soon(self.first_handshakes())
+        dut = self.dut
+        channels = {
+            "s_axi read address": (dut.s_axi_arvalid, dut.s_axi_arready),
+            "s_axil write address": (dut.s_axil_awvalid, dut.s_axil_awready),
+            "s_axil write data": (dut.s_axil_wvalid, dut.s_axil_wready),
+        }
+        watch = cocotb.start_soon(first_handshakes(dut, channels))
         irq_high = []
         self.irq_watch = cocotb.start_soon(self.watch_irq(irq_high))
         issued = self.cycle
@@ -281,35 +320,9 @@ class ResetStateTest(HostTest):
                 "SLVERR and zero data",
                 f"response {response.resp}, data {bytes(response.data).hex()}",
             )
-        for channel, limit in (("s_axi read address", 0), ("s_axil write address", 0), ("s_axil write data", 1)):
-            if offered[channel] != 0 or accepted[channel] is None or accepted[channel] > limit:
-                self.runner.fail(
-                    f"{channel} offered from cycle 0 after reset",
-                    f"accepted by cycle {limit}",
-                    f"offered in cycle {offered[channel]}, accepted in cycle {accepted[channel]}",
-                )
+        limits = (("s_axi read address", 0), ("s_axil write address", 0), ("s_axil write data", 1))
+        check_first_handshakes(self.runner, offered, accepted, limits)
         return irq_high
-
-    async def first_handshakes(self):
-        """Cycles after reset in which the completion read and the register write are first valid and taken"""
-        dut = self.dut
-        channels = {
-            "s_axi read address": (dut.s_axi_arvalid, dut.s_axi_arready),
-            "s_axil write address": (dut.s_axil_awvalid, dut.s_axil_awready),
-            "s_axil write data": (dut.s_axil_wvalid, dut.s_axil_wready),
-        }
-        offered, accepted = {}, {}
-        await RisingEdge(dut.clk)
-        for cycle in range(200):
-            await RisingEdge(dut.clk)
-            for name, (valid, ready) in channels.items():
-                if int(valid.value):
-                    offered.setdefault(name, cycle)
-                    if int(ready.value):
-                        accepted.setdefault(name, cycle)
-            if len(accepted) == len(channels):
-                break
-        return {name: offered.get(name) for name in channels}, {name: accepted.get(name) for name in channels}
 
     async def watch_irq(self, high):
         dut = self.dut
