@@ -6,6 +6,8 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+import apl_model as model
+
 # Build and pipeline figures from the specification
 BUILD = os.environ.get("APL_BUILD", "small")
 VRF_COUNT = {"small": 2, "scale16": 16, "default": 256}[BUILD]
@@ -25,38 +27,10 @@ CLOCK_NS = 2.78
 IPV4_MASK = (1 << 32) - 1
 ADDR_MASK = (1 << 128) - 1
 
-# Request layout, as (name, lowest bit, width)
-REQUEST_FIELDS = (
-    ("tag", 0, 16),
-    ("vrf", 16, 10),
-    ("family", 26, 1),
-    ("reserved_low", 27, 5),
-    ("src_addr", 32, 128),
-    ("dst_addr", 160, 128),
-    ("src_port", 288, 16),
-    ("dst_port", 304, 16),
-    ("protocol", 320, 8),
-    ("dscp", 328, 6),
-    ("tcp_flags", 334, 6),
-    ("ingress_port", 340, 1),
-    ("reserved_flags", 341, 3),
-    ("flow_hash", 344, 16),
-    ("reserved_high", 360, 24),
-)
-
-# ACL key layout, least significant field first
-ACL_KEY_FIELDS = (
-    ("family", 0, 1),
-    ("vrf", 1, 10),
-    ("src_addr", 11, 128),
-    ("dst_addr", 139, 128),
-    ("protocol", 267, 8),
-    ("dscp", 275, 6),
-    ("tcp_flags", 281, 6),
-    ("ingress_port", 287, 1),
-    ("src_labels", 288, 16),
-    ("dst_labels", 304, 16),
-)
+# Request layout with its reserved spans named, so that random requests set their bits
+RESERVED_FIELDS = (("reserved_low", 27, 5), ("reserved_flags", 341, 3), ("reserved_high", 360, 24))
+REQUEST_FIELDS = tuple(sorted(model.REQUEST_LAYOUT + RESERVED_FIELDS, key=lambda field: field[1]))
+ACL_KEY_FIELDS = model.ACL_KEY_LAYOUT
 
 
 def pack(fields, layout):
