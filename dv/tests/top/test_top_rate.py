@@ -23,7 +23,7 @@ from acl_stimulus import PATTERN_PROTOCOL, field_mask, field_value, rule_delete 
 from apl_model import IPV4, IPV6, AclAction  # noqa: E402
 from route_commands import delete, insert  # noqa: E402
 from test_top_acl import RULE_CHANGE_BUDGET, AclTest  # noqa: E402
-from test_top_routes import ROUTE_CHANGE_BUDGET, RouteRateTest, check_offered, fill_prefix  # noqa: E402
+from test_top_routes import ROUTE_CHANGE_BUDGET, RouteRateTest, check_intake, check_offered, fill_prefix  # noqa: E402
 
 SEED = 7321
 
@@ -137,13 +137,7 @@ class DenseRouteRateTest(RouteRateTest):
                 f"at least one change per {ROUTE_CHANGE_BUDGET} cycles",
                 f"{rate:.2f} changes per {ROUTE_CHANGE_BUDGET} cycles",
             )
-        check_offered(self, mark, "dense route changes")
-        if low:
-            self.runner.fail(
-                "dense route changes at 83% offered load with m_axis_res_tready held high",
-                "s_axis_req_tready never low",
-                f"low in {low} cycles",
-            )
+        check_intake(self, mark, low, "dense route changes")
 
     async def dense_run(self, count, window):
         """Inserts and deletes in turn on random targets; returns the tickets and the cycles taken"""

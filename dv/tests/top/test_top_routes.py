@@ -91,6 +91,17 @@ def check_offered(test, mark, name):
         )
 
 
+def check_intake(test, mark, low, name):
+    """Fail a rate run that offered too few requests or held s_axis_req_tready low with the output ready"""
+    check_offered(test, mark, name)
+    if low:
+        test.runner.fail(
+            f"{name} at 83% offered load with m_axis_res_tready held high",
+            "s_axis_req_tready never low",
+            f"low in {low} cycles",
+        )
+
+
 class RouteTest(commands.CaseReport, AplTest):
     """Next hops and groups loaded by command, lookups running, every table cleared at the end"""
 
@@ -646,13 +657,7 @@ class RouteRateTest(RouteTest):
                 f"every change completed within {ROUTE_CHANGE_BUDGET} cycles of its push",
                 f"{worst} cycles",
             )
-        check_offered(self, mark, "route changes")
-        if low:
-            self.runner.fail(
-                "route changes at 83% offered load with m_axis_res_tready held high",
-                "s_axis_req_tready never low",
-                f"low in {low} cycles",
-            )
+        check_intake(self, mark, low, "route changes")
 
     async def change_run(self, count, window):
         """Successful IPv4 inserts, replaces and deletes; returns the tickets and the cycles taken"""
