@@ -34,6 +34,13 @@ def chain_route(length, address=CHAIN, vrf=0):
     return vrf, IPV4, stimulus.top_bits(IPV4, address, length), length
 
 
+# Channels offered from the edge that ends reset: name, port prefix and the cycle it must be accepted by
+CYCLE0_CHANNELS = (
+    ("s_axil read address", "s_axil_ar", 0),
+    ("s_axi write address", "s_axi_aw", 0),
+    ("s_axi write data", "s_axi_w", 1),
+)
+
 # Single /8 routes added before the result table is filled
 SINGLE_ROUTES = 8
 
@@ -396,13 +403,7 @@ class ResetAccessTest(CornerTest):
         command = insert(*chain_route(8, 0x0B000000), 4)
         push = cocotb.start_soon(self.env.commands.push(command))
         read = cocotb.start_soon(self.env.registers.read("STATUS"))
-        dut = self.dut
-        channels = {
-            "s_axil read address": (dut.s_axil_arvalid, dut.s_axil_arready),
-            "s_axi write address": (dut.s_axi_awvalid, dut.s_axi_awready),
-            "s_axi write data": (dut.s_axi_wvalid, dut.s_axi_wready),
-        }
-        watch = cocotb.start_soon(first_handshakes(dut, channels))
+        watch = cocotb.start_soon(first_handshakes(self.dut, CYCLE0_CHANNELS))
 
         # Hand the pushed descriptor to a fresh runner once the scoreboard has taken the reset
         await RisingEdge(self.dut.clk)
@@ -426,8 +427,7 @@ class ResetAccessTest(CornerTest):
             self.runner.fail(f"{commands.describe(command)} pushed from cycle 0", "write response OKAY", f"{response}")
         if status & 1:
             self.runner.fail("STATUS read in cycle 0", "INIT_DONE 0", f"{status:#x}")
-        limits = (("s_axil read address", 0), ("s_axi write address", 0), ("s_axi write data", 1))
-        check_first_handshakes(self.runner, offered, accepted, limits)
+        check_first_handshakes(self.runner, offered, accepted, CYCLE0_CHANNELS)
 
 
 SMALL_TESTS = ["NodeErrorCommitTest", "RepairBehindInsertTest", "ResetAccessTest"]

@@ -45,6 +45,13 @@ SETTINGS = {
 SCRUB_SETTING = 48
 CYCLE0_MISS_DATA = 0x5EED0001
 
+# Channels offered from the edge that ends reset: name, port prefix and the cycle it must be accepted by
+CYCLE0_CHANNELS = (
+    ("s_axi read address", "s_axi_ar", 0),
+    ("s_axil write address", "s_axil_aw", 0),
+    ("s_axil write data", "s_axil_w", 1),
+)
+
 # Commands left in the queues at the reset
 HELD_INSERTS = 6
 HELD_NOPS = 4
@@ -127,24 +134,25 @@ async def restart(test, length):
 
 
 async def first_handshakes(dut, channels):
-    """Cycles after reset in which each channel, given by its valid and ready, is first valid and first taken"""
+    """Cycles after reset in which each channel is first valid and first accepted"""
+    handshakes = {name: (getattr(dut, f"{port}valid"), getattr(dut, f"{port}ready")) for name, port, _ in channels}
     offered, accepted = {}, {}
     await RisingEdge(dut.clk)
     for cycle in range(200):
         await RisingEdge(dut.clk)
-        for name, (valid, ready) in channels.items():
+        for name, (valid, ready) in handshakes.items():
             if int(valid.value):
                 offered.setdefault(name, cycle)
                 if int(ready.value):
                     accepted.setdefault(name, cycle)
-        if len(accepted) == len(channels):
+        if len(accepted) == len(handshakes):
             break
-    return {name: offered.get(name) for name in channels}, {name: accepted.get(name) for name in channels}
+    return {name: offered.get(name) for name in handshakes}, {name: accepted.get(name) for name in handshakes}
 
 
-def check_first_handshakes(runner, offered, accepted, limits):
+def check_first_handshakes(runner, offered, accepted, channels):
     """Fail each channel not offered in cycle 0 or not accepted by its limit"""
-    for channel, limit in limits:
+    for channel, _, limit in channels:
         if offered[channel] != 0 or accepted[channel] is None or accepted[channel] > limit:
             runner.fail(
                 f"{channel} offered from cycle 0 after reset",
@@ -288,13 +296,7 @@ class ResetStateTest(HostTest):
         # Start both accesses at once, so that they are offered in cycle 0
         read = cocotb.start_soon(self.env.commands.master.read(COMPLETION_WINDOW, 8, size=3))
         write = cocotb.start_soon(self.env.registers.master.write_dword(REGISTERS["MISS_DATA"], CYCLE0_MISS_DATA))
-        dut = self.dut
-        channels = {
-            "s_axi read address": (dut.s_axi_arvalid, dut.s_axi_arready),
-            "s_axil write address": (dut.s_axil_awvalid, dut.s_axil_awready),
-            "s_axil write data": (dut.s_axil_wvalid, dut.s_axil_wready),
-        }
-        watch = cocotb.start_soon(first_handshakes(dut, channels))
+        watch = cocotb.start_soon(first_handshakes(self.dut, CYCLE0_CHANNELS))
         irq_high = []
         self.irq_watch = cocotb.start_soon(self.watch_irq(irq_high))
         issued = self.cycle
@@ -320,8 +322,7 @@ class ResetStateTest(HostTest):
                 "SLVERR and zero data",
                 f"response {response.resp}, data {bytes(response.data).hex()}",
             )
-        limits = (("s_axi read address", 0), ("s_axil write address", 0), ("s_axil write data", 1))
-        check_first_handshakes(self.runner, offered, accepted, limits)
+        check_first_handshakes(self.runner, offered, accepted, CYCLE0_CHANNELS)
         return irq_high
 
     async def watch_irq(self, high):
