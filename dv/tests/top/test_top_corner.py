@@ -22,6 +22,7 @@ import trie_image as trie  # noqa: E402
 from apl_model import IPV4, IPV6, STATUS_ECC_ERROR, STATUS_OK  # noqa: E402
 from route_commands import delete, insert, replace  # noqa: E402
 from test_top_host import HostTest, error_counts_clear  # noqa: E402
+from test_top_reset import check_first_handshakes, first_handshakes, restart  # noqa: E402
 from test_top_routes import FullTableTest, fill_prefix, route_text  # noqa: E402
 
 SEED = 7321
@@ -32,6 +33,13 @@ BROKEN_STAGE = 3
 def chain_route(length, address=CHAIN, vrf=0):
     return vrf, IPV4, stimulus.top_bits(IPV4, address, length), length
 
+
+# Channels offered from the edge that ends reset: name, port prefix and the cycle it must be accepted by
+CYCLE0_CHANNELS = (
+    ("s_axil read address", "s_axil_ar", 0),
+    ("s_axi write address", "s_axi_aw", 0),
+    ("s_axi write data", "s_axi_w", 1),
+)
 
 # Single /8 routes added before the result table is filled
 SINGLE_ROUTES = 8
@@ -389,20 +397,13 @@ class ResetAccessTest(CornerTest):
 
     async def reset_with_accesses(self, length):
         """Reset, and offer a request, a descriptor and a register read from the edge that ends reset"""
-        old = self.runner
-        for task in old.tasks:
-            task.cancel()
-        await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 0
-        for _ in range(length):
-            await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        old = await restart(self, length)
 
         # Start the accesses at once, so that they are offered in cycle 0
         command = insert(*chain_route(8, 0x0B000000), 4)
         push = cocotb.start_soon(self.env.commands.push(command))
         read = cocotb.start_soon(self.env.registers.read("STATUS"))
-        watch = cocotb.start_soon(self.first_handshakes())
+        watch = cocotb.start_soon(first_handshakes(self.dut, CYCLE0_CHANNELS))
 
         # Hand the pushed descriptor to a fresh runner once the scoreboard has taken the reset
         await RisingEdge(self.dut.clk)
@@ -426,34 +427,7 @@ class ResetAccessTest(CornerTest):
             self.runner.fail(f"{commands.describe(command)} pushed from cycle 0", "write response OKAY", f"{response}")
         if status & 1:
             self.runner.fail("STATUS read in cycle 0", "INIT_DONE 0", f"{status:#x}")
-        for channel, limit in (("s_axil read address", 0), ("s_axi write address", 0), ("s_axi write data", 1)):
-            if offered[channel] != 0 or accepted[channel] is None or accepted[channel] > limit:
-                self.runner.fail(
-                    f"{channel} offered from cycle 0 after reset",
-                    f"accepted by cycle {limit}",
-                    f"offered in cycle {offered[channel]}, accepted in cycle {accepted[channel]}",
-                )
-
-    async def first_handshakes(self):
-        """Cycles after reset in which the register read and command write channels are first valid and first accepted"""
-        dut = self.dut
-        channels = {
-            "s_axil read address": (dut.s_axil_arvalid, dut.s_axil_arready),
-            "s_axi write address": (dut.s_axi_awvalid, dut.s_axi_awready),
-            "s_axi write data": (dut.s_axi_wvalid, dut.s_axi_wready),
-        }
-        offered, accepted = {}, {}
-        await RisingEdge(dut.clk)
-        for cycle in range(200):
-            await RisingEdge(dut.clk)
-            for name, (valid, ready) in channels.items():
-                if int(valid.value):
-                    offered.setdefault(name, cycle)
-                    if int(ready.value):
-                        accepted.setdefault(name, cycle)
-            if len(accepted) == len(channels):
-                break
-        return {name: offered.get(name) for name in channels}, {name: accepted.get(name) for name in channels}
+        check_first_handshakes(self.runner, offered, accepted, CYCLE0_CHANNELS)
 
 
 SMALL_TESTS = ["NodeErrorCommitTest", "RepairBehindInsertTest", "ResetAccessTest"]

@@ -91,7 +91,18 @@ def check_offered(test, mark, name):
         )
 
 
-class RouteTest(AplTest):
+def check_intake(test, mark, low, name):
+    """Fail a rate run that offered too few requests or held s_axis_req_tready low with the output ready"""
+    check_offered(test, mark, name)
+    if low:
+        test.runner.fail(
+            f"{name} at 83% offered load with m_axis_res_tready held high",
+            "s_axis_req_tready never low",
+            f"low in {low} cycles",
+        )
+
+
+class RouteTest(commands.CaseReport, AplTest):
     """Next hops and groups loaded by command, lookups running, every table cleared at the end"""
 
     window = 8
@@ -142,17 +153,6 @@ class RouteTest(AplTest):
 
     async def scenario(self):
         raise NotImplementedError
-
-    def final_phase(self):
-        runner = getattr(self, "runner", None)
-        cases = runner.cases if runner is not None else []
-        for case in cases[:20]:
-            self.logger.error(f"failing case\n{case}")
-        try:
-            super().final_phase()
-        finally:
-            if cases:
-                raise AssertionError(f"{len(cases)} failing command cases, the first: {cases[0].stimulus}")
 
     # Registers
     async def check_build_registers(self):
@@ -657,13 +657,7 @@ class RouteRateTest(RouteTest):
                 f"every change completed within {ROUTE_CHANGE_BUDGET} cycles of its push",
                 f"{worst} cycles",
             )
-        check_offered(self, mark, "route changes")
-        if low:
-            self.runner.fail(
-                "route changes at 83% offered load with m_axis_res_tready held high",
-                "s_axis_req_tready never low",
-                f"low in {low} cycles",
-            )
+        check_intake(self, mark, low, "route changes")
 
     async def change_run(self, count, window):
         """Successful IPv4 inserts, replaces and deletes; returns the tickets and the cycles taken"""
