@@ -581,6 +581,7 @@ ones). The tree column names the commit of the run.
    `error_log`, `86036e8`, "28,926", "3,769", 41.7%, 268.4, 7.1, 735.4, 9.3, 0, 83 min, 9.4 GB, pass
    `completion_queue`, "`b31c099`, one core", "2,253", "1,093", 33.8%, 868.7, 44.6, "1,002.8", 4.8, 0, 9 min, 1.6 GB, pass
    `acl_group`, "`7fcfedf`, die sized for pins", "7,434", 763, 21.3%, 466.5, 84.1, 777.6, 43.6, 0, 20 min, 4.0 GB, pass
+   `src_range`, `7fcfedf`, "27,553", "3,703", 41.0%, 243.8, 94.2, 650.3, 44.7, 0, 47 min, 8.2 GB, pass
    `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
    `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
@@ -622,10 +623,12 @@ minutes there, 11 minutes at a load of about 20 and 2 minutes 41 seconds at a lo
 Detailed routing of a unit on a large die needs more memory than its cell count suggests, for
 example 7.5 GB for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm).
 
-Units not yet passed
-~~~~~~~~~~~~~~~~~~~~
+Single units
+~~~~~~~~~~~~
 
-The units below fail or have not been run to the end, and a release needs each of them to pass.
+The units below fail, have not been run to the end, or passed after earlier runs had stopped.
+Release 1.0 does not wait for the units that fail or have not finished, and each of them is a
+known issue of the release.
 
 Node bank 5 misses hold after two attempts, and its best run stands in the table. With the
 10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
@@ -640,8 +643,8 @@ The 40 µm clustering of macro clock pins (Port delays) came after this run, and
 not been laid out with it. A clock buffer per macro or a hold repair after routing has not been
 tried.
 
-The result stage misses setup after two attempts, and its run on `eebbd16` (the RTL of the
-release tree) is its best figure. On `b0ce9e3` it failed on one endpoint, the path from `rst_n` to
+The result stage misses setup after two attempts, and its run on `eebbd16` (whose result stage
+RTL is that of `86036e8`) is its best figure. On `b0ce9e3` it failed on one endpoint, the path from `rst_n` to
 the credit output ``credit.release_credit`` (-512.6 ps), which the credit return without `rst_n`
 (design review finding 32) has since removed. On `eebbd16`, on four cores in 116 minutes at
 16.8 GB, every net is routed with no DRC violation, hold is met at both corners (+89.2 ps and
@@ -673,24 +676,19 @@ and configuration of `68a12f3`, on four cores. Its passes left 17,695, 6,525, 5,
 the stubborn tiles, memory rose from 8.1 GB to 19.8 GB in 8 minutes, and the kernel stopped the run
 at 40% of that pass.
 
-The source range matcher (`src_range`, 27,606 cells as the flow synthesized it) was stopped on
-`47c55fa` in its first detailed routing pass, 40% through with 1,073 violations open after 50
-minutes. Its global route had no overflow and used 13.8% of the routing resources, so it was slow
-rather than stuck. On `f567ffc` its flow to global routing (26,318 cells) took 22 minutes on two
-cores and peaked at 1.0 GB, with no overflow and 13.75% of the routing resources in use. On
-`9692289` its detailed routing on two cores left 3,003 violations at 80% of the first pass after 12
-minutes, 522 after that pass and 527 after the second, at 8.7 GB. The kernel then stopped it for
-memory, 35 minutes into detailed routing, while the result stage's routing held 16.8 GB beside it.
-The run had been marked to be stopped first, so that the result stage could finish.
-
 The ACL overflow array (38,848 cells on a 121 µm die) was stopped on `ed7199a` in the first
 optimization pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB
 to keep memory for other runs. The ECMP manager, stopped the same way on that tree, passed later
 on four cores.
 
-The ACL engine, the route engine, the host update unit and the ACL bucket bank have not been
-run to the end, because the release checks took the machine after the result stage's run. The ACL engine and the route engine get dies of about 112 µm, near the 121 µm of
-the overflow array, whose detailed routing passed 13.4 GB.
+The ACL bucket bank (a 198 µm die, whose global route had no overflow at 36% use) was stopped on
+`7fcfedf` 6 minutes into detailed routing, 30% through its first pass with 5,488 violations open
+at 15.2 GB, to keep memory for the full-size capacity run and `make ci` beside it. The ACL engine (a 112 µm
+die, whose global route had no overflow at 29% use) was stopped the same way on `7f733c1`, 19
+minutes into detailed routing, 90% through its first pass with 10,797 violations open at 11.3 GB.
+The route engine and the host update unit have not been laid out. The trees `b31c099`, `7fcfedf`
+and `7f733c1` differ from `86036e8` only in layout configuration, tests and documents. The large units route one at a time within
+the machine's 23 GB, and they came after the units above.
 
 The control unit is laid out in five units (`control`, `command_queue`, `completion_queue`,
 `registers` and `error_log`, Synthesis). Four of them pass. The completion queue first stopped in
@@ -706,6 +704,11 @@ macros. On `86036e8` hold repair stopped clock tree synthesis at the stock cap (
 routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34% use. A
 register on the write data inside the queue would take the repair away, at one more cycle from
 push to head. It has not been tried.
+
+The source range matcher passes on `7fcfedf` on a 97 µm die, with detailed routing in four
+passes (5,717, 527, 263 and 0 violations) at 8.2 GB. Its earlier runs were stopped, once for time
+in the first pass and once by the kernel for memory in the third, beside the result stage's
+routing at 16.8 GB.
 
 The ACL lookup passes on `86036e8` with the slot request decode and ready select, on a 105 µm die,
 with 8.6 ps of hold slack at the fast corner (9.9 ps on `3fb971f` before the change), so its macro
