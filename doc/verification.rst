@@ -24,7 +24,7 @@ adds its wall and CPU time to ``build/sim/times.tsv``, and ``make test`` ends by
 costliest of them and the CPU time of all builds and all runs. ``make test`` starts the top-level
 tests and the tests on the larger builds first, so that on two cores no long run is left to the
 end. The capacity run is left out of ``make test`` because it takes about 22 minutes alone with its model build, and you run
-it with ``make capacity``. The full-size capacity run on the default build takes about 2 hours 52 minutes on
+it with ``make capacity``. The full-size capacity run on the default build takes 3 to 3.6 hours on
 one core, and you run it with ``make capacity-full``. The top-level tests on the 1/16-scale build are part of ``make test``,
 and ``make test-scale16`` runs them alone. Their model took 1,021 seconds of CPU time to build in
 ``make test`` on ``4b35fec`` (above). The route, ACL placement and lookup tests took about 4
@@ -767,11 +767,11 @@ Full-size capacity
 ~~~~~~~~~~~~~~~~~~
 
 ``make capacity-full`` fills the default build as described for ``top/test_top_capacity.py``.
-The tables give the run on the tree of ``ea1eee9``, whose test gained one check (at least 8,192
-rules accepted) and some comments while the run was under way. The run's log shows all 8,192 rules
-accepted. It took 2 h 52 min on one core (10,311 s wall,
-10,175 s CPU, peak 310 MB) and about 30 million cycles: the init sweep of 262,156 cycles, 15.34
-million for the fill and the lookups and about 14.35 million for the deletes.
+The tables give the run on the tree of ``86036e8``, with the same figures as the earlier run on
+``ea1eee9``. It took 3 h 35 min on one core beside layout runs and ``make ci`` (the run on
+``ea1eee9`` took 2 h 52 min, 10,311 s wall, 10,175 s CPU, peak 310 MB) and about 31 million
+cycles: the init sweep of 262,156 cycles, about 16.7 million for the fill and the lookups and 14.35
+million for the deletes.
 
 .. list-table::
    :header-rows: 1

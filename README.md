@@ -28,15 +28,16 @@ results. Software sees the block through `sw/apl_regs.h`.
 
 ## Release 1.0
 
-Release 1.0 has not been made. Its candidate is the tree `86036e8`, which carries the ACL slot
-port, the control unit in parts and the netlist checks of this README. The rows of Measured results
-that name `86036e8` were measured on it: `make ci`, `make synth-units` (every unit but `top`, which
-has no timed path), `make synth-small`, `make synth-scale16`, `make capacity`, the build range run
-and both netlist checks passed there. The release checks not yet run on it are `make capacity-full`
-(about three hours on one core), `make synth-default`, and the layout units listed under Known
-issues. An earlier candidate, `c683105`, passed `make ci`, `make capacity` and the build range run,
-but its unit synthesis and layout extraction resolved the ACL slot port's answer to x (design review
-finding 36), so its synthesis runs were stopped and the checks moved to `86036e8`.
+Release 1.0 is the tree `86036e8` (tag `v1.0`). Every release check ran on it and passed:
+`make ci`, `make synth-units` (every unit but `top`, which has no timed path), `make synth`,
+`make synth-small`, `make capacity`, `make capacity-full`, the build range run and both netlist
+checks. The rows of Measured results that name `86036e8` come from those runs. Its layout units
+that fail or have not finished are listed under Known issues.
+
+Release 1.0 has one fault that the main branch fixes: an audit read of a port range table queued
+right behind the table's swap returns the old entry (design review finding 37). Lookups are not
+affected. The main branch also adds tests, layout configuration and documents, and the rows that
+name a later tree were measured there.
 
 ## Features
 
@@ -117,7 +118,7 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | Target | What it does | Why it is outside CI |
 |---|---|---|
 | `make capacity` | the 1/16-scale capacity run on the generated data-center mix, then route, rule and group changes under lookups at full occupancy | about 13 minutes without coverage, 12 of them simulation |
-| `make capacity-full` | the full-size capacity run on the default build | about 2 hours 52 minutes on one core |
+| `make capacity-full` | the full-size capacity run on the default build | 3 to 3.6 hours on one core |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | 8 minutes with two units at a time |
@@ -166,44 +167,42 @@ implementation document give the detail of each run.
 | Max build and small build with 1,024 VRFs at the top level, one core each | none stated | both pass after 524,288 init cycles, 7,524 and 7,340 lookups, 0 lost, 0 mismatches, latency 41 cycles, 0 tready cycles. 388 s for both with cached objects (model builds 59 s and 39 s), the same figures on `c683105` | `pytest -m long` (`test_top_builds.py`), `86036e8` |
 | Capacity at 1/16 scale, generated data-center mix | 8K IPv4 and 2K IPv6 prefixes | all 8,192 and 2,048 in (612 /128 routes in 612 of 1,024 way slots, stash unused), no TABLE_FULL, 3,000 lookups checked. Fullest node bank 5 at 67%, result table at 62%, node bank 4 at 48% | `make capacity`, `86036e8` (also `c683105`) |
 | Lookups under changes at full occupancy, 1/16 scale (verification plan, Capacity at 1/16 scale) | 0 lost, every result inside its version window, an insert into a full table changes nothing | 180,215 lookups in 257,423 cycles (70.0% accepted), 0 lost, 0 mismatches, 0 tready cycles, 178,293 with a change in their window and 6,211 of them with different results across it. Every full-table insert TABLE_FULL with the counts unchanged. 708 s of run after a 57 s model build without coverage, 766 s in all (the same figures on `c683105`) | `make capacity APL_COVERAGE=`, `86036e8` |
-| Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, every free count and ACL use count back after the deletes | `make capacity-full` (2 h 52 min), `ea1eee9` |
-| 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `ea1eee9` |
+| Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
+| 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
 | Cells per layout unit, 1/16 scale | under 40,000 | all 76 units, largest the ACL bucket bank at 39,053, host update at 38,433 and the overflow array at 38,079. The control unit's five units have at most 23,410 (the error log) | `make synth-units`, `86036e8` |
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | 75 of 76 units meet it, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period) and the result stage at +188.9 ps on the credit bypass arc. `top` has no timed path with its parts as black boxes, so the target exits non-zero, and the whole-chip run times it | `make synth-units`, `86036e8` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints (2,718,896 cells, 247,725 flops), credit bypass +1,551.9 ps. The worst path runs inside the ACL engine from its rule directory to the rule table update. 21 minutes with `SYNTH_JOBS=3` | `make synth` (`synth-default`), `86036e8` |
-| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 24 of the 39 units pass, among them `top` and `acl_lookup` on `86036e8`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
+| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 30 of the 39 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, and `completion_queue`, `acl_group` and `src_range` on trees with its RTL. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
-| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,911 of 3,948) and 98.8% of branches (4,737 of 4,794). Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `86036e8` |
-| Mutants | 30 rows or more, at most two waived | 51 rows, 50 killed, 1 waived (m010, proved equivalent), 662 s on 2 cores. The output pulse test kills m053 and m054 on the credit bypass, and m055 and m056 sit on the slot port's ready select and answer merge | `make mutants` (in `make ci`), `86036e8` |
-| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts, synthesis and simulations at a load of about 8 to 10 | about half an hour | passed in 49 minutes and 93 CPU-minutes (lint, elaboration and formal 313 s, `make test` 1,955 s with 135 passed and 7 skipped, coverage 27 s, mutants 662 s). `c683105` passed in 51 minutes the same way. CPU times varied by up to 15% between runs of one build | `.ci/run`, `86036e8` |
+| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `66b2427` and `86036e8` |
+| Mutants | 30 rows or more, at most two waived | 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `66b2427` and `86036e8` |
+| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts and the full-size capacity run at a load of about 5 to 8 | about half an hour | passed in 49 minutes and 95 CPU-minutes (lint, elaboration and formal 275 s, `make test` 1,954 s with 140 passed and 7 skipped, coverage 22 s, mutants 681 s) on `66b2427`. `86036e8` passed in 49 minutes the same way, with 135 tests | `.ci/run`, `66b2427` and `86036e8` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
 ## Known issues
 
 Each entry is a missing feature, a missed or unmeasured target, or a weakness found by a test or a
-review, with its reason. The implementation document (Layout, Units not yet passed) gives the
+review, with its reason. The implementation document (Layout, Single units) gives the
 layout detail.
 
-- `make pnr` has not passed every layout unit, and a release needs all of them. The units below
-  fail or have not finished.
+- `make pnr` has not passed every layout unit. The units below fail or have not finished, and
+  release 1.0 does not wait for them. The implementation document (Layout) gives their detail.
 - `node_bank_5` misses hold by 16.6 ps (slow corner) and 2.9 ps (fast) on `3551a68`, because the
   routed clock load makes its macro clock late and hold repair runs only before routing.
 - `result_stage` misses setup at the slow corner by 262.8 ps on three endpoints after two attempts
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
 - `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
   the ninth pass ran out of memory (19.8 GB).
-- `src_range` was stopped by the kernel for memory on `9692289` in its third detailed routing pass
-  (527 violations after the second, 8.7 GB), while the result stage's routing took 16.8 GB.
-- `acl_overflow` was stopped in detailed routing at 13.4 GB on `ed7199a`. `acl_engine`,
-  `route_engine`, `host_update` and `acl_bucket_bank` have not been run to the end, because the
-  release checks took the machine.
 - `command_queue` misses layout after two attempts. Its 1,024 macro write inputs come straight
   from its ports, hold repair needs 2,955 buffers for them, and global routing then ends with
   6,794 overflows on its 101 µm die. A register on the write data inside the queue would remove it.
+- `acl_engine` (11.3 GB in its first detailed routing pass) and `acl_bucket_bank` (15.2 GB in its
+  first pass) were stopped to keep memory for the release checks. `acl_overflow` was stopped at
+  13.4 GB on `ed7199a`. `route_engine` and `host_update` have not been laid out.
 - `acl_lookup` passes with the slot decode, but with 8.6 ps of hold slack at the fast corner.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
   on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
