@@ -106,6 +106,7 @@ APL_TRACK_PIN_EDGE := 0.0274
 ifeq ($(APL_UNIT),acl_group)
   APL_TRACK_PIN_EDGE :=
 endif
+
 APL_HAS_MACRO := $(shell grep -q -E '^ *($(subst $(eval) ,|,$(strip $(APL_MACROS)))) ' \
   $(VERILOG_FILES) && echo 1)
 
@@ -177,11 +178,8 @@ export HOLD_SLACK_MARGIN ?= $(if $(APL_LONG_CLOCK),60,10)
 # The host way's 1,186 macro write inputs stopped clock tree synthesis at the stock cap of 20%
 # (3,258 buffers) with the margin not reached, and so did the two control queues. The cap matters
 # only to a unit that reaches it.
-ifneq ($(APL_LONG_CLOCK),)
-  export PRE_CTS_TCL = $(APL_ROOT)/syn/pnr/long_clock_cts.tcl
-  export PRE_GLOBAL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
-else ifneq ($(APL_HAS_MACRO),)
-  export PRE_CTS_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
+ifneq ($(APL_HAS_MACRO),)
+  export PRE_CTS_TCL = $(APL_ROOT)/syn/pnr/$(if $(APL_LONG_CLOCK),long_clock_cts,hold_buffers).tcl
   export PRE_GLOBAL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/hold_buffers.tcl
 endif
 
