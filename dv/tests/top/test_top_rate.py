@@ -23,7 +23,7 @@ from acl_stimulus import PATTERN_PROTOCOL, field_mask, field_value, rule_delete 
 from apl_model import IPV4, IPV6, AclAction  # noqa: E402
 from route_commands import delete, insert  # noqa: E402
 from test_top_acl import RULE_CHANGE_BUDGET, AclTest  # noqa: E402
-from test_top_routes import ROUTE_CHANGE_BUDGET, RouteRateTest, check_intake, check_offered, fill_prefix  # noqa: E402
+from test_top_routes import ROUTE_CHANGE_BUDGET, RouteRateTest, check_intake, fill_prefix  # noqa: E402
 
 SEED = 7321
 
@@ -38,6 +38,20 @@ NIBBLE = 4
 RULE_SEED = 5006
 RULE_PROTOCOLS = 6
 RULE_MASK = PATTERN_PROTOCOL | field_mask("dst_addr", 32) | field_mask("family")
+
+
+def check_serial(test, tickets, budget, logged, described):
+    """Log the push to completion times of changes run one at a time, and fail one over budget"""
+    count, mean, worst = test.runner.latency_figures(tickets)
+    test.logger.info(
+        f"targets: {count} {logged} one at a time, push to completion mean {mean:.0f} max {worst} cycles"
+    )
+    if worst > budget:
+        test.runner.fail(
+            f"{count} {described} one at a time at 83% offered load",
+            f"every change completed within {budget} cycles of its push",
+            f"{worst} cycles",
+        )
 
 
 def top_aligned(bits, length):
@@ -99,7 +113,8 @@ class DenseRouteRateTest(RouteRateTest):
             f"dense: {len(dense)} IPv4 routes on {len(DENSE_PATHS)} paths in by cycle {self.cycle} "
             f"({self.cycle - start} cycles), {len(heavy)} of them to change"
         )
-        for line in commands.usage_lines(self.build, counts)[:6] + commands.usage_lines(self.build, counts)[14:15]:
+        usage = commands.usage_lines(self.build, counts)
+        for line in usage[:6] + usage[14:15]:
             self.logger.info(f"dense: {line}")
 
         self.prefixes = sorted(heavy)
@@ -113,17 +128,9 @@ class DenseRouteRateTest(RouteRateTest):
         sustained = await self.dense_run(self.sustained_changes, window=16)
         low = figures.tready_low_while_ready - low_before
 
-        count, mean, worst = self.runner.latency_figures(serial[0])
-        self.logger.info(
-            f"targets: {count} IPv4 changes of dense paths one at a time, push to completion mean {mean:.0f} "
-            f"max {worst} cycles"
+        check_serial(
+            self, serial[0], ROUTE_CHANGE_BUDGET, "IPv4 changes of dense paths", "inserts and deletes on dense IPv4 paths"
         )
-        if worst > ROUTE_CHANGE_BUDGET:
-            self.runner.fail(
-                f"{count} inserts and deletes on dense IPv4 paths one at a time at 83% offered load",
-                f"every change completed within {ROUTE_CHANGE_BUDGET} cycles of its push",
-                f"{worst} cycles",
-            )
         count, mean, worst = self.runner.latency_figures(sustained[0])
         rate = ROUTE_CHANGE_BUDGET * count / sustained[1]
         self.logger.info(
@@ -216,17 +223,9 @@ class AclChainRateTest(AclTest):
         sustained = await self.pair_run(self.sustained_pairs, window=self.window)
         low = figures.tready_low_while_ready - low_before
 
-        count, mean, worst = self.runner.latency_figures(serial[0])
-        self.logger.info(
-            f"targets: {count} rule changes with cuckoo chains one at a time, push to completion mean "
-            f"{mean:.0f} max {worst} cycles"
+        check_serial(
+            self, serial[0], RULE_CHANGE_BUDGET, "rule changes with cuckoo chains", "rule deletes and chained inserts"
         )
-        if worst > RULE_CHANGE_BUDGET:
-            self.runner.fail(
-                f"{count} rule deletes and chained inserts one at a time at 83% offered load",
-                f"every change completed within {RULE_CHANGE_BUDGET} cycles of its push",
-                f"{worst} cycles",
-            )
         tickets, cycles = sustained
         done = sum(1 for ticket in tickets if ticket.status == model.STATUS_OK)
         _, mean, worst = self.runner.latency_figures(tickets)
@@ -251,13 +250,7 @@ class AclChainRateTest(AclTest):
         if sum(1 for moves in self.moves if moves >= 2) < len(self.moves) // 2:
             raise AssertionError(f"stimulus: too few inserts with chains of two or more moves ({self.moves})")
         await self.read_locations(sorted(self.present))
-        check_offered(self, mark, "rule changes with cuckoo chains")
-        if low:
-            self.runner.fail(
-                "rule changes with cuckoo chains at 83% offered load, output ready",
-                "s_axis_req_tready never low",
-                f"low in {low} cycles",
-            )
+        check_intake(self, mark, low, "rule changes with cuckoo chains")
 
     def command_for(self, item):
         """Insert of a rule that redirects to its own next hop and counter, with lookups aimed at it"""
