@@ -28,7 +28,7 @@ results. Software sees the block through `sw/apl_regs.h`.
 
 ## Release 1.0
 
-Release 1.0 is the tree `86036e8` (tag `v1.0`). Every release check ran on it and passed:
+Release 1.0 is the commit `86036e8` of the main branch. Every release check ran on it and passed:
 `make ci`, `make synth-units` (every unit but `top`, which has no timed path), `make synth`,
 `make synth-small`, `make capacity`, `make capacity-full`, the build range run and both netlist
 checks. The rows of Measured results that name `86036e8` come from those runs. Its layout units
