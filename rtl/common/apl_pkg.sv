@@ -690,6 +690,84 @@ package apl_pkg;
     logic [SeqWidth-1:0] seq;
   } apl_completion_t;
 
+  // Engine command fields
+  // Each engine gets only the descriptor fields it reads, at their full width so that it checks
+  // them itself. Where the layouts of its commands overlap, one field spans the bytes of all of them.
+  localparam int unsigned CreateMembers = 48;
+
+  typedef struct packed {
+    logic [7:0]           opcode;
+    logic                 zero_lanes;
+    logic [15:0]          vrf;
+    logic                 family;
+    logic [7:0]           length;
+    logic [31:0]          address;
+    logic [AddrWidth-1:0] payload;
+  } apl_route_fields_t;
+
+  typedef struct packed {
+    logic [7:0]                                 opcode;
+    logic [15:0]                                target;
+    logic                                       flag;
+    logic [7:0]                                 count;
+    logic [31:0]                                word;
+    logic [CreateMembers-1:0][NextHopWidth-1:0] members;
+  } apl_ecmp_fields_t;
+
+  typedef struct packed {
+    logic [7:0]             opcode;
+    logic                   zero_lanes;
+    logic [15:0]            target;
+    logic [15:0]            prio;
+    logic [31:0]            word;
+    logic [15:0]            policer;
+    logic [15:0]            counter;
+    logic [AclKeyWidth-1:0] value;
+    logic [AclKeyWidth-1:0] mask;
+  } apl_acl_fields_t;
+
+  // Fill the fields from the descriptor bytes
+  // verilator lint_off UNUSEDSIGNAL
+  // Every engine reads only the bytes of its own commands.
+  function automatic apl_route_fields_t route_fields_of(
+      input logic [DescriptorWidth-1:0] descriptor);
+    apl_route_fields_t fields;
+    fields.opcode = descriptor[7:0];
+    fields.zero_lanes = descriptor[8];
+    fields.vrf = descriptor[8*16+:16];
+    fields.family = descriptor[8*18];
+    fields.length = descriptor[8*19+:8];
+    fields.address = descriptor[8*20+:32];
+    fields.payload = descriptor[8*32+:AddrWidth];
+    return fields;
+  endfunction
+
+  function automatic apl_ecmp_fields_t ecmp_fields_of(input logic [DescriptorWidth-1:0] descriptor);
+    apl_ecmp_fields_t fields;
+    fields.opcode = descriptor[7:0];
+    fields.target = descriptor[8*16+:16];
+    fields.flag = descriptor[8*18];
+    fields.count = descriptor[8*19+:8];
+    fields.word = descriptor[8*20+:32];
+    fields.members = descriptor[8*32+:CreateMembers*NextHopWidth];
+    return fields;
+  endfunction
+
+  function automatic apl_acl_fields_t acl_fields_of(input logic [DescriptorWidth-1:0] descriptor);
+    apl_acl_fields_t fields;
+    fields.opcode = descriptor[7:0];
+    fields.zero_lanes = descriptor[8];
+    fields.target = descriptor[8*16+:16];
+    fields.prio = descriptor[8*18+:16];
+    fields.word = descriptor[8*20+:32];
+    fields.policer = descriptor[8*24+:16];
+    fields.counter = descriptor[8*26+:16];
+    fields.value = descriptor[8*32+:AclKeyWidth];
+    fields.mask = descriptor[8*72+:AclKeyWidth];
+    return fields;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   typedef enum logic [1:0] {
     GrantOk      = 2'd0,
     GrantPending = 2'd1,

@@ -18,7 +18,6 @@ package apl_ecmp_pkg;
   localparam logic [SizeClassWidth-1:0] WideClass = 3'd5;
 
   // Create descriptor
-  localparam int unsigned CreateMembers = 48;
   localparam int unsigned CreateIndexWidth = $clog2(CreateMembers);
   localparam int unsigned CreateSlots = 2 ** CreateIndexWidth;
   localparam int unsigned CountFieldWidth = 8;
