@@ -91,33 +91,33 @@ bind apl_command_queue apl_handshake_chk #(
 );
 
 bind apl_dispatcher apl_handshake_chk #(
-    .WIDTH(apl_pkg::DescriptorWidth)
+    .WIDTH($bits(apl_pkg::apl_route_fields_t) + apl_pkg::SeqWidth)
 ) u_route_handshake_chk (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(route_command.valid),
     .ready(route_command.ready),
-    .data (route_command.descriptor)
+    .data ({route_command.fields, route_command.seq})
 );
 
 bind apl_dispatcher apl_handshake_chk #(
-    .WIDTH(apl_pkg::DescriptorWidth)
+    .WIDTH($bits(apl_pkg::apl_ecmp_fields_t) + apl_pkg::SeqWidth)
 ) u_ecmp_handshake_chk (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(ecmp_command.valid),
     .ready(ecmp_command.ready),
-    .data (ecmp_command.descriptor)
+    .data ({ecmp_command.fields, ecmp_command.seq})
 );
 
 bind apl_dispatcher apl_handshake_chk #(
-    .WIDTH(apl_pkg::DescriptorWidth)
+    .WIDTH($bits(apl_pkg::apl_acl_fields_t) + apl_pkg::SeqWidth)
 ) u_acl_handshake_chk (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(acl_command.valid),
     .ready(acl_command.ready),
-    .data (acl_command.descriptor)
+    .data ({acl_command.fields, acl_command.seq})
 );
 
 bind apl_dispatcher apl_dispatcher_chk u_dispatcher_chk (

@@ -205,7 +205,7 @@ module apl_acl_engine
   apl_acl_engine_decode u_command (
       .clk            (clk),
       .accept         (command.valid && command.ready),
-      .descriptor     (command.descriptor),
+      .fields         (command.fields),
       .command_seq    (command.seq),
       .opcode         (opcode),
       .seq            (seq),

@@ -7,13 +7,10 @@ module apl_acl_engine_decode
 ) (
     input logic clk,
 
-    // Accepted descriptor
-    input logic                       accept,
-    // verilator lint_off UNUSEDSIGNAL
-    // Bytes that no ACL command defines are ignored.
-    input logic [DescriptorWidth-1:0] descriptor,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic [       SeqWidth-1:0] command_seq,
+    // Accepted command
+    input logic                           accept,
+    input apl_acl_fields_t                fields,
+    input logic            [SeqWidth-1:0] command_seq,
 
     // Fields
     output logic             [                     7:0] opcode,
@@ -47,18 +44,6 @@ module apl_acl_engine_decode
     output logic command_bad
 );
 
-  localparam int unsigned FlagByte = 1;
-  localparam int unsigned TargetByte = 16;
-  localparam int unsigned PriorityByte = 18;
-  localparam int unsigned ActionByte = 20;
-  localparam int unsigned IndexFlagByte = 21;
-  localparam int unsigned RedirectByte = 22;
-  localparam int unsigned PolicerByte = 24;
-  localparam int unsigned CounterByte = 26;
-  localparam int unsigned ValueByte = 32;
-  localparam int unsigned MaskByte = 72;
-  localparam int unsigned RangeValidByte = 18;
-  localparam int unsigned AddressByte = 20;
   localparam int unsigned AclActions = 4;
   localparam int unsigned Policers = 1 << PolicerWidth;
   localparam int unsigned Counters = 1 << CounterWidth;
@@ -68,25 +53,16 @@ module apl_acl_engine_decode
   localparam int unsigned FirstBucketTable = int'(TableAclBucket0);
   localparam int unsigned BucketTables = 2 * AclGroups;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Only bit 0 of the flags byte is defined.
-  logic [7:0] flag_field;
-  // verilator lint_on UNUSEDSIGNAL
   logic [15:0] target_field;
   logic [15:0] priority_field;
+  logic [31:0] word_field;
   logic [7:0] action_field;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only bits 0 and 1 of the index flags are defined.
-  logic [7:0] index_flag_field;
-  // verilator lint_on UNUSEDSIGNAL
+  logic policer_valid_field;
+  logic counter_valid_field;
   logic [15:0] redirect_field;
   logic [15:0] policer_field;
   logic [15:0] counter_field;
-  // verilator lint_off UNUSEDSIGNAL
-  // A one-bit field uses bit 0 of its byte.
-  logic [7:0] range_valid_field;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [31:0] word_field;
+  logic range_valid_field;
   logic [AclKeyWidth-1:0] value_field;
   logic [AclKeyWidth-1:0] mask_field;
   logic [127:0] data_field;
@@ -102,23 +78,25 @@ module apl_acl_engine_decode
   // Latch the fields
   always_ff @(posedge clk) begin
     if (accept) begin
-      opcode <= descriptor[7:0];
+      opcode <= fields.opcode;
       seq <= command_seq;
-      flag_field <= descriptor[8*FlagByte+:8];
-      target_field <= descriptor[8*TargetByte+:16];
-      priority_field <= descriptor[8*PriorityByte+:16];
-      action_field <= descriptor[8*ActionByte+:8];
-      index_flag_field <= descriptor[8*IndexFlagByte+:8];
-      redirect_field <= descriptor[8*RedirectByte+:16];
-      policer_field <= descriptor[8*PolicerByte+:16];
-      counter_field <= descriptor[8*CounterByte+:16];
-      range_valid_field <= descriptor[8*RangeValidByte+:8];
-      word_field <= descriptor[8*AddressByte+:32];
-      value_field <= descriptor[8*ValueByte+:AclKeyWidth];
-      mask_field <= descriptor[8*MaskByte+:AclKeyWidth];
+      zero_lanes <= fields.zero_lanes;
+      target_field <= fields.target;
+      priority_field <= fields.prio;
+      word_field <= fields.word;
+      policer_field <= fields.policer;
+      counter_field <= fields.counter;
+      value_field <= fields.value;
+      mask_field <= fields.mask;
     end
   end
 
+  // Name the fields that share bytes 18 to 23
+  assign action_field = word_field[7:0];
+  assign policer_valid_field = word_field[8];
+  assign counter_valid_field = word_field[9];
+  assign redirect_field = word_field[31:16];
+  assign range_valid_field = priority_field[0];
   assign data_field = value_field[127:0];
 
   // Decode the opcode
@@ -138,9 +116,9 @@ module apl_acl_engine_decode
   always_comb begin
     rule_action.action = apl_acl_action_e'(action_field[1:0]);
     rule_action.redirect = redirect_field;
-    rule_action.policer_valid = index_flag_field[0];
+    rule_action.policer_valid = policer_valid_field;
     rule_action.policer = policer_field[PolicerWidth-1:0];
-    rule_action.counter_valid = index_flag_field[1];
+    rule_action.counter_valid = counter_valid_field;
     rule_action.counter = counter_field[CounterWidth-1:0];
     rule_slot.valid = 1'b1;
     rule_slot.rule_id = target_field[RuleIdWidth-1:0];
@@ -157,7 +135,7 @@ module apl_acl_engine_decode
   assign range_index = target_field[8+:$clog2(RangeEntries)];
 
   always_comb begin
-    range_entry.valid = range_valid_field[0];
+    range_entry.valid = range_valid_field;
     range_entry.boundary = word_field[15:0];
     range_entry.labels = word_field[31:16];
   end
@@ -179,7 +157,6 @@ module apl_acl_engine_decode
   end
   assign audit_addr = word_field[TableAddrWidth-1:0];
   assign audit_data = data_field;
-  assign zero_lanes = flag_field[0];
 
   // Check the fields at their full width
   assign insert_bad = 32'(target_field) >= AclRules || 32'(action_field) >= AclActions ||

@@ -1,15 +1,17 @@
 // Dispatcher to engine
 
-interface apl_command_if;
+interface apl_command_if #(
+    parameter type fields_t = logic
+);
 
   import apl_pkg::*;
 
-  logic                       valid;
-  logic                       ready;
-  logic [DescriptorWidth-1:0] descriptor;
-  logic [       SeqWidth-1:0] seq;
+  logic                   valid;
+  logic                   ready;
+  fields_t                fields;
+  logic    [SeqWidth-1:0] seq;
 
-  modport dispatcher(output valid, input ready, output descriptor, output seq);
-  modport engine(input valid, output ready, input descriptor, input seq);
+  modport dispatcher(output valid, input ready, output fields, output seq);
+  modport engine(input valid, output ready, input fields, input seq);
 
 endinterface

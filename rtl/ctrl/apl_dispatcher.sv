@@ -86,9 +86,12 @@ module apl_dispatcher
   assign route_command.valid = offer && target == EngineRoute;
   assign ecmp_command.valid = offer && target == EngineEcmp;
   assign acl_command.valid = offer && target == EngineAcl;
-  assign route_command.descriptor = head_descriptor;
-  assign ecmp_command.descriptor = head_descriptor;
-  assign acl_command.descriptor = head_descriptor;
+
+  // Hand each engine the fields it reads
+  // Fill them from the head without a register, because the engines latch them at the handshake.
+  assign route_command.fields = route_fields_of(head_descriptor);
+  assign ecmp_command.fields = ecmp_fields_of(head_descriptor);
+  assign acl_command.fields = acl_fields_of(head_descriptor);
   assign route_command.seq = head_seq_field;
   assign ecmp_command.seq = head_seq_field;
   assign acl_command.seq = head_seq_field;

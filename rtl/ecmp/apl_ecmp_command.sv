@@ -6,10 +6,10 @@ module apl_ecmp_command
 (
     input logic clk,
 
-    // Accepted descriptor
-    input logic                       accept,
-    input logic [DescriptorWidth-1:0] descriptor,
-    input logic [       SeqWidth-1:0] command_seq,
+    // Accepted command
+    input logic                            accept,
+    input apl_ecmp_fields_t                fields,
+    input logic             [SeqWidth-1:0] command_seq,
 
     // Fields
     output logic               [               7:0]                   opcode,
@@ -38,11 +38,6 @@ module apl_ecmp_command
     output logic           command_bad
 );
 
-  localparam int unsigned TargetByte = 16;
-  localparam int unsigned FlagByte = 18;
-  localparam int unsigned CountByte = 19;
-  localparam int unsigned WordByte = 20;
-  localparam int unsigned MembersByte = 32;
   localparam int unsigned NextHopActions = 3;
 
   logic                     is_swap;
@@ -57,16 +52,16 @@ module apl_ecmp_command
   logic [             31:0] audit_depth;
   logic                     audit_bad;
 
-  // Latch the fields, a one-bit field from bit 0 of its byte
+  // Latch the fields
   always_ff @(posedge clk) begin
     if (accept) begin
-      opcode <= descriptor[7:0];
+      opcode <= fields.opcode;
       seq <= command_seq;
-      target_field <= descriptor[8*TargetByte+:16];
-      flag_field <= descriptor[8*FlagByte];
-      count_field <= descriptor[8*CountByte+:8];
-      word_field <= descriptor[8*WordByte+:32];
-      create_members <= descriptor[8*MembersByte+:CreateMembers*NextHopWidth];
+      target_field <= fields.target;
+      flag_field <= fields.flag;
+      count_field <= fields.count;
+      word_field <= fields.word;
+      create_members <= fields.members;
     end
   end
 

@@ -188,7 +188,7 @@ module apl_ecmp_manager
   apl_ecmp_command u_command (
       .clk           (clk),
       .accept        (command.valid && command.ready),
-      .descriptor    (command.descriptor),
+      .fields        (command.fields),
       .command_seq   (command.seq),
       .opcode        (opcode),
       .seq           (seq),

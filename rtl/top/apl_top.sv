@@ -108,9 +108,9 @@ module apl_top
   apl_alloc_if #(.ADDR_W(PoolPtrWidth)) bucket_alloc ();
 
   // Engine interfaces
-  apl_command_if route_command ();
-  apl_command_if ecmp_command ();
-  apl_command_if acl_command ();
+  apl_command_if #(.fields_t(apl_route_fields_t)) route_command ();
+  apl_command_if #(.fields_t(apl_ecmp_fields_t)) ecmp_command ();
+  apl_command_if #(.fields_t(apl_acl_fields_t)) acl_command ();
   apl_commit_if route_commit ();
   apl_commit_if ecmp_commit ();
   apl_commit_if acl_commit ();

@@ -115,11 +115,7 @@ module apl_route_control
   logic           [            LengthWidth-1:0] length;
   logic           [       AddressFieldBits-1:0] address_field;
   logic                                         kind_field;
-  // verilator lint_off UNUSEDSIGNAL
-  // A command reads only its own fields, and audit data ends below the IPv6 prefix half.
   logic           [            PayloadBits-1:0] payload;
-  logic           [        DescriptorWidth-1:0] descriptor;
-  // verilator lint_on UNUSEDSIGNAL
   logic           [         IndexFieldBits-1:0] index_field;
   logic           [          RouteKeyWidth-1:0] prefix_high;
   logic           [             Ipv4Length-1:0] prefix_low;
@@ -166,24 +162,22 @@ module apl_route_control
   // Take a command only between commands
   assign command.ready = rst_n && state == CtlIdle;
 
-  assign descriptor = command.descriptor;
-
   always_ff @(posedge clk) begin
     if (command.valid && command.ready) begin
-      opcode        <= descriptor[7:0];
-      zero_lanes    <= descriptor[8];
+      opcode        <= command.fields.opcode;
+      zero_lanes    <= command.fields.zero_lanes;
       seq           <= command.seq;
-      vrf_field     <= descriptor[8*16+:VrfFieldBits];
-      family_field  <= descriptor[8*18];
-      length        <= descriptor[8*19+:LengthWidth];
-      address_field <= descriptor[8*20+:AddressFieldBits];
-      kind_field    <= descriptor[8*22];
-      payload       <= descriptor[8*32+:PayloadBits];
+      vrf_field     <= command.fields.vrf;
+      family_field  <= command.fields.family;
+      length        <= command.fields.length;
+      address_field <= command.fields.address;
+      payload       <= command.fields.payload;
     end
   end
 
   // Name the fields of either command layout
   assign index_field = address_field[IndexFieldBits-1:0];
+  assign kind_field  = address_field[IndexFieldBits];
   assign prefix_high = payload[PayloadBits-1-:RouteKeyWidth];
   assign prefix_low  = payload[Ipv4Length-1:0];
   assign audit_table = vrf_field[7:0];

@@ -72,7 +72,7 @@ module apl_acl_engine_tb
     output logic [$clog2(AclOverflow+1)-1:0] overflow_used
 );
 
-  apl_command_if command ();
+  apl_command_if #(.fields_t(apl_acl_fields_t)) command ();
   apl_commit_if commit ();
   apl_inject_if inject ();
   apl_inject_if bank_inject[BucketTables+1] ();
@@ -111,7 +111,7 @@ module apl_acl_engine_tb
   logic [BucketTables:0] answer_valid;
 
   assign command.valid = command_valid;
-  assign command.descriptor = command_descriptor;
+  assign command.fields = acl_fields_of(command_descriptor);
   assign command.seq = command_seq;
   assign command_ready = command.ready;
 
@@ -176,7 +176,7 @@ module apl_acl_engine_tb
     assign bucket_slot[bank].addr   = '0;
 
     apl_table_bank #(
-        .TABLE_ID(TableAclBucket0 + apl_table_t'(bank)),
+        .TABLE_ID  (TableAclBucket0 + apl_table_t'(bank)),
         .DEPTH     (AclBuckets),
         .DATA_W    (WordWidth),
         .EARLY_SLOT(1'b1),

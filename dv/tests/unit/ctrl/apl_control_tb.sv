@@ -73,20 +73,20 @@ module apl_control_tb
     output logic irq,
 
     // Engine stand-ins, route, ECMP and ACL in that order
-    input  logic [Engines-1:0]                        engine_present,
-    output logic [        2:0]                        command_valid,
-    input  logic [        2:0]                        command_ready,
-    output logic [        2:0][  DescriptorWidth-1:0] command_descriptor,
-    output logic [        2:0][         SeqWidth-1:0] command_seq,
-    input  logic [        2:0]                        engine_free_valid,
-    output logic [        2:0]                        engine_free_ready,
-    input  logic [        2:0][$bits(apl_free_t)-1:0] engine_free,
-    input  logic [        2:0]                        req_valid,
-    output logic [        2:0]                        req_ready,
-    input  logic [        2:0][     TableIdWidth-1:0] req_table,
-    input  logic [        2:0]                        req_unlinks,
-    input  logic [        2:0]                        req_last,
-    input  logic [        2:0][  CompletionWidth-1:0] req_completion,
+    input  logic [        Engines-1:0]                        engine_present,
+    output logic [                2:0]                        command_valid,
+    input  logic [                2:0]                        command_ready,
+    output logic [DescriptorWidth-1:0]                        head_descriptor,
+    output logic [                2:0][         SeqWidth-1:0] command_seq,
+    input  logic [                2:0]                        engine_free_valid,
+    output logic [                2:0]                        engine_free_ready,
+    input  logic [                2:0][$bits(apl_free_t)-1:0] engine_free,
+    input  logic [                2:0]                        req_valid,
+    output logic [                2:0]                        req_ready,
+    input  logic [                2:0][     TableIdWidth-1:0] req_table,
+    input  logic [                2:0]                        req_unlinks,
+    input  logic [                2:0]                        req_last,
+    input  logic [                2:0][  CompletionWidth-1:0] req_completion,
 
     // Front end stand-in
     output logic                    token_request,
@@ -127,19 +127,27 @@ module apl_control_tb
     input logic ecc_inject_skipped
 );
 
-  apl_command_if command[3] ();
+  apl_command_if #(.fields_t(apl_route_fields_t)) route_command ();
+  apl_command_if #(.fields_t(apl_ecmp_fields_t)) ecmp_command ();
+  apl_command_if #(.fields_t(apl_acl_fields_t)) acl_command ();
   apl_commit_if commit[3] ();
   apl_token_if commit_token ();
   apl_epoch_if epoch ();
   apl_action_e miss_action_value;
   apl_acl_action_t acl_default_value;
 
-  // Flatten the engine ports
+  // Flatten the command ports
+  assign command_valid = {acl_command.valid, ecmp_command.valid, route_command.valid};
+  assign route_command.ready = command_ready[0];
+  assign ecmp_command.ready = command_ready[1];
+  assign acl_command.ready = command_ready[2];
+  assign command_seq = {acl_command.seq, ecmp_command.seq, route_command.seq};
+
+  // Tap the queue head, which the stand-ins sample at their handshake
+  assign head_descriptor = u_control.u_dispatcher.head_descriptor;
+
+  // Flatten the commit ports
   for (genvar engine = 0; engine < 3; engine++) begin : gen_engine
-    assign command_valid[engine] = command[engine].valid;
-    assign command[engine].ready = command_ready[engine];
-    assign command_descriptor[engine] = command[engine].descriptor;
-    assign command_seq[engine] = command[engine].seq;
     assign commit[engine].free_valid = engine_free_valid[engine];
     assign engine_free_ready[engine] = commit[engine].free_ready;
     assign commit[engine].free = apl_free_t'(engine_free[engine]);
@@ -227,9 +235,9 @@ module apl_control_tb
       .s_axil_rready       (s_axil_rready),
       .irq                 (irq),
       .engine_present      (engine_present),
-      .route_command       (command[0]),
-      .ecmp_command        (command[1]),
-      .acl_command         (command[2]),
+      .route_command       (route_command),
+      .ecmp_command        (ecmp_command),
+      .acl_command         (acl_command),
       .route_commit        (commit[0]),
       .ecmp_commit         (commit[1]),
       .acl_commit          (commit[2]),

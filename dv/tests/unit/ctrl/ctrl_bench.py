@@ -281,7 +281,7 @@ class EngineStub:
         i = self.index
         cycle = self.bench.cycle
         if self.bench.get_bit(dut.command_valid, i) and self.bench.get_bit(dut.command_ready, i):
-            data = self.bench.get_field(dut.command_descriptor, i, 1024).to_bytes(128, "little")
+            data = int(dut.head_descriptor.value).to_bytes(128, "little")
             seq = self.bench.get_field(dut.command_seq, i, 16)
             self.received.append((seq, data))
             commits = [

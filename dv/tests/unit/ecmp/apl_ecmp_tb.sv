@@ -73,7 +73,7 @@ module apl_ecmp_tb
     input logic frees_pending
 );
 
-  apl_command_if command ();
+  apl_command_if #(.fields_t(apl_ecmp_fields_t)) command ();
   apl_commit_if commit ();
 
   apl_maint_if #(
@@ -108,7 +108,7 @@ module apl_ecmp_tb
   // Commands
   assign command.valid = command_valid;
   assign command_ready = command.ready;
-  assign command.descriptor = command_descriptor;
+  assign command.fields = ecmp_fields_of(command_descriptor);
   assign command.seq = command_seq;
 
   // Commits

@@ -54,7 +54,7 @@ module apl_route_engine_tb
     input  logic       [RouteAllocators-1:0]                     frees_pending
 );
 
-  apl_command_if command ();
+  apl_command_if #(.fields_t(apl_route_fields_t)) command ();
   apl_commit_if commit ();
 
   apl_maint_if #(
@@ -114,7 +114,7 @@ module apl_route_engine_tb
 
   // Connect the command and commit ports
   assign command.valid = command_valid;
-  assign command.descriptor = command_descriptor;
+  assign command.fields = route_fields_of(command_descriptor);
   assign command.seq = command_seq;
   assign command_ready = command.ready;
 
