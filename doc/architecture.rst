@@ -80,16 +80,16 @@ Units and interfaces
        ``apl_acl_slot_if`` bank side, ``apl_maint_if`` bank for the rule table
    * - Route engine
      - Route insert, replace and delete, host-table updates, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 15 allocators,
-       ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
+       15 allocators, ``apl_commit_if`` engine
    * - ACL engine
      - Rule insert and delete, group patterns, range tables, audits of its tables
-     - ``apl_acl_slot_if`` engine for the bucket tables and overflow array, ``apl_maint_if``
-       engine for the rule table, ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_acl_slot_if`` engine for the bucket tables and overflow
+       array, ``apl_maint_if`` engine for the rule table, ``apl_commit_if`` engine
    * - ECMP manager
      - Next-hop writes, group and member commands, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
-       ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
+       the bucket pool, ``apl_commit_if`` engine
    * - Allocators
      - Buddy allocation and free for node banks, result table and bucket pool
      - ``apl_alloc_if`` allocator
@@ -99,7 +99,7 @@ Units and interfaces
      - ``apl_commit_if`` sequencer, ``apl_token_if`` sequencer, ``apl_epoch_if`` observer
    * - Control
      - AXI4 command and completion queues, dispatcher, AXI4-Lite registers, error log, interrupt
-     - flat ports of ``apl_top``
+     - ``apl_command_if`` dispatcher for each engine, flat ports of ``apl_top``
 
 Every bank also drives an error sideband (``apl_bank_error_t``) to the error log and an
 ``init_done`` flag.
@@ -1153,6 +1153,36 @@ commands that the dispatcher completes itself (NOP, FENCE and refused commands) 
 turn in a 4-entry queue of their own. A command stays at the head of the command queue while the
 order queue or, for its own commands, the dispatcher's queue is full, and the sequencer grants a
 turn only while the completion queue has room. No entry is ever offered to a full queue.
+
+The engines do not see the whole descriptor. Each engine's ``apl_command_if`` carries the
+sequence number and a packed structure of the fields that the engine reads, defined in ``apl_pkg``
+together with the function that fills it. The dispatcher fills the three structures from the queue
+head without a register, and the engine latches its structure with the handshake. Every field
+keeps its descriptor width, because the engine checks it at full width. Where the layouts of one
+engine's commands share bytes, the structure carries those bytes once and the engine names the
+fields within them. The route engine, for example, takes the index and kind of an insert and the
+address of an audit from the same four bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 48 12
+
+   * - Engine
+     - Structure
+     - Descriptor bytes
+     - Bits
+   * - Route engine
+     - ``apl_route_fields_t``
+     - 0, bit 0 of 1, 16 and 17, bit 0 of 18, 19 to 23, 32 to 47
+     - 194
+   * - ECMP manager
+     - ``apl_ecmp_fields_t``
+     - 0, 16 and 17, bit 0 of 18, 19 to 23, 32 to 127
+     - 833
+   * - ACL engine
+     - ``apl_acl_fields_t``
+     - 0, bit 0 of 1, 16 to 27, 32 to 111
+     - 745
 
 The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
 the intake register in a cycle in which it accepts no request, so tokens never lower
