@@ -1,7 +1,7 @@
 // Dispatcher to engine
 
 interface apl_command_if #(
-    parameter type fields_t = logic
+    parameter type fields_t
 );
 
   import apl_pkg::*;
