@@ -1147,6 +1147,12 @@ engine may prepare its next command while an earlier command of another engine h
 committed, but it starts its next command only after its commit has been written. The commit of a
 range swap is written when the front end copies the table.
 
+The command queue writes each descriptor into its register files in the cycle after the push,
+from a register, so that no macro write pin is timed from the command window. A descriptor pushed
+in cycle t into an empty queue is at the head in cycle t + 3, one cycle later than a direct write
+would allow. The queue's count, and with it ``CMD_SPACE``, ``STATUS.IDLE`` and the push ready,
+includes the descriptor from the push on. The completion queue writes its records directly.
+
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
 commands that the dispatcher completes itself (NOP, FENCE and refused commands) wait for their

@@ -697,13 +697,14 @@ stock cap of 20% of the instances (321 buffers). Its write data, like the comman
 straight from its ports. With the cap lifted for every unit with macros
 (`syn/pnr/hold_buffers.tcl`) it passes on `b31c099`, whose RTL is that of `86036e8`.
 
-The command queue misses layout after two attempts. Its 23 register files take 1,024 bits of
-write data from its ports, whose 20 ps hold budget is well below the 50 ps hold time of the
-macros. On `86036e8` hold repair stopped clock tree synthesis at the stock cap (921 buffers) with
-26.5 ps left. With the cap lifted on `b31c099`, repair met hold with 2,955 buffers, and global
-routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34% use. A
-register on the write data inside the queue would take the repair away, at one more cycle from
-push to head. It has not been tried.
+The command queue missed layout in two attempts on the RTL of `86036e8`. Its 23 register files
+took 1,024 bits of write data from its ports, whose 20 ps hold budget is well below the 50 ps hold
+time of the macros. On `86036e8` hold repair stopped clock tree synthesis at the stock cap (921
+buffers) with 26.5 ps left. With the cap lifted on `b31c099`, repair met hold with 2,955 buffers,
+and global routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34%
+use. The queue now writes its register files from a register of write enable, address and data
+inside the unit, which costs one cycle from push to head (architecture, Commits, tokens and
+epochs). The unit has not been laid out again with it.
 
 The source range matcher passes on `7fcfedf` on a 97 µm die, with detailed routing in four
 passes (5,717, 527, 263 and 0 violations) at 8.2 GB. Its earlier runs were stopped, once for time

@@ -130,7 +130,11 @@ Unit tests
    * - ``unit/common/test_ram_wrappers.py``
      - flop and macro-tiled RAM wrappers against a Python dictionary and the ``mem`` backdoor
    * - ``unit/common/test_fifo_skid.py``, ``test_popcount_prio.py``
-     - FIFO and skid buffer under random valid and ready, popcount and priority encoder
+     - FIFO, skid buffer and RAM queue under random valid and ready, popcount and priority
+       encoder. The RAM queue runs with and without its write register, with the head valid
+       checked in every cycle against a model (head in the second or third cycle after a push
+       into the empty queue), a full queue with a push and a pop in each cycle, and a one-cycle
+       reset with a push at its edge
    * - ``unit/common/test_crc.py``
      - the parallel CRC-32 and CRC-32C against a bitwise model, check values and random words
    * - ``unit/bank/test_table_bank.py``

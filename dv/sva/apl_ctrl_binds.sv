@@ -56,30 +56,6 @@ bind apl_registers apl_axil_chk u_axil_chk (
     .rready (s_axil_rready)
 );
 
-bind apl_ram_queue apl_handshake_chk #(
-    .WIDTH(WIDTH)
-) u_out_handshake_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .valid(out_valid),
-    .ready(out_ready),
-    .data (out_data)
-);
-
-bind apl_ram_queue apl_fifo_chk #(
-    .DEPTH(DEPTH),
-    .COUNT_WIDTH(CountWidth),
-    .WIDTH(WIDTH)
-) u_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .count    (count)
-);
-
 bind apl_command_queue apl_handshake_chk #(
     .WIDTH(apl_pkg::DescriptorWidth)
 ) u_push_handshake_chk (

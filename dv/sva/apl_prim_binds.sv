@@ -67,6 +67,43 @@ bind apl_skid apl_fifo_chk #(
     .count    (2'(out_valid) + 2'(skid_valid))
 );
 
+bind apl_ram_queue apl_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_out_handshake_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
+
+bind apl_ram_queue apl_fifo_chk #(
+    .DEPTH(DEPTH),
+    .COUNT_WIDTH(CountWidth),
+    .WIDTH(WIDTH)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (count)
+);
+
+bind apl_ram_queue apl_ram_queue_chk #(
+    .COUNT_WIDTH   (CountWidth),
+    .WRITE_REGISTER(WRITE_REGISTER)
+) u_ram_queue_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .out_valid  (out_valid),
+    .write_valid(write_valid),
+    .load       (load),
+    .unread     (unread),
+    .count      (count)
+);
+
 bind apl_mover apl_mover_chk #(
     .ENTRY_T(ENTRY_T),
     .SLOTS  (UnitSlots)

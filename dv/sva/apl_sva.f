@@ -1,5 +1,6 @@
 apl_epoch_counter_chk.sv
 apl_fifo_chk.sv
+apl_ram_queue_chk.sv
 apl_queue_fill_chk.sv
 apl_handshake_chk.sv
 apl_flow_chk.sv

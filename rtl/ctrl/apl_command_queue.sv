@@ -45,9 +45,12 @@ module apl_command_queue
     end
   end
 
+  // Write the register files from a register. Fed from the ports, their 1,024 write pins need a
+  // hold buffer each and crowd the routing of the layout unit.
   apl_ram_queue #(
-      .WIDTH(DescriptorWidth),
-      .DEPTH(CommandQueueDepth)
+      .WIDTH         (DescriptorWidth),
+      .DEPTH         (CommandQueueDepth),
+      .WRITE_REGISTER(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),

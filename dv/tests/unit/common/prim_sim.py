@@ -21,6 +21,7 @@ MACROS = sorted((REPO / "rtl" / "macros").glob("*.sv"))
 CHECKERS = [
     REPO / "dv" / "sva" / "apl_handshake_chk.sv",
     REPO / "dv" / "sva" / "apl_fifo_chk.sv",
+    REPO / "dv" / "sva" / "apl_ram_queue_chk.sv",
     REPO / "dv" / "sva" / "apl_prim_binds.sv",
 ]
 

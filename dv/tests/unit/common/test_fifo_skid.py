@@ -1,4 +1,4 @@
-"""FIFO and skid buffer under random valid and ready, with the bound checkers on."""
+"""FIFO, skid buffer and RAM queue under random valid and ready, with the bound checkers on."""
 
 import collections
 import random
@@ -10,9 +10,11 @@ import prim_sim
 
 FLOP_LIMIT = 4096
 
-# Same order as the instances of apl_fifo_tb, with the skid buffer after the FIFOs
+# Same order as the instances of apl_fifo_tb: the FIFOs, the skid buffer, then the RAM queues
 FIFO_CASES = [(8, 2), (16, 5), (32, 16), (64, 128), (72, 100), (40, 256)]
 SKID_WIDTH = 24
+SKID_SELECT = len(FIFO_CASES)
+QUEUE_CASES = [(72, 64, False), (72, 64, True), (16, 4, True)]
 PHASES = [(0.5, 0.5), (0.9, 0.3), (0.3, 0.9), (0.8, 0.8), (1.0, 0.6), (0.6, 1.0)]
 PHASE_CYCLES = 1500
 
@@ -131,18 +133,52 @@ class Harness:
         return cycles
 
 
-async def exercise(dut, select, width, depth, max_hidden, name, has_count=True):
-    rng = random.Random(depth * 7919 + width)
+class QueueHarness(Harness):
+    """The harness with the RAM queue's head timed exactly. An entry is readable from the edge
+    after its RAM write, which is its push edge or, with the write register, the edge after.
+    The head loads a readable entry at any edge where it is empty or popped."""
+
+    def __init__(self, dut, width, depth, rng, registered):
+        super().__init__(dut, width, depth, rng, 1 + registered, True)
+        self.registered = registered
+        self.head = False
+        self.readable = 0
+        self.writing = 0
+        self.timed = 0
+
+    async def reset(self, cycles=3):
+        await super().reset(cycles)
+        self.head = False
+        self.readable = 0
+        self.writing = 0
+
+    async def cycle(self, in_rate, out_rate):
+        pushes = self.pushes
+        in_ready, out_valid, popped = await super().cycle(in_rate, out_rate)
+        assert out_valid == self.head, f"out_valid {out_valid}, the model's head {self.head}"
+        self.timed += 1
+
+        # Step the model across the coming edge
+        pushed = self.pushes != pushes
+        written = self.writing if self.registered else pushed
+        load = self.readable > 0 and (not self.head or popped)
+        self.head = load or (self.head and not popped)
+        self.readable += written - load
+        self.writing = pushed
+        return in_ready, out_valid, popped
+
+
+async def exercise(dut, select, harness, name, latency=1):
     prim_sim.start_clock(dut)
     dut.select.value = select
-    harness = Harness(dut, width, depth, rng, max_hidden, has_count)
+    depth = harness.depth
     await harness.reset()
     prim_sim.log(dut, f"{name}: reset done")
 
     # Measure fall-through latency
-    latency = await harness.latency()
-    prim_sim.log(dut, f"{name}: fall-through latency {latency} cycle(s)")
-    assert latency == 1, "fall-through latency is not one cycle"
+    measured = await harness.latency()
+    prim_sim.log(dut, f"{name}: fall-through latency {measured} cycle(s)")
+    assert measured == latency, f"fall-through latency is not {latency} cycle(s)"
 
     # Run random valid and ready
     for in_rate, out_rate in PHASES:
@@ -207,15 +243,95 @@ async def fifo_random(dut, case):
     assert len(fifo.in_data) == width and len(fifo.count) == depth.bit_length(), "instance shape"
     ram = depth * width > FLOP_LIMIT
     kind = "RAM" if ram else "flops"
-    await exercise(dut, case, width, depth, 2 if ram else 0, f"apl_fifo {width}x{depth} {kind}")
+    rng = random.Random(depth * 7919 + width)
+    harness = Harness(dut, width, depth, rng, 2 if ram else 0, True)
+    await exercise(dut, case, harness, f"apl_fifo {width}x{depth} {kind}")
 
 
 @cocotb.test()
 async def skid_random(dut):
     assert len(dut.u_skid.in_data) == SKID_WIDTH, "instance shape"
-    await exercise(
-        dut, len(FIFO_CASES), SKID_WIDTH, 2, 0, f"apl_skid {SKID_WIDTH}", has_count=False
+    rng = random.Random(2 * 7919 + SKID_WIDTH)
+    harness = Harness(dut, SKID_WIDTH, 2, rng, 0, False)
+    await exercise(dut, SKID_SELECT, harness, f"apl_skid {SKID_WIDTH}")
+
+
+@cocotb.test()
+@cocotb.parametrize(case=range(len(QUEUE_CASES)))
+async def ram_queue_random(dut, case):
+    """Random traffic, full queue and reset in traffic, with the head timed exactly"""
+    width, depth, registered = QUEUE_CASES[case]
+    queue = dut.gen_queue[case].u_queue
+    assert len(queue.in_data) == width and len(queue.count) == depth.bit_length(), "instance shape"
+    rng = random.Random(depth * 7919 + width + 17 * registered)
+    harness = QueueHarness(dut, width, depth, rng, registered)
+    kind = "registered write" if registered else "direct write"
+    name = f"apl_ram_queue {width}x{depth} {kind}"
+    await exercise(dut, SKID_SELECT + 1 + case, harness, name, latency=2 + registered)
+    prim_sim.log(dut, f"{name}: {harness.timed} cycles with out_valid as the model gives it")
+
+
+@cocotb.test()
+@cocotb.parametrize(case=range(len(QUEUE_CASES)))
+async def ram_queue_directed(dut, case):
+    """Full queue with push and pop together, a one-cycle reset with a push in it, head timing"""
+    width, depth, registered = QUEUE_CASES[case]
+    rng = random.Random(depth * 104729 + width + registered)
+    harness = QueueHarness(dut, width, depth, rng, registered)
+    kind = "registered write" if registered else "direct write"
+    name = f"apl_ram_queue {width}x{depth} {kind}"
+    prim_sim.start_clock(dut)
+    dut.select.value = SKID_SELECT + 1 + case
+    await harness.reset()
+
+    # Time the head after a push into the empty queue
+    for trial in range(3):
+        latency = await harness.latency()
+        assert latency == 2 + registered, f"head valid {latency} cycles after the push"
+    prim_sim.log(dut, f"{name}: head valid {latency} cycles after a push into the empty queue")
+
+    # Fill, then push and pop in the same cycle while full and ready stays low
+    while len(harness.queue) < depth:
+        await harness.cycle(1.0, 0.0)
+    in_ready, out_valid, _ = await harness.cycle(1.0, 1.0)
+    assert not in_ready and out_valid, "full queue not showing full with its head"
+    for _ in range(2 * depth):
+        in_ready, out_valid, popped = await harness.cycle(1.0, 1.0)
+        assert popped, "head not offered while the queue refills"
+    prim_sim.log(
+        dut, f"{name}: full, then {2 * depth} cycles of pops with a push offered in each, "
+        f"level {len(harness.queue)}"
     )
+
+    # Push and pop in one cycle with one entry left
+    await harness.drain()
+    pushes = harness.pushes
+    while harness.pushes == pushes:
+        await harness.cycle(1.0, 0.0)
+    while not harness.head:
+        await harness.cycle(0.0, 0.0)
+    for _ in range(20):
+        await harness.cycle(1.0, 1.0)
+    await harness.drain()
+    prim_sim.log(dut, f"{name}: push and pop in one cycle from one entry")
+
+    # Reset for one cycle with a push at its edge, from empty and from a partly full queue
+    for level in (0, 1, depth // 2, depth - 1):
+        await harness.drain()
+        while len(harness.queue) < level:
+            await harness.cycle(1.0, 0.0)
+        pushes = harness.pushes
+        in_ready, _, _ = await harness.cycle(1.0, 0.0)
+        assert in_ready and harness.pushes == pushes + 1, "no push offered into the reset edge"
+        await harness.reset(1)
+        for _ in range(6):
+            await harness.cycle(0.0, 1.0)
+        await harness.drain()
+        for _ in range(8):
+            await harness.cycle(0.6, 0.6)
+        await harness.drain()
+        prim_sim.log(dut, f"{name}: one-cycle reset with a push at its edge, {level} entries held")
+    assert harness.pushes == harness.pops + harness.flushed
 
 
 def test_fifo_and_skid():
@@ -223,6 +339,7 @@ def test_fifo_and_skid():
         toplevel="apl_fifo_tb",
         sources=[
             *prim_sim.rtl("apl_macro_pkg", "apl_ram_1r1w", "apl_fifo", "apl_skid"),
+            prim_sim.REPO / "rtl" / "ctrl" / "apl_ram_queue.sv",
             *prim_sim.MACROS,
             *prim_sim.CHECKERS,
             prim_sim.TEST_DIR / "apl_fifo_tb.sv",

@@ -17,6 +17,7 @@ CONTROL_FILES = [
     "rtl/ctrl/apl_control.sv",
     "dv/sva/apl_handshake_chk.sv",
     "dv/sva/apl_fifo_chk.sv",
+    "dv/sva/apl_ram_queue_chk.sv",
     "dv/sva/apl_prim_binds.sv",
     "dv/sva/apl_axi_chk.sv",
     "dv/sva/apl_axil_chk.sv",

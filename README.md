@@ -197,9 +197,10 @@ layout detail.
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
 - `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
   the ninth pass ran out of memory (19.8 GB).
-- `command_queue` misses layout after two attempts. Its 1,024 macro write inputs come straight
-  from its ports, hold repair needs 2,955 buffers for them, and global routing then ends with
-  6,794 overflows on its 101 µm die. A register on the write data inside the queue would remove it.
+- `command_queue` missed layout in two attempts, because its 1,024 macro write inputs came
+  straight from its ports. Hold repair needed 2,955 buffers for them, and global routing then
+  ended with 6,794 overflows on its 101 µm die. The queue now writes its macros from a register,
+  and the unit has not been laid out again.
 - `acl_engine` (11.3 GB in its first detailed routing pass) and `acl_bucket_bank` (15.2 GB in its
   first pass) were stopped to keep memory for the release checks. `acl_overflow` was stopped at
   13.4 GB on `ed7199a`. `route_engine` and `host_update` have not been laid out.
