@@ -1352,6 +1352,17 @@ slice write answers 2 cycles after its RAM write. Reads return corrected data, t
 and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is
 24), and writes and stages return an acknowledgement.
 
+A bank built with ``MAINT_REGISTER`` takes each maintenance request into a one-entry input
+register and arbitrates it there as above, so no path runs from the maintenance port to the RAM.
+Its ``maint.req_ready`` is high out of reset and after init whenever the register is empty or its
+request is granted in that cycle, so requests still pass at one per free cycle, and it does not
+depend on the request. A request is granted at the earliest in the cycle after its handshake, and
+its response comes ``BankReadLatency`` cycles after the grant. An engine must therefore take
+responses by order and tag, never at a fixed time after its handshake, and it can have up to
+``MaintInFlight`` (3) requests accepted and not answered on one port. The four banks of the result
+stage use this option. Their lookup slots are not registered, so the walk's result pointer, the
+route index and the commit token still reach the RAM pins through the slot in their cycle.
+
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup port
 in the cycle after the read, unregistered. Its read register then holds only maintenance read
 data, one slice wide in a bank with slices. The ACL bucket tables use this option.

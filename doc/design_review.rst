@@ -16,7 +16,9 @@ top-level scrub and interrupt tests. Finding 29 was found by the top-level looku
 taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
 35 come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was
 found in the synthesis logs of the built change. Finding 37 was found by a top-level directed test
-of audit reads queued right behind their commits, and finding 38 comes from the review of its fix. Every fix is part of :doc:`architecture` and :doc:`interface`.
+of audit reads queued right behind their commits, and finding 38 comes from the review of its fix. Findings
+39 to 43 come from the review of the command queue's write register and the maintenance input
+register of the result stage's banks. Every fix is part of :doc:`architecture` and :doc:`interface`.
 The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
 planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
 cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
@@ -458,3 +460,51 @@ the pipeline drain.
        the table, 2 to 30 cycles after the grant.
      - ``unit/acl_engine/test_acl_engine.py`` (``acl_ranges`` fails with the engine of finding 37),
        mutant m057
+   * - 39
+     - A push taken at the edge that starts a one-cycle reset set the command queue's write
+       register. Without a reset of its valid bit, the entry was written after the reset and
+       counted as written, so an empty queue offered a phantom head descriptor.
+     - high
+     - The write register's valid bit is reset. The head loader counts an entry only once its
+       write has reached the RAM, and the count includes it from the push.
+     - ``unit/common/test_fifo_skid.py`` (``ram_queue_directed``, a one-cycle reset with a push at
+       its edge at four queue levels, both settings), ``apl_ram_queue_chk`` (count equal to the
+       head, the written entries and the write register)
+   * - 40
+     - ``apl_ram_queue`` had no unit test, so a full queue, a push and a pop in one cycle and the
+       head timing of either setting were checked only through the control unit.
+     - low
+     - The FIFO unit test drives both settings against a model that gives the head valid in every
+       cycle.
+     - ``unit/common/test_fifo_skid.py`` (``ram_queue_random`` and ``ram_queue_directed``, the head
+       in the second cycle after a push into the empty queue without the register and in the third
+       with it)
+   * - 41
+     - With the input register, a request is accepted in a used slot and answered at least three
+       cycles after its handshake. The bank checker took the port handshake as the grant, so it
+       would have failed on correct behaviour and checked nothing of the real grant.
+     - medium
+     - The bank checker follows the request the bank arbitrates, which equals the port without
+       the register. The port is checked for ready low in reset and before init, response order
+       and the count in flight, with no latency equality.
+     - ``apl_table_bank_chk``, ``apl_maint_port_chk``, ``unit/bank/test_table_bank.py``
+       (``registered`` shape)
+   * - 42
+     - The maintenance port contract and the bank models of the ECMP and route testbenches gave a
+       fixed latency from the handshake, so the ECMP command time bounds of the interface
+       specification were checked against a timing the result stage no longer has.
+     - medium
+     - The contract states both timings and that an engine must not count on a fixed latency from
+       its handshake. The ECMP testbench has a mode with the input register, and the route
+       testbench models the result table with it. The bounds still hold.
+     - ``unit/ecmp/test_ecmp_groups.py`` (``test_group_cycles`` and ``test_group_random`` with the
+       register, at least 12 cycles inside each bound), ``unit/route/test_route_engine.py``
+   * - 43
+     - Only the maintenance path of the result stage's banks is registered. The walk's result
+       pointer, the route index and the commit token still reach the RAM pins through the lookup
+       slot, which a comment or document could have claimed otherwise.
+     - low
+     - The bank, the result stage and the architecture state that the lookup slots stay
+       unregistered.
+     - reading the RTL and documents. ``make pnr`` of ``result_stage`` has not been run with the
+       change

@@ -656,8 +656,9 @@ chain of buffers that ends in a BUFx2 driving 59.6 fF at 357 ps of slew, and 104
 slew limit. Global routing had estimated -121.4 ps after repair. Clock tree synthesis first
 stopped on one clock buffer that the 40 µm macro clusters had put more than 100 rows from a free
 site, and `syn/pnr/long_clock_cts.tcl` now lets detailed placement search 200 µm by 100 µm for it.
-A register on the maintenance request inside the bank, or a repair after detailed routing, is
-the next step and has not been tried.
+The four banks of the result stage now register the maintenance request (architecture, Table
+bank), which takes the engine inputs out of these paths, and the unit has not been laid out again
+with it. The lookup slots still run from the unit inputs to the RAM pins.
 Note that the unit and chip timing runs leave `rst_n` untimed, so the paths by which `rst_n` gates
 the valid and ready outputs are timed only in layout.
 

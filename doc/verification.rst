@@ -140,7 +140,9 @@ Unit tests
    * - ``unit/bank/test_table_bank.py``
      - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
        and its write-back rule, error injection and its races with writes, stages and staged
-       words, each in five bank shapes of one slice, one of them built with ``EARLY_SLOT``
+       words, each in six bank shapes of one slice, one of them built with ``EARLY_SLOT`` and one
+       with ``MAINT_REGISTER``, whose model grants each request in the first free cycle after its
+       port handshake
    * - ``unit/bank/test_table_bank_slices.py``
      - a 2,680-bit word in four slices: slice writes, reads of each slice, stages into the staged
        word and commits, requests held while a word is staged, reset between a slice write's read
@@ -188,12 +190,13 @@ Unit tests
        array (``acl_slot_bank_range``)
    * - ``unit/route/test_route_engine.py``
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
-       random free slots, an independent walk of the table image after every command, one commit
-       per command, block ownership, TABLE_FULL changing nothing, free counts back at reset
-       values, busy banks at commit time, audits, and the rate per command. Two deletes at a full
-       node bank each take the reserve and restore it: two commits at one word, the rewrite only
-       after the lookups ahead of the first token have left, the old block's unused half given
-       back, and the reserve whole before the next command
+       random free slots (the result table with its maintenance input register), an independent
+       walk of the table image after every command, one commit per command, block ownership,
+       TABLE_FULL changing nothing, free counts back at reset values, busy banks at commit time,
+       audits, and the rate per command. Two deletes at a full node bank each take the reserve
+       and restore it: two commits at one word, the rewrite only after the lookups ahead of the
+       first token have left, the old block's unused half given back, and the reserve whole before
+       the next command
    * - ``unit/host/test_host_table.py``
      - the host table lookup unit against an independent Python model of the hashes, the way
        compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and
@@ -221,7 +224,9 @@ Unit tests
        in every bucket, one or two other members taking a level per pick, the last member), adds
        whose donors give buckets out of bucket order, an uncorrectable bucket word in the middle of
        the count, reset during the sort and the pick walk, and every command's cycles against the
-       bounds of the interface specification
+       bounds of the interface specification. The bound test and the random mix model the banks
+       with the maintenance input register that the result stage builds them with, and the other
+       tests without it
    * - ``unit/cuckoo/test_cuckoo_plan.py``
      - the shared cuckoo planner against a Python model of the placement procedure with random
        read stalls and latency: free slots in h0 and h1, chains of 1 to 8 moves, a repeated victim

@@ -1,5 +1,7 @@
 // Table bank checker binds
 
+// Check grants and responses on the request the bank arbitrates, which is the port's request
+// without the input register
 bind apl_table_bank apl_table_bank_chk #(
     .TABLE_ID(TABLE_ID),
     .SLICES  (SLICES)
@@ -9,11 +11,11 @@ bind apl_table_bank apl_table_bank_chk #(
     .slot_read        (slot.read),
     .slot_commit      (slot.commit),
     .slot_double_error(slot.double_error),
-    .req_valid        (maint.req_valid),
-    .req_ready        (maint.req_ready),
-    .req_op           (maint.req_op),
-    .req_addr         (TableAddrWidth'(maint.req_addr)),
-    .req_tag          (maint.req_tag),
+    .req_valid        (request_valid),
+    .req_ready        (request_ready),
+    .req_op           (request_op),
+    .req_addr         (TableAddrWidth'(request_addr)),
+    .req_tag          (request_tag),
     .rsp_valid        (maint.rsp_valid),
     .rsp_op           (maint.rsp_op),
     .rsp_tag          (maint.rsp_tag),
@@ -41,4 +43,21 @@ bind apl_table_bank apl_table_bank_chk #(
     .merge_store      (merge_store),
     .scrub_capture    (scrub_capture),
     .inject_capture   (inject_capture)
+);
+
+// Check the port itself for order only, since the input register adds a wait of its own
+bind apl_table_bank apl_maint_port_chk #(
+    .TABLE_ID (TABLE_ID),
+    .IN_FLIGHT(BankReadLatency + 32'(MAINT_REGISTER))
+) u_maint_port_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_done(init_done),
+    .req_valid(maint.req_valid),
+    .req_ready(maint.req_ready),
+    .req_op   (maint.req_op),
+    .req_tag  (maint.req_tag),
+    .rsp_valid(maint.rsp_valid),
+    .rsp_op   (maint.rsp_op),
+    .rsp_tag  (maint.rsp_tag)
 );

@@ -10,7 +10,10 @@ interface apl_maint_if #(
 
   localparam int unsigned SliceIdWidth = width_of(SLICES);
 
-  // Request, granted only in a cycle the lookup slot leaves free
+  // Request
+  // Without the input register a bank raises ready only in a cycle its lookup slot leaves free,
+  // so the handshake is the grant. With it, the bank accepts a request whenever the register is
+  // empty or granted in that cycle, and grants the request in a later free cycle.
   logic                              req_valid;
   logic                              req_ready;
   apl_maint_op_e                     req_op;
@@ -28,6 +31,9 @@ interface apl_maint_if #(
   end
 
   // Response, in request order, for reads, writes and stages alike
+  // It comes BankReadLatency cycles after the grant, or after the RAM write of a slice write, so
+  // an engine must not count on a fixed latency from its handshake. At most MaintInFlight
+  // requests wait on one port.
   logic                              rsp_valid;
   apl_maint_op_e                     rsp_op;
   logic          [MaintTagWidth-1:0] rsp_tag;

@@ -314,6 +314,11 @@ package apl_pkg;
   localparam int unsigned LookupLatency = OutputCycle + 2;
   localparam int unsigned OutputFifoDepth = 64;
 
+  // Maintenance requests one bank port can hold between handshake and response
+  // A bank answers BankReadLatency cycles after the grant, and a bank with the input register
+  // holds one more request ahead of it.
+  localparam int unsigned MaintInFlight = BankReadLatency + 1;
+
   function automatic int unsigned node_read_cycle(input int unsigned stage);
     return FirstNodeReadCycle + (stage - 1) * StepCycles;
   endfunction

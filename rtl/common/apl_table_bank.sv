@@ -11,7 +11,10 @@ module apl_table_bank
     // can compare in that cycle instead of registering the whole word.
     parameter bit EARLY_SLOT = 1'b0,
     // Serve the maintenance port one slice of the word at a time, merging it into the stored word
-    parameter int unsigned SLICES = 1
+    parameter int unsigned SLICES = 1,
+    // Take each maintenance request into a one-entry register and grant it from there, so that no
+    // path runs from the maintenance port to the RAM. The lookup slot still drives the RAM directly.
+    parameter bit MAINT_REGISTER = 1'b0
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -58,6 +61,17 @@ module apl_table_bank
     InjectWrite,
     InjectDone
   } inject_state_e;
+
+  logic                                   request_valid;
+  logic                                   request_ready;
+  apl_maint_op_e                          request_op;
+  logic              [ BankAddrWidth-1:0] request_addr;
+  logic              [    SliceWidth-1:0] request_data;
+  logic              [ MaintTagWidth-1:0] request_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // A bank of one slice ignores the slice index.
+  logic              [  SliceIdWidth-1:0] request_slice;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                                   slot_used;
   logic                                   word_op;
@@ -157,24 +171,61 @@ module apl_table_bank
     $error("apl_table_bank reports at most %0d lanes, got DATA_W %0d", MaintLanes, DATA_W);
   end
 
+  if (BankReadLatency + 32'(MAINT_REGISTER) > MaintInFlight) begin : gen_flight_check
+    $error("apl_table_bank can hold more maintenance requests than MaintInFlight");
+  end
+
   if (lane_width(SliceLanes - 1) < 2) begin : gen_lane_check
     $error("apl_table_bank needs two data bits per lane for injection, got DATA_W %0d", DATA_W);
   end
 
-  // Arbitrate the port
+  // Hold the request in the input register, or take it from the port
+  // The register takes a new request in the cycle its last one is granted, so requests still
+  // pass at one per free slot. Its ready depends only on the register and the bank's own state.
+  if (MAINT_REGISTER) begin : gen_maint_register
+    assign maint.req_ready = rst_n && init_done && (!request_valid || request_ready);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        request_valid <= 1'b0;
+      end else if (maint.req_ready) begin
+        request_valid <= maint.req_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (maint.req_valid && maint.req_ready) begin
+        request_op    <= maint.req_op;
+        request_addr  <= maint.req_addr;
+        request_data  <= maint.req_data;
+        request_tag   <= maint.req_tag;
+        request_slice <= maint.req_slice;
+      end
+    end
+  end else begin : gen_maint_port
+    assign request_valid   = maint.req_valid;
+    assign request_op      = maint.req_op;
+    assign request_addr    = maint.req_addr;
+    assign request_data    = maint.req_data;
+    assign request_tag     = maint.req_tag;
+    assign request_slice   = maint.req_slice;
+    assign maint.req_ready = request_ready;
+  end
+
+  // Arbitrate the request
   // A stage, and with slices a write, takes the code-word register. It waits while an injection
   // or a deferred scrub correction needs the free register, so that neither starves behind a run
   // of stages. While a word is staged only a stage to the same address may take it again.
   assign slot_used = slot.read || slot.commit;
-  assign word_op = maint.req_op == MaintStage || (SLICES > 1 && maint.req_op == MaintWrite);
+  assign word_op = request_op == MaintStage || (SLICES > 1 && request_op == MaintWrite);
   assign word_refused = word_op && (staged ?
-      !(maint.req_op == MaintStage && maint.req_addr == maint_addr) :
+      !(request_op == MaintStage && request_addr == maint_addr) :
       inject_busy || scrub_deferred);
-  assign maint.req_ready = rst_n && init_done && !slot_used && !merge_p1 && !merge_write
+  assign request_ready = rst_n && init_done && !slot_used && !merge_p1 && !merge_write
       && !word_refused;
-  assign maint_grant = maint.req_valid && maint.req_ready;
-  assign maint_read = maint_grant && maint.req_op == MaintRead;
-  assign maint_write = maint_grant && maint.req_op == MaintWrite && SLICES == 1;
+  assign maint_grant = request_valid && request_ready;
+  assign maint_read = maint_grant && request_op == MaintRead;
+  assign maint_write = maint_grant && request_op == MaintWrite && SLICES == 1;
   assign maint_take = maint_grant && word_op;
   assign maint_holds = staged || merge_p1 || merge_write;
   assign merge_store = merge_write && !slot_used;
@@ -212,7 +263,7 @@ module apl_table_bank
   // Encode the request slice
   // Zero data codes to an all-zero word, so the encoder also clears the register for init.
   assign clearing = !rst_n || !init_done;
-  assign encode_data = clearing ? '0 : maint.req_data;
+  assign encode_data = clearing ? '0 : request_data;
 
   for (genvar lane = 0; lane < SliceLanes; lane++) begin : gen_encoder
     localparam int unsigned Width = lane_width(lane);
@@ -267,13 +318,13 @@ module apl_table_bank
 
     always_ff @(posedge clk) begin
       if (maint_grant) begin
-        grant_slice <= maint.req_slice;
-        grant_stage <= maint.req_op == MaintStage;
+        grant_slice <= request_slice;
+        grant_stage <= request_op == MaintStage;
       end
     end
 
     for (genvar index = 0; index < SLICES; index++) begin : gen_slice
-      assign take_slice[index] = maint.req_slice == SliceIdWidth'(index);
+      assign take_slice[index] = request_slice == SliceIdWidth'(index);
       assign keep_slice[index] = merge_p1 && grant_slice != SliceIdWidth'(index);
     end
 
@@ -331,7 +382,7 @@ module apl_table_bank
   end
 
   always_ff @(posedge clk) begin
-    if (maint_take) maint_addr <= maint.req_addr;
+    if (maint_take) maint_addr <= request_addr;
   end
 
   assign maint.staged = staged;
@@ -365,7 +416,7 @@ module apl_table_bank
     if (slot.commit) begin
       side_addr = maint_addr;
     end else if (maint_grant) begin
-      side_addr = maint.req_addr;
+      side_addr = request_addr;
     end else if (merge_write) begin
       side_addr = maint_addr;
     end else if (inject_busy) begin
@@ -384,7 +435,7 @@ module apl_table_bank
   if (SLICES > 1) begin : gen_word_write
     assign ram_wdata = write_code;
   end else begin : gen_direct_write
-    assign ram_wdata = maint.req_valid && maint.req_op == MaintWrite && !slot.commit ?
+    assign ram_wdata = request_valid && request_op == MaintWrite && !slot.commit ?
         slice_code : write_code;
   end
 
@@ -469,7 +520,7 @@ module apl_table_bank
       lookup_read_p1 <= slot.read;
       maint_read_p1  <= maint_read;
       scrub_read_p1  <= scrub_read;
-      response_p1    <= (maint_grant && !(SLICES > 1 && maint.req_op == MaintWrite))
+      response_p1    <= (maint_grant && !(SLICES > 1 && request_op == MaintWrite))
           || merge_store;
     end
   end
@@ -477,8 +528,8 @@ module apl_table_bank
   always_ff @(posedge clk) begin
     read_addr_p1 <= ram_addr;
     if (maint_grant) begin
-      response_op_p1  <= maint.req_op;
-      response_tag_p1 <= maint.req_tag;
+      response_op_p1  <= request_op;
+      response_tag_p1 <= request_tag;
     end
   end
 

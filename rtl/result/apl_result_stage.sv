@@ -48,6 +48,11 @@ module apl_result_stage
   localparam int unsigned InjectNextHop = 3;
   localparam int unsigned InjectTargets = 4;
 
+  // Register each bank's maintenance request, because the late engine input, the bank's request
+  // decode and the wire to a macro across the unit do not fit one cycle. The lookup slots still
+  // run from the unit inputs to the RAM pins.
+  localparam bit MaintRegister = 1'b1;
+
   apl_lookup_if #(
       .ADDR_W(ResultPtrWidth),
       .DATA_W(RouteWordWidth)
@@ -135,9 +140,10 @@ module apl_result_stage
 
   // Tables
   apl_table_bank #(
-      .TABLE_ID(TableResult),
-      .DEPTH   (ResultDepth),
-      .DATA_W  (RouteWordWidth)
+      .TABLE_ID      (TableResult),
+      .DEPTH         (ResultDepth),
+      .DATA_W        (RouteWordWidth),
+      .MAINT_REGISTER(MaintRegister)
   ) u_result_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -150,9 +156,10 @@ module apl_result_stage
   );
 
   apl_table_bank #(
-      .TABLE_ID(TableGroup),
-      .DEPTH   (EcmpGroups),
-      .DATA_W  (GroupWordWidth)
+      .TABLE_ID      (TableGroup),
+      .DEPTH         (EcmpGroups),
+      .DATA_W        (GroupWordWidth),
+      .MAINT_REGISTER(MaintRegister)
   ) u_group_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -165,9 +172,10 @@ module apl_result_stage
   );
 
   apl_table_bank #(
-      .TABLE_ID(TableBucket),
-      .DEPTH   (PoolWords),
-      .DATA_W  (BucketWordWidth)
+      .TABLE_ID      (TableBucket),
+      .DEPTH         (PoolWords),
+      .DATA_W        (BucketWordWidth),
+      .MAINT_REGISTER(MaintRegister)
   ) u_bucket_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -180,9 +188,10 @@ module apl_result_stage
   );
 
   apl_table_bank #(
-      .TABLE_ID(TableNextHop),
-      .DEPTH   (NextHopDepth),
-      .DATA_W  (NextHopWordWidth)
+      .TABLE_ID      (TableNextHop),
+      .DEPTH         (NextHopDepth),
+      .DATA_W        (NextHopWordWidth),
+      .MAINT_REGISTER(MaintRegister)
   ) u_next_hop_bank (
       .clk           (clk),
       .rst_n         (rst_n),

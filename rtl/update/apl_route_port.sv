@@ -33,7 +33,7 @@ module apl_route_port
     output logic commit_done
 );
 
-  localparam int unsigned FlightWidth = $clog2(BankReadLatency + 2);
+  localparam int unsigned FlightWidth = $clog2(MaintInFlight + 1);
 
   logic                              request_valid;
   apl_maint_op_e                     request_op;

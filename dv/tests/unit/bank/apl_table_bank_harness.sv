@@ -3,14 +3,15 @@
 module apl_table_bank_harness
   import apl_pkg::*;
 #(
-    parameter  int unsigned DEPTH         = 48,
-    parameter  int unsigned DATA_W        = 66,
-    parameter  int unsigned LANE_W        = 128,
-    parameter  bit          EARLY_SLOT    = 1'b0,
-    parameter  int unsigned SLICES        = 1,
-    localparam int unsigned BankAddrWidth = width_of(DEPTH),
-    localparam int unsigned SliceWidth    = DATA_W / SLICES,
-    localparam int unsigned SliceIdWidth  = width_of(SLICES)
+    parameter  int unsigned DEPTH          = 48,
+    parameter  int unsigned DATA_W         = 66,
+    parameter  int unsigned LANE_W         = 128,
+    parameter  bit          EARLY_SLOT     = 1'b0,
+    parameter  int unsigned SLICES         = 1,
+    parameter  bit          MAINT_REGISTER = 1'b0,
+    localparam int unsigned BankAddrWidth  = width_of(DEPTH),
+    localparam int unsigned SliceWidth     = DATA_W / SLICES,
+    localparam int unsigned SliceIdWidth   = width_of(SLICES)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -123,12 +124,13 @@ module apl_table_bank_harness
   assign error_addr   = error.addr;
 
   apl_table_bank #(
-      .TABLE_ID  (TableNode1),
-      .DEPTH     (DEPTH),
-      .DATA_W    (DATA_W),
-      .LANE_W    (LANE_W),
-      .EARLY_SLOT(EARLY_SLOT),
-      .SLICES    (SLICES)
+      .TABLE_ID      (TableNode1),
+      .DEPTH         (DEPTH),
+      .DATA_W        (DATA_W),
+      .LANE_W        (LANE_W),
+      .EARLY_SLOT    (EARLY_SLOT),
+      .SLICES        (SLICES),
+      .MAINT_REGISTER(MAINT_REGISTER)
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -23,6 +23,7 @@ CONFIGS = {
     "uneven": {"DEPTH": 16, "DATA_W": 201, "LANE_W": 64},
     "early": {"DEPTH": 64, "DATA_W": 200, "LANE_W": 128, "EARLY_SLOT": 1},
     "slices": {"DEPTH": 32, "DATA_W": 2680, "LANE_W": 128, "EARLY_SLOT": 1, "SLICES": 4},
+    "registered": {"DEPTH": 64, "DATA_W": 128, "LANE_W": 128, "MAINT_REGISTER": 1},
 }
 
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
@@ -117,6 +118,7 @@ class BankBench:
         self.lanes = lane_layout(config["DATA_W"], config["LANE_W"], self.slices)
         self.lanes_per_slice = len(self.lanes) // self.slices
         self.early_slot = bool(config.get("EARLY_SLOT", 0))
+        self.register_cycles = config.get("MAINT_REGISTER", 0)
         self.slot_latency = 1 if self.early_slot else BANK_READ_LATENCY
         self.lane_widths = secded.lane_widths(self.slice_width, config["LANE_W"]) * self.slices
         self.code_width = self.lanes[-1].stop
@@ -129,6 +131,9 @@ class BankBench:
         self.backdoor = None
         self.backdoor_actions = []
         self.maint_queue = deque()
+        self.held = None
+        self.accepted = {}
+        self.granted = {}
         self.next_tag = 0
         self.injection = None
         self.inject_results = []
@@ -312,6 +317,7 @@ class BankBench:
         self.in_reset = True
         self._clear_model()
         self.maint_queue.clear()
+        self.held = None
         self.injection = None
 
     def _drive_idle(self):
@@ -392,10 +398,18 @@ class BankBench:
         if self.merge is not None and self.merge["op"] == MAINT_STAGE and cycle >= self.merge["due"]:
             self.staged = self.merge["staged"]
             self.merge = None
-        expected = self.expected_ready(head, init_done, slot_used)
+        # A bank with the input register grants the held request and takes the next one in the
+        # same cycle, and otherwise takes a request only into the empty register
+        if self.register_cycles:
+            grant = self.held is not None and self.expected_ready(self.held, init_done, slot_used)
+            expected = bool(init_done) and (self.held is None or grant)
+        else:
+            expected = self.expected_ready(head, init_done, slot_used)
+            grant = head is not None and expected
         assert ready == int(expected), (
             f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}, "
-            f"staged {self.staged is not None}, merge {self.merge is not None}, expected {expected}"
+            f"staged {self.staged is not None}, merge {self.merge is not None}, "
+            f"held {self.held is not None}, expected {expected}"
         )
         assert int(dut.maint_staged.value) == int(self.staged is not None), (
             f"cycle {cycle}: staged flag does not match"
@@ -424,9 +438,15 @@ class BankBench:
             self.staged = None
         if self.merge is not None and self.merge["op"] == MAINT_WRITE and not slot_used:
             self._write_merge(cycle)
+        if grant:
+            request = self.held if self.register_cycles else head
+            self.held = None
+            self._grant(cycle, request)
         if head is not None and ready:
             self.maint_queue.popleft()
-            self._grant(cycle, head)
+            self.accepted[head[3]] = cycle
+            if self.register_cycles:
+                self.held = head
 
         # Remember what a scrub read in this cycle sees, for its event two cycles later
         self.seen.append((cycle, {addr: self.status(addr) for addr in self.faults}))
@@ -434,6 +454,7 @@ class BankBench:
     def _grant(self, cycle, head):
         op, addr, data, tag, index = head
         self.grants += 1
+        self.granted[tag] = cycle
         due = cycle + BANK_READ_LATENCY
         if op == MAINT_READ:
             status = self.status(addr)
@@ -634,7 +655,13 @@ class BankBench:
 
     async def drain(self):
         """Step idle until every request has been answered"""
-        while self.maint_queue or self.merge or self.expected_response or self.expected_slot:
+        while (self.maint_queue or self.held or self.merge or self.expected_response
+               or self.expected_slot):
+            await self.step()
+
+    async def wait_granted(self):
+        """Step until every queued request has been granted"""
+        while self.maint_queue or self.held:
             await self.step()
 
     async def write(self, addr, data):
@@ -712,10 +739,14 @@ async def test_init(dut):
         cycles = await bench.wait_init()
         assert cycles == bench.depth, f"init took {cycles} cycles, expected {bench.depth}"
         await bench.drain()
-        granted = bench.completed[tag] - BANK_READ_LATENCY - bench.reset_end
-        assert granted == bench.depth, f"first request granted in cycle {granted} after reset"
-        bench.log.info("init round %d: %d cycles, first request granted in cycle %d", round_index,
-                       cycles, granted)
+        accepted = bench.accepted[tag] - bench.reset_end
+        granted = bench.granted[tag] - bench.reset_end
+        assert accepted == bench.depth, f"first request accepted in cycle {accepted} after reset"
+        assert granted == accepted + bench.register_cycles, (
+            f"first request granted in cycle {granted} after reset"
+        )
+        bench.log.info("init round %d: %d cycles, first request accepted in cycle %d and granted "
+                       "in cycle %d", round_index, cycles, accepted, granted)
 
         # Read every word back through both ports
         for addr in range(bench.depth):
@@ -803,8 +834,7 @@ async def test_commit_timing(dut):
         new = bench.random_data()
         await bench.write(addr, old)
         bench.request(MAINT_STAGE, addr, new)
-        while bench.maint_queue:
-            await bench.step()
+        await bench.wait_granted()
         variant = trial % 3
 
         # Commit right after the stage grant, or between two reads
@@ -1133,9 +1163,13 @@ async def test_inject_race(dut):
         if variant == 0:
             bench.request(MAINT_WRITE, addr, fresh)
         elif variant == 1:
-            for _ in range(3):
+            # Queue the write so that it is granted in the first free cycle after the lookups
+            for index in range(3):
+                if index == 3 - bench.register_cycles:
+                    bench.request(MAINT_WRITE, addr, fresh)
                 await bench.step(read=other)
-            bench.request(MAINT_WRITE, addr, fresh)
+            if not bench.register_cycles:
+                bench.request(MAINT_WRITE, addr, fresh)
         elif variant == 3:
             bench.request(MAINT_WRITE, other, fresh)
         elif variant >= 5:
@@ -1233,7 +1267,8 @@ async def test_inject_traffic(dut):
 
         # Start an injection at a word no queued write or staged word touches
         if bench.injection is None and bench.random.random() < 0.05:
-            taken = {addr for op, addr, _, _, _ in bench.maint_queue if op != MAINT_READ}
+            waiting = [*bench.maint_queue, *([bench.held] if bench.held else [])]
+            taken = {addr for op, addr, _, _, _ in waiting if op != MAINT_READ}
             if bench.staged is not None:
                 taken.add(bench.staged[0])
             addr = bench.random.randrange(bench.depth)

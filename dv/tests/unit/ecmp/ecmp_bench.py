@@ -153,17 +153,21 @@ class Completion:
 
 
 class Bank:
-    """One table bank seen from its maintenance port"""
+    """One table bank seen from its maintenance port. A registered bank takes a request into its
+    input register while the register is empty or granted in that cycle, and grants it in a
+    later free cycle. Either bank answers BANK_READ_LATENCY cycles after the grant."""
 
-    def __init__(self, bench, table, depth, width):
+    def __init__(self, bench, table, depth, width, registered):
         self.bench = bench
         self.table = table
         self.name = TABLE_NAMES[table]
         self.depth = depth
         self.width = width
+        self.registered = registered
         self.reset()
 
     def reset(self):
+        self.held = None
         self.words = {}
         self.broken = {}
         self.staged = None
@@ -197,33 +201,20 @@ class Bank:
             self.commit_cycle = None
             free = False
 
-        # Serve one request in a free cycle
-        ready = free and bench.in_reset == 0
+        # Serve one request in a free cycle, from the port or from the input register
+        free = free and bench.in_reset == 0
         valid = int(self.signal("req_valid").value)
-        if valid and ready:
-            op = int(self.signal("req_op").value)
-            address = int(self.signal("req_addr").value)
-            data = int(self.signal("req_data").value)
-            tag = int(self.signal("req_tag").value)
-            assert address < self.depth, f"{self.name}: address {address} past depth {self.depth}"
-            ecc = ECC_CLEAN
-            if op == MAINT_READ:
-                data = self.read(address)
-                ecc = self.broken.get(address, ECC_CLEAN)
-            elif op == MAINT_WRITE:
-                bench.on_write(self, address, data)
-                self.words[address] = data
-                self.broken.pop(address, None)
-                self.history.append((cycle, "write", address, data))
-                data = 0
-            elif op == MAINT_STAGE:
-                assert self.staged is None, f"{self.name}: stage over a staged word"
-                self.staged = (address, data)
-                self.history.append((cycle, "stage", address, data))
-                data = 0
-            else:
-                raise AssertionError(f"{self.name}: unknown maintenance op {op}")
-            self.responses.append((cycle + BANK_READ_LATENCY, op, tag, data, ecc))
+        if self.registered:
+            if self.held is not None and free:
+                self.serve(cycle, *self.held)
+                self.held = None
+            ready = bench.in_reset == 0 and self.held is None
+            if valid and ready:
+                self.held = self.sample()
+        else:
+            ready = free
+            if valid and ready:
+                self.serve(cycle, *self.sample())
         self.signal("req_ready").value = int(ready)
 
         # Answer in request order
@@ -240,6 +231,34 @@ class Bank:
             self.signal("rsp_tag").value = bench.rng.getrandbits(8)
         self.signal("commit_done").value = int(self.commit_pulse)
         self.signal("staged").value = int(staged_before)
+
+    def sample(self):
+        """Request on the port: op, address, data and tag"""
+        return tuple(int(self.signal(name).value) for name in ("req_op", "req_addr", "req_data",
+                                                               "req_tag"))
+
+    def serve(self, cycle, op, address, data, tag):
+        """Grant a request in this cycle and queue its response"""
+        bench = self.bench
+        assert address < self.depth, f"{self.name}: address {address} past depth {self.depth}"
+        ecc = ECC_CLEAN
+        if op == MAINT_READ:
+            data = self.read(address)
+            ecc = self.broken.get(address, ECC_CLEAN)
+        elif op == MAINT_WRITE:
+            bench.on_write(self, address, data)
+            self.words[address] = data
+            self.broken.pop(address, None)
+            self.history.append((cycle, "write", address, data))
+            data = 0
+        elif op == MAINT_STAGE:
+            assert self.staged is None, f"{self.name}: stage over a staged word"
+            self.staged = (address, data)
+            self.history.append((cycle, "stage", address, data))
+            data = 0
+        else:
+            raise AssertionError(f"{self.name}: unknown maintenance op {op}")
+        self.responses.append((cycle + BANK_READ_LATENCY, op, tag, data, ecc))
 
     def idle(self):
         self.signal("req_ready").value = 0
@@ -434,7 +453,7 @@ class Watchdog:
 class EcmpBench:
     """The manager with its banks, pool allocator and commit sequencer in Python"""
 
-    def __init__(self, dut, seed, cycle_limit, pool_blocks=None):
+    def __init__(self, dut, seed, cycle_limit, pool_blocks=None, registered=False):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -448,10 +467,11 @@ class EcmpBench:
         self.reset_cycles = 0
         self.reset_release = None
         geo = self.geometry
+        self.registered = registered
         self.banks = {
-            TABLE_GROUP: Bank(self, TABLE_GROUP, geo.groups, geo.pool_width + 11),
-            TABLE_BUCKET: Bank(self, TABLE_BUCKET, geo.pool_words, 128),
-            TABLE_NEXT_HOP: Bank(self, TABLE_NEXT_HOP, geo.next_hop_depth, 35),
+            TABLE_GROUP: Bank(self, TABLE_GROUP, geo.groups, geo.pool_width + 11, registered),
+            TABLE_BUCKET: Bank(self, TABLE_BUCKET, geo.pool_words, 128, registered),
+            TABLE_NEXT_HOP: Bank(self, TABLE_NEXT_HOP, geo.next_hop_depth, 35, registered),
         }
         self.pool_blocks = pool_blocks or geo.groups + 8
         self.owners = Owners(self)
@@ -473,8 +493,8 @@ class EcmpBench:
     # Start-up and reset
 
     @classmethod
-    async def start(cls, dut, seed, cycle_limit, pool_blocks=None):
-        bench = cls(dut, seed, cycle_limit, pool_blocks)
+    async def start(cls, dut, seed, cycle_limit, pool_blocks=None, registered=False):
+        bench = cls(dut, seed, cycle_limit, pool_blocks, registered)
         bench._idle()
         dut.rst_n.value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
@@ -484,7 +504,8 @@ class EcmpBench:
         bench.loop = cocotb.start_soon(bench._cycle_loop())
         bench.log.info(
             f"{bench.geometry.name} build, seed {seed}, {bench.pool_blocks} pool blocks, "
-            f"free cycles {bench.free_rate:.0%}"
+            f"free cycles {bench.free_rate:.0%}, "
+            f"{'registered' if registered else 'direct'} bank requests"
         )
         return bench
 

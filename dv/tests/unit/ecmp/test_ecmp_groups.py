@@ -193,8 +193,9 @@ async def test_group_directed(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_group_random(dut):
-    """A random mix of group commands, checked against the model after every command"""
-    bench = await EcmpBench.start(dut, seed=202, cycle_limit=2_000_000)
+    """A random mix of group commands, checked against the model after every command, on banks
+    with the request register of the result stage"""
+    bench = await EcmpBench.start(dut, seed=202, cycle_limit=2_000_000, registered=True)
     rng = bench.rng
     wide_groups = bench.geometry.max_buckets == 256
     commands = 320 if not wide_groups else 160
@@ -364,8 +365,9 @@ async def run_timed(bench, command):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_group_cycles(dut):
-    """Cycles per command when every bank cycle is free, against the stated bounds"""
-    bench = await EcmpBench.start(dut, seed=206, cycle_limit=1_000_000)
+    """Cycles per command when every bank cycle is free, against the stated bounds, on banks with
+    the request register of the result stage"""
+    bench = await EcmpBench.start(dut, seed=206, cycle_limit=1_000_000, registered=True)
     bench.free_rate = 1.0
     rng = bench.rng
     geo = bench.geometry

@@ -24,6 +24,9 @@ LAST_READ_CYCLE = 36
 NODE_TOP_CLASS = 4
 RESULT_TOP_CLASS = 5
 
+# Banks built with the maintenance input register: the result stage's result table
+REGISTERED_BANKS = 1 << trie.TABLE_RESULT
+
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
 ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
 GRANT_OK, GRANT_PENDING, GRANT_FULL = 0, 1, 2
@@ -254,6 +257,7 @@ class RouteBench:
         self.uncorrectable = set()
         self.corrected = set()
         self.staged = [None] * BANKS
+        self.held = [None] * BANKS
         self.responses = deque()
         self.busy_until = [0] * BANKS
         self.forced_busy = {}
@@ -368,23 +372,37 @@ class RouteBench:
         self.stats["bank cycles"] += BANKS
         self.stats["free bank cycles"] += popcount(ready)
 
-        # Grant maintenance requests
-        grant = req_valid & ready
-        if grant:
+        # Grant the requests held in input registers, which then take a request whenever empty
+        free = ready
+        ready &= ~REGISTERED_BANKS
+        for table in range(BANKS):
+            if REGISTERED_BANKS >> table & 1:
+                if self.held[table] is not None and free >> table & 1:
+                    self.maint_access(table, *self.held[table])
+                    self.held[table] = None
+                if self.held[table] is None:
+                    ready |= 1 << table
+
+        # Grant or hold the requests on the port
+        accept = req_valid & ready
+        if accept:
             ops = int(dut.maint_req_op.value)
             addrs = int(dut.maint_req_addr.value)
             datas = int(dut.maint_req_data.value)
             tags = int(dut.maint_req_tag.value)
             node_width = self.width(trie.node_table(1))
             for table in range(BANKS):
-                if grant >> table & 1:
-                    self.maint_access(
-                        table,
+                if accept >> table & 1:
+                    request = (
                         field_of(ops, table, 2),
                         field_of(addrs, table, TABLE_ADDR_WIDTH),
                         field_of(datas, table, node_width),
                         field_of(tags, table, TAG_WIDTH),
                     )
+                    if REGISTERED_BANKS >> table & 1:
+                        self.held[table] = request
+                    else:
+                        self.maint_access(table, *request)
 
         # Responses due in this cycle
         rsp_valid = rsp_op = rsp_tag = rsp_data = rsp_ecc = 0

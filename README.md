@@ -193,8 +193,9 @@ layout detail.
   release 1.0 does not wait for them. The implementation document (Layout) gives their detail.
 - `node_bank_5` misses hold by 16.6 ps (slow corner) and 2.9 ps (fast) on `3551a68`, because the
   routed clock load makes its macro clock late and hold repair runs only before routing.
-- `result_stage` misses setup at the slow corner by 262.8 ps on three endpoints after two attempts
+- `result_stage` missed setup at the slow corner by 262.8 ps on three endpoints in two attempts
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
+  Its four banks now register the maintenance request, and the unit has not been laid out again.
 - `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
   the ninth pass ran out of memory (19.8 GB).
 - `command_queue` missed layout in two attempts, because its 1,024 macro write inputs came
