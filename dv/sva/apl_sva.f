@@ -1,5 +1,6 @@
 apl_epoch_counter_chk.sv
 apl_fifo_chk.sv
+apl_ram_queue_chk.sv
 apl_queue_fill_chk.sv
 apl_handshake_chk.sv
 apl_flow_chk.sv
@@ -7,6 +8,7 @@ apl_intake_chk.sv
 apl_range_matcher_chk.sv
 apl_result_chk.sv
 apl_table_bank_chk.sv
+apl_maint_port_chk.sv
 apl_walk_chk.sv
 apl_axi_chk.sv
 apl_axil_chk.sv
