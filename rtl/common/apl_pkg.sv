@@ -30,6 +30,8 @@ package apl_pkg;
   localparam int unsigned PresetAclBuckets = 8;
   localparam int unsigned PresetAclRules = 64;
   localparam int unsigned PresetAclOverflow = 8;
+  localparam int unsigned PresetExtDepth = 64;
+  localparam int unsigned PresetAnchorBuckets = 16;
 `elsif APL_BUILD_SCALE16
   localparam int unsigned PresetVrfCount = 16;
   localparam int unsigned PresetNodeDepth[1:14] = '{
@@ -57,6 +59,8 @@ package apl_pkg;
   localparam int unsigned PresetAclBuckets = 32;
   localparam int unsigned PresetAclRules = 512;
   localparam int unsigned PresetAclOverflow = 8;
+  localparam int unsigned PresetExtDepth = 256;
+  localparam int unsigned PresetAnchorBuckets = 32;
 `else
   localparam int unsigned PresetVrfCount = 256;
   localparam int unsigned PresetNodeDepth[1:14] = '{
@@ -84,6 +88,8 @@ package apl_pkg;
   localparam int unsigned PresetAclBuckets = 512;
   localparam int unsigned PresetAclRules = 8192;
   localparam int unsigned PresetAclOverflow = 128;
+  localparam int unsigned PresetExtDepth = 4096;
+  localparam int unsigned PresetAnchorBuckets = 512;
 `endif
 
   // Integrator overrides
@@ -231,6 +237,21 @@ package apl_pkg;
   localparam int unsigned AclOverflow = PresetAclOverflow;
 `endif
 
+`ifdef APL_EXT_DEPTH
+  localparam int unsigned ExtDepth = `APL_EXT_DEPTH;
+`else
+  localparam int unsigned ExtDepth = PresetExtDepth;
+`endif
+
+`ifdef APL_ANCHOR_BUCKETS
+  localparam int unsigned AnchorBuckets = `APL_ANCHOR_BUCKETS;
+`else
+  localparam int unsigned AnchorBuckets = PresetAnchorBuckets;
+`endif
+
+  // An extension depth of 0 builds without the anchor table and the extension stages
+  localparam bit ExtensionPresent = ExtDepth != 0;
+
   // Helpers
   function automatic int unsigned width_of(input int unsigned count);
     return (count > 1) ? $clog2(count) : 1;
@@ -259,6 +280,15 @@ package apl_pkg;
   localparam int unsigned InternalBits = 15;
   localparam int unsigned ExternalBits = 16;
   localparam int unsigned RootSpan = 256;
+
+  // Extension geometry: the anchor's node covers /64 to /67, stage k covers 64+4(k-1) to 64+4(k-1)+3
+  localparam int unsigned ExtFirstStage = 2;
+  localparam int unsigned ExtLastStage = 16;
+  localparam int unsigned ExtStages = ExtLastStage - ExtFirstStage + 1;
+  localparam int unsigned AnchorKeyWidth = 64;
+  localparam int unsigned LongLowWidth = 63;
+  localparam int unsigned LongLengthMin = 65;
+  localparam int unsigned LongLengthMax = 127;
 
   // Field widths
   localparam int unsigned TagWidth = 16;
@@ -303,7 +333,15 @@ package apl_pkg;
   localparam int unsigned BankReadLatency = 2;
   localparam int unsigned RootReadCycle = 0;
   localparam int unsigned FirstNodeReadCycle = RootReadCycle + StepCycles;
-  localparam int unsigned ResultReadCycle = FirstNodeReadCycle + Stages * StepCycles;
+  localparam int unsigned WalkDoneCycle = FirstNodeReadCycle + Stages * StepCycles;
+  // The anchor probe reads beside the root and takes one cycle more than a step
+  localparam int unsigned AnchorReadCycle = RootReadCycle;
+  localparam int unsigned AnchorProbeCycles = StepCycles + 1;
+  localparam int unsigned ExtFirstReadCycle = AnchorReadCycle + AnchorProbeCycles;
+  localparam int unsigned ExtDoneCycle = ExtFirstReadCycle + ExtStages * StepCycles;
+  // Host, extension and walk meet at the result read
+  localparam int unsigned ResultReadCycle = ExtensionPresent ? ExtDoneCycle : WalkDoneCycle;
+  localparam int unsigned HostWayReadCycle = ResultReadCycle - BankReadLatency - 2;
   localparam int unsigned GroupReadCycle = ResultReadCycle + StepCycles;
   localparam int unsigned BucketReadCycle = GroupReadCycle + StepCycles;
   localparam int unsigned NextHopReadCycle = BucketReadCycle + StepCycles;
@@ -312,10 +350,16 @@ package apl_pkg;
   localparam int unsigned OutputCycle = MergeCycle + 1;
   // From the request handshake to the result's first cycle on m_axis_res
   localparam int unsigned LookupLatency = OutputCycle + 2;
-  localparam int unsigned OutputFifoDepth = 64;
+  // One credit per FIFO entry, and more entries than lookups in flight, so that the FIFO holds a
+  // result whenever the credits are exhausted
+  localparam int unsigned OutputFifoDepth = 2 ** $clog2(LookupLatency + 8);
 
   function automatic int unsigned node_read_cycle(input int unsigned stage);
     return FirstNodeReadCycle + (stage - 1) * StepCycles;
+  endfunction
+
+  function automatic int unsigned ext_read_cycle(input int unsigned stage);
+    return ExtFirstReadCycle + (stage - ExtFirstStage) * StepCycles;
   endfunction
 
   // Table identifiers, used by commit tokens, audit commands and the error log
@@ -339,10 +383,19 @@ package apl_pkg;
   localparam apl_table_t TableDstRange = 6'd41;
   localparam apl_table_t TableOverflow = 6'd42;
   localparam apl_table_t TableHostStash = 6'd43;
+  localparam apl_table_t TableAnchorWay0 = 6'd44;
+  localparam apl_table_t TableAnchorWay1 = 6'd45;
+  localparam apl_table_t TableAnchorStash = 6'd46;
+  localparam apl_table_t TableExt2 = 6'd47;
+  localparam apl_table_t TableExt16 = 6'd61;
   localparam apl_table_t TableNone = 6'd63;
 
   function automatic apl_table_t node_table(input int unsigned stage);
     return TableNode1 + apl_table_t'(stage - 1);
+  endfunction
+
+  function automatic apl_table_t ext_table(input int unsigned stage);
+    return TableExt2 + apl_table_t'(stage - ExtFirstStage);
   endfunction
 
   // Lookup request, one per AXI4-Stream beat
@@ -519,6 +572,57 @@ package apl_pkg;
 
   typedef apl_host_entry_t [HostSlots-1:0] apl_host_bucket_word_t;
 
+  // Anchor entry, in the two anchor ways and the anchor stash
+  // An inline entry holds the one long prefix of its /64. A trie entry holds the extension's first
+  // node, whose child base points into extension bank 2 and whose internal bit 0 (/64) is never
+  // set. Extension banks hold apl_node_word_t with the child base below the extension depth.
+  localparam int unsigned AnchorSlots = 4;
+  localparam int unsigned AnchorStashEntries = 8;
+  localparam int unsigned LongLengthWidth = 7;
+
+  typedef struct packed {
+    logic [LongLengthWidth-1:0] length;
+    logic [LongLowWidth-1:0]    low;
+    apl_route_word_t            route;
+  } apl_anchor_inline_t;
+
+  localparam int unsigned AnchorPayloadWidth = $bits(
+      apl_anchor_inline_t
+  ) > $bits(
+      apl_node_word_t
+  ) ? $bits(
+      apl_anchor_inline_t
+  ) : $bits(
+      apl_node_word_t
+  );
+
+  typedef enum logic {
+    AnchorInline = 1'b0,
+    AnchorTrie   = 1'b1
+  } apl_anchor_form_e;
+
+  typedef struct packed {
+    logic                          valid;
+    apl_anchor_form_e              form;
+    logic [VrfFieldWidth-1:0]      vrf;
+    logic [AnchorKeyWidth-1:0]     upper;
+    logic [AnchorPayloadWidth-1:0] payload;
+  } apl_anchor_entry_t;
+
+  typedef apl_anchor_entry_t [AnchorSlots-1:0] apl_anchor_bucket_word_t;
+
+  function automatic apl_anchor_inline_t anchor_inline(
+      input logic [AnchorPayloadWidth-1:0] payload);
+    return apl_anchor_inline_t'(payload[$bits(apl_anchor_inline_t)-1:0]);
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A node word is narrower than an inline entry, and the payload bits above it are zero.
+  function automatic apl_node_word_t anchor_node(input logic [AnchorPayloadWidth-1:0] payload);
+    return apl_node_word_t'(payload[$bits(apl_node_word_t)-1:0]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // ACL key, most significant field first
   typedef struct packed {
     logic [RangeLabels-1:0]   dst_labels;
@@ -598,6 +702,16 @@ package apl_pkg;
     logic                      ecc_error;
   } apl_walk_result_t;
 
+  // Extension hand-off to the result stage, beside the walk
+  // An inline anchor hit carries its route, a trie match the pointer into the result table.
+  typedef struct packed {
+    logic                      inline_hit;
+    apl_route_word_t           route;
+    logic                      trie_hit;
+    logic [ResultPtrWidth-1:0] result_ptr;
+    logic                      ecc_error;
+  } apl_ext_result_t;
+
   // Side results that meet the walk at the result stage
   typedef struct packed {
     logic            hit;
@@ -616,7 +730,13 @@ package apl_pkg;
   localparam int unsigned ResultAllocator = Stages;
   localparam int unsigned BucketAllocator = Stages + 1;
   localparam int unsigned RuleAllocator = Stages + 2;
-  localparam int unsigned Allocators = Stages + 3;
+  // Extension banks 2 to 16 are allocators 17 to 31, after the rule IDs
+  localparam int unsigned ExtAllocatorBase = RuleAllocator + 1;
+  localparam int unsigned Allocators = ExtensionPresent ? ExtAllocatorBase + ExtStages : Stages + 3;
+
+  function automatic int unsigned ext_allocator(input int unsigned stage);
+    return ExtAllocatorBase + stage - ExtFirstStage;
+  endfunction
   localparam int unsigned SizeClassWidth = 3;
   localparam int unsigned AllocatorIdWidth = 5;
   localparam int unsigned BlockAddrWidth = 20;
