@@ -60,7 +60,7 @@ package apl_pkg;
   localparam int unsigned PresetAclRules = 512;
   localparam int unsigned PresetAclOverflow = 8;
   localparam int unsigned PresetExtDepth = 256;
-  localparam int unsigned PresetAnchorBuckets = 32;
+  localparam int unsigned PresetAnchorBuckets = 128;
 `else
   localparam int unsigned PresetVrfCount = 256;
   localparam int unsigned PresetNodeDepth[1:14] = '{
@@ -89,7 +89,7 @@ package apl_pkg;
   localparam int unsigned PresetAclRules = 8192;
   localparam int unsigned PresetAclOverflow = 128;
   localparam int unsigned PresetExtDepth = 4096;
-  localparam int unsigned PresetAnchorBuckets = 512;
+  localparam int unsigned PresetAnchorBuckets = 2048;
 `endif
 
   // Integrator overrides
@@ -299,7 +299,10 @@ package apl_pkg;
   localparam int unsigned EpochWidth = 2;
   localparam int unsigned Epochs = 4;
   localparam int unsigned VrfWidth = width_of(VrfCount);
-  localparam int unsigned NodePtrWidth = width_of(max_node_depth());
+  // Child bases of extension nodes share the node word, so the pointer covers both depths
+  localparam int unsigned NodePtrWidth = width_of(
+      max_node_depth() > ExtDepth ? max_node_depth() : ExtDepth
+  );
   localparam int unsigned ResultPtrWidth = width_of(ResultDepth);
   localparam int unsigned NextHopWidth = 16;
   localparam int unsigned NextHopDataWidth = 32;
