@@ -5,7 +5,7 @@ package apl_acl_pkg;
   import apl_pkg::*;
 
   // Schedule, in cycles after the intake register
-  localparam int unsigned AclKeyCycle = 2;
+  localparam int unsigned AclKeyCycle = KeyCycle;
   localparam int unsigned AclRuleReadCycle = NextHopReadCycle - BankReadLatency;
   localparam int unsigned AclPriorityCycles = 6;
   localparam int unsigned AclOverflowCycle = AclRuleReadCycle - AclPriorityCycles - 1;

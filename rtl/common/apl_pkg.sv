@@ -333,6 +333,8 @@ package apl_pkg;
   localparam int unsigned BankReadLatency = 2;
   localparam int unsigned RootReadCycle = 0;
   localparam int unsigned FirstNodeReadCycle = RootReadCycle + StepCycles;
+  // The ACL and host table keys wait for the range labels
+  localparam int unsigned KeyCycle = 2;
   localparam int unsigned WalkDoneCycle = FirstNodeReadCycle + Stages * StepCycles;
   // The anchor probe reads beside the root and takes one cycle more than a step
   localparam int unsigned AnchorReadCycle = RootReadCycle;
@@ -576,6 +578,7 @@ package apl_pkg;
   // An inline entry holds the one long prefix of its /64. A trie entry holds the extension's first
   // node, whose child base points into extension bank 2 and whose internal bit 0 (/64) is never
   // set. Extension banks hold apl_node_word_t with the child base below the extension depth.
+  localparam int unsigned AnchorWays = 2;
   localparam int unsigned AnchorSlots = 4;
   localparam int unsigned AnchorStashEntries = 8;
   localparam int unsigned LongLengthWidth = 7;
