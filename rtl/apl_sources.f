@@ -34,6 +34,7 @@ common/apl_prio_enc.sv
 common/apl_bank_scrubber.sv
 common/apl_table_bank.sv
 common/apl_inject_fanout.sv
+common/apl_maint_absent.sv
 update/apl_buddy_bitmap.sv
 update/apl_buddy_allocator.sv
 update/apl_epoch_unit.sv
@@ -56,9 +57,13 @@ front/apl_range_matcher.sv
 front/apl_acl_key.sv
 front/apl_front_end.sv
 walk/apl_internal_match.sv
+walk/apl_node_step.sv
 walk/apl_root_stage.sv
 walk/apl_walk_stage.sv
 walk/apl_walk.sv
+ext/apl_anchor_table.sv
+ext/apl_extension.sv
+ext/apl_ext_maint_idle.sv
 result/apl_step_delay.sv
 result/apl_route_read.sv
 result/apl_ecmp_read.sv

@@ -1,10 +1,12 @@
-// Host stash
+// Host and anchor stash
 
 module apl_host_stash
   import apl_pkg::*;
 #(
-    localparam int unsigned EntryWidth = $bits(apl_host_entry_t),
-    localparam int unsigned IndexWidth = width_of(HostStashEntries)
+    parameter type entry_t = apl_host_entry_t,
+    parameter int unsigned ENTRIES = HostStashEntries,
+    localparam int unsigned EntryWidth = $bits(entry_t),
+    localparam int unsigned IndexWidth = width_of(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +18,7 @@ module apl_host_stash
     input logic commit,
 
     // Entries, compared by every lookup
-    output apl_host_entry_t [HostStashEntries-1:0] entries
+    output entry_t [ENTRIES-1:0] entries
 );
 
   typedef struct packed {
@@ -66,13 +68,13 @@ module apl_host_stash
   // Write an entry from the port or from the commit
   // Reset clears the entries, which is the init of this table.
   always_ff @(posedge clk) begin
-    for (int index = 0; index < HostStashEntries; index++) begin
+    for (int index = 0; index < ENTRIES; index++) begin
       if (!rst_n) begin
         entries[index] <= '0;
       end else if (commit && staged && staged_index == IndexWidth'(index)) begin
-        entries[index] <= apl_host_entry_t'(staged_data);
+        entries[index] <= entry_t'(staged_data);
       end else if (grant && maint.req_op == MaintWrite && maint.req_addr == IndexWidth'(index)) begin
-        entries[index] <= apl_host_entry_t'(maint.req_data);
+        entries[index] <= entry_t'(maint.req_data);
       end
     end
   end

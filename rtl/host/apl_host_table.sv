@@ -11,7 +11,7 @@ module apl_host_table
     input logic clk,
     input logic rst_n,
 
-    // Lookup key and token from the front end, in cycle 2
+    // Lookup key and token from the front end, in the key cycle
     input logic         key_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The host table takes only the family, VRF and destination of the ACL key.
@@ -19,7 +19,7 @@ module apl_host_table
     // verilator lint_on UNUSEDSIGNAL
     input apl_token_t   token,
 
-    // Host result for the result stage, in cycle 30
+    // Host result for the result stage, in the result read cycle
     apl_side_if.host_source side,
 
     // Table maintenance
@@ -31,11 +31,10 @@ module apl_host_table
     output apl_bank_error_t     [              Ways-1:0] error
 );
 
-  localparam int unsigned KeyCycle = 2;
-  localparam int unsigned WayReadCycle = 26;
+  localparam int unsigned WayReadCycle = HostWayReadCycle;
   localparam int unsigned StashCompareCycle = WayReadCycle + BankReadLatency;
   localparam int unsigned ProbeCycles = WayReadCycle - KeyCycle;
-  localparam int unsigned DelayDepth = 32;
+  localparam int unsigned DelayDepth = 2 ** $clog2(ProbeCycles);
   localparam int unsigned DelayPointerWidth = $clog2(DelayDepth);
 
   // Lookup state carried from the key to the ways
@@ -154,7 +153,7 @@ module apl_host_table
       .rdata(probe_data)
   );
 
-  // Drive the way slots in cycle 26
+  // Drive the way slots
   assign way_slot[0].read   = probe.read;
   assign way_slot[0].commit = probe.token.valid && probe.token.table_id == TableHostWay0;
   assign way_slot[0].addr   = probe_data.index[0];
@@ -181,7 +180,7 @@ module apl_host_table
       .out_state(compare)
   );
 
-  // Compare the eight way entries and the stash in cycle 28
+  // Compare the eight way entries and the stash
   assign stash_commit = compare.token.valid && compare.token.table_id == TableHostStash;
 
   assign way_word[0]  = way_slot[0].data;
@@ -215,7 +214,7 @@ module apl_host_table
     for (int index = 0; index < Candidates; index++) route_q[index] <= candidate[index].route;
   end
 
-  // Select the hit in cycle 29
+  // Select the hit in the cycle before the result read
   // An entry can sit in two places only while a cuckoo move copies it, and both copies hold the
   // same route, so the lowest match is taken.
   always_ff @(posedge clk) begin

@@ -42,6 +42,21 @@ module apl_walk
   logic              [NodePtrWidth-1:0] node_addr   [Stages+1];
   apl_walk_result_t                     walk_result;
 
+  // Hand-off state, with the valid bits as its control
+  typedef struct packed {
+    apl_walk_result_t walk;
+    apl_token_t       token;
+  } handoff_t;
+
+  function automatic handoff_t handoff_control();
+    handoff_t bits = '0;
+    bits.walk.valid  = 1'b1;
+    bits.token.valid = 1'b1;
+    return bits;
+  endfunction
+
+  localparam handoff_t HandoffControl = handoff_control();
+
   // Error injection, one port per bank in table id order
   apl_inject_if bank_inject[WalkTables] ();
 
@@ -126,7 +141,11 @@ module apl_walk
     ) maint ();
 
     apl_walk_stage #(
-        .STAGE(stage)
+        .TABLE_ID (TableId),
+        .DEPTH    (NodeDepth[stage]),
+        .NIBBLE   (stage + 1),
+        .LAST     (stage == Stages),
+        .IPV4_LAST(stage >= Ipv4LastStage)
     ) u_stage (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -172,7 +191,7 @@ module apl_walk
     );
   end
 
-  // Hand the walk to the result stage in cycle 30
+  // Gather the walk's answer when stage 14 is done
   always_comb begin
     walk_result.valid = walk_context[Stages].valid;
     walk_result.epoch = walk_context[Stages].epoch;
@@ -184,7 +203,29 @@ module apl_walk
     walk_result.ecc_error = walk_context[Stages].ecc_error;
   end
 
-  assign route.walk  = walk_result;
-  assign route.token = walk_context[Stages].token;
+  // Wait for the extension, which meets the walk at the result read
+  if (ResultReadCycle > WalkDoneCycle) begin : gen_result_delay
+    handoff_t handoff_in;
+    handoff_t handoff;
+
+    assign handoff_in = '{walk: walk_result, token: walk_context[Stages].token};
+
+    apl_step_delay #(
+        .state_t(handoff_t),
+        .CYCLES (ResultReadCycle - WalkDoneCycle),
+        .CONTROL(HandoffControl)
+    ) u_result_delay (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_state (handoff_in),
+        .out_state(handoff)
+    );
+
+    assign route.walk  = handoff.walk;
+    assign route.token = handoff.token;
+  end else begin : gen_result_direct
+    assign route.walk  = walk_result;
+    assign route.token = walk_context[Stages].token;
+  end
 
 endmodule

@@ -4,7 +4,13 @@ module apl_walk_stage
   import apl_pkg::*;
   import apl_walk_pkg::*;
 #(
-    parameter int unsigned STAGE = 1
+    parameter apl_table_t TABLE_ID = TableNode1,
+    parameter int unsigned DEPTH = 64,
+    // Index of the key nibble that the stage's node consumes
+    parameter int unsigned NIBBLE = 2,
+    // Set where every walk ends, or where IPv4 walks end
+    parameter bit LAST = 1'b0,
+    parameter bit IPV4_LAST = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +29,7 @@ module apl_walk_stage
     output logic              [NodePtrWidth-1:0] node_addr_out
 );
 
-  localparam int unsigned BankAddrWidth = bank_address_width(STAGE);
-  localparam apl_table_t TableId = node_table(STAGE);
+  localparam int unsigned BankAddrWidth = width_of(DEPTH);
 
   apl_walk_context_t context_a;
   apl_walk_context_t context_b;
@@ -35,20 +40,14 @@ module apl_walk_stage
   logic double_error;
   logic node_usable;
   logic last;
-  logic internal_hit;
-  logic [InternalCountWidth-1:0] internal_offset;
-  logic [InternalCountWidth-1:0] internal_total;
-  logic [ExternalBits-1:0] external_below;
-  logic [ExternalCountWidth-1:0] external_offset;
-  logic external_hit;
-  logic leaf_hit;
-  logic [OffsetWidth-1:0] result_offset;
+  logic node_match;
   logic [ResultPtrWidth-1:0] result_ptr;
+  logic child_valid;
 
-  // Drive the bank slot in cycle 2s
+  // Drive the bank slot
   // A token travels in a slot without a lookup, so read and commit never meet.
   assign slot.read   = node_valid_in;
-  assign slot.commit = context_in.token.valid && context_in.token.table_id == TableId;
+  assign slot.commit = context_in.token.valid && context_in.token.table_id == TABLE_ID;
   assign slot.addr   = node_addr_in[BankAddrWidth-1:0];
 
   // Carry the lookup over the bank latency
@@ -70,61 +69,32 @@ module apl_walk_stage
 
   // Check the node word
   assign node = apl_node_word_t'(slot.data);
-  assign nibble = key_nibble(context_b.key, STAGE + 1);
+  assign nibble = key_nibble(context_b.key, NIBBLE);
   assign double_error = read_b && slot.double_error;
   assign node_usable = read_b && !slot.double_error;
-  // A lookup at or past its family's last stage is at a leaf, so stage 14 never points further.
-  assign last = STAGE >= last_stage(context_b.family);
+  assign last = LAST || (IPV4_LAST && context_b.family == FamilyIpv4);
 
-  // Match the internal bitmap
-  apl_internal_match u_internal_match (
-      .internal(node.internal),
-      .nibble  (nibble),
-      .hit     (internal_hit),
-      .offset  (internal_offset)
+  // Step through the node
+  apl_node_step u_node_step (
+      .node       (node),
+      .nibble     (nibble),
+      .last       (last),
+      .match      (node_match),
+      .result_ptr (result_ptr),
+      .child_valid(child_valid),
+      .child_addr (node_addr_out)
   );
 
-  apl_popcount #(
-      .WIDTH(InternalBits)
-  ) u_internal_total (
-      .bits (node.internal),
-      .count(internal_total)
-  );
-
-  // Count external bits below the nibble
-  always_comb begin
-    for (int index = 0; index < ExternalBits; index++) begin
-      external_below[index] = node.external[index] && (index < int'(nibble));
-    end
-  end
-
-  apl_popcount #(
-      .WIDTH(ExternalBits)
-  ) u_external_offset (
-      .bits (external_below),
-      .count(external_offset)
-  );
-
-  assign external_hit = node.external[nibble];
-  assign leaf_hit = last && external_hit;
-
-  // Index the node's result array
-  assign result_offset = leaf_hit ? OffsetWidth'(internal_total) + external_offset :
-      OffsetWidth'(internal_offset);
-  assign result_ptr = node.result_base + ResultPtrWidth'(result_offset);
-
-  // Update the best match in cycle 2s+2
+  // Update the best match two cycles after the read
   always_comb begin
     context_out = context_b;
-    if (node_usable && (leaf_hit || internal_hit)) begin
+    if (node_usable && node_match) begin
       context_out.best_valid = 1'b1;
       context_out.best_ptr   = result_ptr;
     end
     context_out.ecc_error = context_b.ecc_error || double_error;
   end
 
-  // Point at the child in the next bank
-  assign node_valid_out = node_usable && external_hit && !last;
-  assign node_addr_out  = node.child_base + NodePtrWidth'(external_offset);
+  assign node_valid_out = node_usable && child_valid;
 
 endmodule
