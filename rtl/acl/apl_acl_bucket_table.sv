@@ -9,7 +9,7 @@ module apl_acl_bucket_table
     input logic clk,
     input logic rst_n,
 
-    // Read in cycle 26, compare in cycle 27
+    // Read in the bucket read cycle, compare in the next
     input logic                          read,
     input logic                          commit,
     input logic [AclBucketAddrWidth-1:0] index,

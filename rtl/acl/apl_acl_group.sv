@@ -13,7 +13,7 @@ module apl_acl_group
     input logic                   pattern_write,
     input logic [AclKeyWidth-1:0] pattern_value,
 
-    // Hash in cycle 25, read in cycle 26, compare in cycle 27
+    // Hash, read and compare in the three cycles from AclHashCycle
     input logic                   read,
     input logic [            1:0] commit,
     input logic [AclKeyWidth-1:0] hash_key,

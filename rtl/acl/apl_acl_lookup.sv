@@ -12,7 +12,7 @@ module apl_acl_lookup
     input apl_acl_key_t key,
     input apl_token_t   token,
 
-    // Result in cycle 36
+    // Result in the next-hop read cycle
     input apl_acl_action_t       default_action,
           apl_side_if.acl_source side,
 
@@ -31,10 +31,10 @@ module apl_acl_lookup
     output apl_bank_error_t     [          AclBanks-1:0] error
 );
 
-  localparam int unsigned KeyDelayDepth = 32;
-  localparam int unsigned KeyPointerWidth = $clog2(KeyDelayDepth);
-  // The delay RAM is written in cycle 2 and its registered output is read in cycle 24.
+  // The delay RAM is written in the key cycle and read out in the cycle before the hash.
   localparam int unsigned KeyRamCycles = AclHashCycle - 1 - AclKeyCycle;
+  localparam int unsigned KeyDelayDepth = 2 ** $clog2(KeyRamCycles);
+  localparam int unsigned KeyPointerWidth = $clog2(KeyDelayDepth);
   localparam int unsigned RuleWordWidth = $bits(apl_rule_word_t);
 
   typedef struct packed {
@@ -294,7 +294,7 @@ module apl_acl_lookup
       .out_state(resolve_out)
   );
 
-  // Read the rule table in cycle 34
+  // Read the rule table
   assign rule_slot.read   = resolve_out.valid && winner_valid;
   assign rule_slot.commit = commits(resolve_out.token, TableRule);
   assign rule_slot.addr   = winner_rule_id[AclRuleAddrWidth-1:0];
@@ -333,7 +333,7 @@ module apl_acl_lookup
       .out_state(action_out)
   );
 
-  // Drive the result in cycle 36
+  // Drive the result
   // The action bits are used whatever the entry's valid bit says, because a deleted rule keeps
   // its action until its ID comes back from deferred free.
   assign rule_word = apl_rule_word_t'(rule_slot.data);

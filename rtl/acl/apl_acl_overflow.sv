@@ -7,7 +7,7 @@ module apl_acl_overflow
     input logic clk,
     input logic rst_n,
 
-    // Compare in cycle 27
+    // Compare in AclOverflowCycle
     input logic                   lookup,
     input logic                   commit,
     input logic [AclKeyWidth-1:0] key,
@@ -45,7 +45,7 @@ module apl_acl_overflow
   apl_acl_slot_t                            response_entry;
 
   // Arbitrate the port
-  // The token's commit writes in cycle 27, so the port is closed in that cycle as in a bank.
+  // The token's commit writes in the compare cycle, so the port is closed then, as in a bank.
   assign maint.req_ready = rst_n && init_done && !commit;
   assign maint_grant = maint.req_valid && maint.req_ready;
   assign maint_write = maint_grant && maint.req_op == MaintWrite;

@@ -132,6 +132,8 @@ module apl_registers
   localparam logic [WordWidth-1:0] AddrAclOverflowUsed = WordWidth'(12'h0E8 >> 2);
   localparam logic [WordWidth-1:0] AddrEccInject = WordWidth'(12'h0F0 >> 2);
   localparam logic [WordWidth-1:0] AddrEccInjectAddr = WordWidth'(12'h0F4 >> 2);
+  localparam logic [WordWidth-1:0] AddrExtDepth = WordWidth'(12'h0F8 >> 2);
+  localparam logic [WordWidth-1:0] AddrAnchorBuckets = WordWidth'(12'h0FC >> 2);
   localparam logic [WordWidth-1:0] AddrFreeCount = WordWidth'(12'h400 >> 2);
   localparam logic [WordWidth-1:0] AddrFreeCountEnd = WordWidth'(12'h600 >> 2);
 
@@ -145,7 +147,9 @@ module apl_registers
 
   // Deepest table RAM, the length of the init sweep
   function automatic int unsigned init_depth();
-    int unsigned depths[11] = '{
+    int unsigned depths[13] = '{
+        ExtDepth,
+        ExtensionPresent ? AnchorBuckets : 0,
         RootDepth,
         ShortADepth,
         ShortBDepth,
@@ -412,7 +416,9 @@ module apl_registers
     end else begin
       inject_target_ok = inject_merged[21:16] <= TableRule
           || (inject_merged[21:16] >= TableAclBucket0
-              && int'(inject_merged[21:16]) < int'(TableAclBucket0) + 2 * AclGroups);
+              && int'(inject_merged[21:16]) < int'(TableAclBucket0) + 2 * AclGroups)
+          || (ExtensionPresent && inject_merged[21:16] >= TableAnchorWay0
+              && inject_merged[21:16] <= TableExt16 && inject_merged[21:16] != TableAnchorStash);
     end
     inject_start = write && aw_word == AddrEccInject && !inject_go && w_strobes[0]
         && inject_merged[0] && (inject_merged[3:2] == 2'd1 || inject_merged[3:2] == 2'd2)
@@ -552,6 +558,8 @@ module apl_registers
       AddrAclOverflowUsed: read_data = 32'(acl_overflow_used);
       AddrEccInject: read_data = inject_word;
       AddrEccInjectAddr: read_data = 32'(inject_addr);
+      AddrExtDepth: read_data = ExtDepth;
+      AddrAnchorBuckets: read_data = ExtensionPresent ? AnchorBuckets : 0;
       default: ;
     endcase
 

@@ -40,10 +40,6 @@ module apl_front_end
     output apl_token_t   acl_token
 );
 
-  // ACL key timing, in cycles after the intake register
-  // The range matchers compare in cycle 0 and register their labels at the end of cycle 1.
-  localparam int unsigned AclKeyCycle = 2;
-
   logic accept;
   apl_lookup_t entry_lookup;
   apl_token_t entry_token;
@@ -138,8 +134,9 @@ module apl_front_end
   assign range_read_entry = range_read_table == TableDstRange ? dst_read_entry : src_read_entry;
 
   // ACL key
+  // The range matchers compare in cycle 0 and register their labels at the end of cycle 1.
   apl_acl_key #(
-      .DELAY(AclKeyCycle)
+      .DELAY(KeyCycle)
   ) u_acl_key (
       .clk          (clk),
       .rst_n        (rst_n),

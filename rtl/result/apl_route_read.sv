@@ -20,7 +20,8 @@ module apl_route_read
     logic [BucketHashWidth-1:0] bucket_hash;
     apl_outcome_t               outcome;
     logic                       route_read;
-    apl_route_word_t            host_route;
+    logic                       held;
+    apl_route_word_t            held_route;
   } pending_t;
 
   function automatic pending_t control_bits();
@@ -33,16 +34,21 @@ module apl_route_read
   localparam pending_t Control = control_bits();
 
   apl_walk_result_t walk;
+  apl_ext_result_t  ext;
   logic             ecc_error;
   logic             routable;
+  logic             route_held;
   pending_t         launch;
   pending_t         arrived;
 
   assign walk = route.walk;
+  assign ext = route.ext;
 
   // Classify the lookup
-  assign ecc_error = walk.valid && (walk.ecc_error || host.ecc_error);
+  // A host hit beats the extension, whose inline route or trie pointer beats the walk.
+  assign ecc_error = walk.valid && (walk.ecc_error || ext.ecc_error || host.ecc_error);
   assign routable = walk.valid && !walk.bad_vrf && !ecc_error;
+  assign route_held = host.hit || ext.inline_hit;
 
   always_comb begin
     launch = '0;
@@ -54,15 +60,16 @@ module apl_route_read
     launch.outcome.ecc_error = ecc_error;
     launch.outcome.bad_vrf = walk.valid && walk.bad_vrf;
     launch.outcome.host_hit = routable && host.hit;
-    launch.outcome.route_miss = routable && !host.hit && !walk.route_hit;
-    launch.route_read = routable && !host.hit && walk.route_hit;
-    launch.host_route = host.route;
+    launch.outcome.route_miss = routable && !route_held && !ext.trie_hit && !walk.route_hit;
+    launch.route_read = routable && !route_held && (ext.trie_hit || walk.route_hit);
+    launch.held = routable && route_held;
+    launch.held_route = host.hit ? host.route : ext.route;
   end
 
   // Drive the result table slot
   assign slot.read   = launch.route_read;
   assign slot.commit = commits(route.token, TableResult);
-  assign slot.addr   = walk.result_ptr;
+  assign slot.addr   = ext.trie_hit ? ext.result_ptr : walk.result_ptr;
 
   // Hold the lookup while the bank reads
   apl_step_delay #(
@@ -76,7 +83,7 @@ module apl_route_read
       .out_state(arrived)
   );
 
-  // Take the host route or the result word
+  // Take the held route or the result word
   always_comb begin
     state.valid = arrived.valid;
     state.token = arrived.token;
@@ -85,8 +92,8 @@ module apl_route_read
     state.bucket_hash = arrived.bucket_hash;
     state.outcome = arrived.outcome;
     state.outcome.ecc_error = arrived.outcome.ecc_error || (arrived.route_read && slot.double_error);
-    state.route_valid = arrived.outcome.host_hit || (arrived.route_read && !slot.double_error);
-    state.route = arrived.route_read ? apl_route_word_t'(slot.data) : arrived.host_route;
+    state.route_valid = arrived.held || (arrived.route_read && !slot.double_error);
+    state.route = arrived.route_read ? apl_route_word_t'(slot.data) : arrived.held_route;
   end
 
 endmodule

@@ -80,7 +80,10 @@ module apl_top
   localparam int unsigned WalkTables = Stages + 3;
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
   localparam int unsigned HostWays = 2;
-  localparam int unsigned BankEvents = WalkTables + HostWays + 4 + apl_acl_pkg::AclBanks;
+  localparam int unsigned ExtBanks = ExtensionPresent ? AnchorWays + ExtStages : 0;
+  localparam int unsigned AclEventBase = WalkTables + HostWays + 4;
+  localparam int unsigned ExtEventBase = AclEventBase + apl_acl_pkg::AclBanks;
+  localparam int unsigned BankEvents = ExtEventBase + ExtBanks;
   localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
@@ -90,7 +93,8 @@ module apl_top
   localparam int unsigned InjectAllocators = 2;
   localparam int unsigned InjectAcl = 3;
   localparam int unsigned InjectHost = 4;
-  localparam int unsigned InjectUnits = 5;
+  localparam int unsigned InjectExtension = 5;
+  localparam int unsigned InjectUnits = 6;
 
   // Unit interfaces
   apl_entry_if entry ();
@@ -180,6 +184,22 @@ module apl_top
       .DATA_W($bits(apl_host_entry_t))
   ) host_stash_maint ();
 
+  // Anchor table and extension bank maintenance ports
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorBuckets)),
+      .DATA_W($bits(apl_anchor_bucket_word_t))
+  ) anchor_way_maint[AnchorWays] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorStashEntries)),
+      .DATA_W($bits(apl_anchor_entry_t))
+  ) anchor_stash_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(ExtDepth)),
+      .DATA_W($bits(apl_node_word_t))
+  ) ext_maint[ExtFirstStage:ExtLastStage] ();
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
@@ -211,6 +231,7 @@ module apl_top
   apl_bank_error_t bucket_error;
   apl_bank_error_t next_hop_error;
   logic acl_init_done;
+  logic ext_init_done;
   apl_bank_error_t [apl_acl_pkg::AclBanks-1:0] acl_error;
   logic init_done;
   logic [Engines-1:0] engine_present;
@@ -249,7 +270,8 @@ module apl_top
       init_done <= 1'b0;
     end else begin
       init_done <= &walk_init_done && result_init_done && group_init_done && bucket_init_done
-          && next_hop_init_done && host_init_done && acl_init_done && alloc_init_done;
+          && next_hop_init_done && host_init_done && acl_init_done && ext_init_done
+          && alloc_init_done;
     end
   end
 
@@ -338,6 +360,54 @@ module apl_top
       .init_done     (host_init_done),
       .error         (host_error)
   );
+
+  // Anchor table and extension stages
+  if (ExtensionPresent) begin : gen_extension
+    apl_bank_error_t [ExtBanks-1:0] ext_error;
+
+    apl_extension u_extension (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .entry             (entry),
+        .route             (route),
+        .anchor_way_maint  (anchor_way_maint),
+        .anchor_stash_maint(anchor_stash_maint),
+        .ext_maint         (ext_maint),
+        .inject            (unit_inject[InjectExtension]),
+        .scrub_interval    (scrub_interval),
+        .init_done         (ext_init_done),
+        .error             (ext_error)
+    );
+
+    // Join the bank errors after the ACL banks, in ascending table id
+    for (genvar bank = 0; bank < ExtBanks; bank++) begin : gen_ext_error
+      localparam apl_table_t TableId = (bank < AnchorWays) ? TableAnchorWay0 + apl_table_t'(bank) :
+          ext_table(
+          bank - AnchorWays + ExtFirstStage
+      );
+
+      assign error_event[ExtEventBase+bank] = ext_error[bank];
+      assign error_table[ExtEventBase+bank] = TableId;
+    end
+  end else begin : gen_no_extension
+    assign route.ext = '0;
+    assign ext_init_done = 1'b1;
+
+    // Leave injections at tables 44 to 61 unowned, as for any table the build leaves out
+    assign unit_inject[InjectExtension].owned = 1'b0;
+    assign unit_inject[InjectExtension].done = 1'b0;
+    assign unit_inject[InjectExtension].skipped = 1'b0;
+
+    for (genvar way = 0; way < AnchorWays; way++) begin : gen_anchor_way
+      apl_maint_absent u_way_absent (.maint(anchor_way_maint[way]));
+    end
+
+    apl_maint_absent u_stash_absent (.maint(anchor_stash_maint));
+
+    for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext_bank
+      apl_maint_absent u_bank_absent (.maint(ext_maint[stage]));
+    end
+  end
 
   // ACL groups, overflow array, priority and rule table
   apl_acl_lookup u_acl_lookup (
@@ -496,8 +566,8 @@ module apl_top
 
   // The rule table comes first, then the bucket tables from table 24 up
   for (genvar bank = 0; bank < apl_acl_pkg::AclBanks; bank++) begin : gen_acl_error
-    assign error_event[WalkTables+6+bank] = acl_error[bank];
-    assign error_table[WalkTables+6+bank] = TableRule + apl_table_t'(bank);
+    assign error_event[AclEventBase+bank] = acl_error[bank];
+    assign error_table[AclEventBase+bank] = TableRule + apl_table_t'(bank);
   end
 
   // Allocator errors come last and name the allocator
@@ -588,6 +658,15 @@ module apl_top
       .rule_release_id    (rule_release_id),
       .rules_used         (acl_rules_used),
       .overflow_used      (acl_overflow_used)
+  );
+
+  // Park the long-prefix maintenance ports
+  // The route engine does not drive the anchor and extension tables yet, so their ports stay
+  // idle here. This one instance is where the engine's connection goes.
+  apl_ext_maint_idle u_ext_maint_idle (
+      .anchor_way_maint  (anchor_way_maint),
+      .anchor_stash_maint(anchor_stash_maint),
+      .ext_maint         (ext_maint)
   );
 
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
