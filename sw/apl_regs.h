@@ -16,7 +16,7 @@
 #define APL_CPL_QUEUE_DEPTH        64u
 #define APL_DFREE_QUEUE_DEPTH      64u
 #define APL_ERRLOG_DEPTH           16u
-#define APL_LOOKUP_LATENCY         41u
+#define APL_LOOKUP_LATENCY         44u
 
 /* AXI4-Lite register offsets */
 #define APL_ID                     0x000u
@@ -58,6 +58,8 @@
 #define APL_ACL_OVERFLOW_USED      0x0E8u
 #define APL_ECC_INJECT             0x0F0u
 #define APL_ECC_INJECT_ADDR        0x0F4u
+#define APL_BUILD_EXT_DEPTH        0x0F8u
+#define APL_BUILD_ANCHOR_BUCKETS   0x0FCu
 #define APL_FREE_COUNT(allocator, size_class) \
   (0x400u + 0x20u * (allocator) + 4u * (size_class))
 
@@ -201,6 +203,10 @@
 #define APL_TABLE_DST_RANGE        41u
 #define APL_TABLE_OVERFLOW         42u
 #define APL_TABLE_HOST_STASH       43u
+#define APL_TABLE_ANCHOR_WAY0      44u
+#define APL_TABLE_ANCHOR_WAY1      45u
+#define APL_TABLE_ANCHOR_STASH     46u
+#define APL_TABLE_EXT(stage)       (45u + (stage))
 #define APL_TABLE_NONE             63u
 
 /* Actions, reasons and families */

@@ -117,18 +117,24 @@ class Build:
     acl_overflow: int
     host_buckets: int
     init_depth: int
-    lookup_latency: int = 41
+    ext_depth: int
+    anchor_buckets: int
     output_fifo_depth: int = 64
     command_queue: int = 32
     completion_queue: int = 64
 
+    @property
+    def lookup_latency(self):
+        """Cycles from request to result, three more where the long-prefix extension is built"""
+        return 44 if self.ext_depth else 41
+
 
 BUILDS = {
-    "default": Build("default", 256, 65536, 4096, 256, 8, 8192, 128, 2048, 262144),
-    "scale16": Build("scale16", 16, 4096, 256, 256, 8, 512, 8, 128, 16384),
-    "small": Build("small", 2, 256, 16, 64, 2, 64, 8, 16, 1024),
-    "min": Build("min", 1, 256, 16, 64, 2, 64, 8, 16, 768),
-    "max": Build("max", 1024, 256, 16, 256, 8, 64, 8, 16, 524288),
+    "default": Build("default", 256, 65536, 4096, 256, 8, 8192, 128, 2048, 262144, 4096, 512),
+    "scale16": Build("scale16", 16, 4096, 256, 256, 8, 512, 8, 128, 16384, 256, 32),
+    "small": Build("small", 2, 256, 16, 64, 2, 64, 8, 16, 1024, 64, 16),
+    "min": Build("min", 1, 256, 16, 64, 2, 64, 8, 16, 768, 0, 0),
+    "max": Build("max", 1024, 256, 16, 256, 8, 64, 8, 16, 524288, 64, 16),
 }
 
 

@@ -76,6 +76,18 @@ class Host:
 
 
 @dataclass
+class Ext:
+    """Long-prefix match: an inline route, or a pointer into the result table"""
+
+    inline_hit: bool = False
+    kind: int = ROUTE_NEXT_HOP
+    index: int = 0
+    trie_hit: bool = False
+    result_ptr: int = 0
+    ecc_error: bool = False
+
+
+@dataclass
 class Acl:
     hit: bool = False
     rule_id: int = 0
@@ -209,30 +221,34 @@ def encode(table, value):
     return next_hop_word(value)
 
 
-def resolve(walk, host, acl, tables, miss_action, miss_data, reads=None):
+def resolve(walk, host, acl, tables, miss_action, miss_data, reads=None, ext=None):
     """Expected result of one lookup; appends each (table, address) it reads to reads"""
     sizes = tables.sizes
     reads = [] if reads is None else reads
+    ext = ext or Ext()
 
     def read(table, address):
         reads.append((table, address))
         return (table, address) not in tables.broken
 
-    ecc = walk.ecc_error or host.ecc_error
+    ecc = walk.ecc_error or host.ecc_error or ext.ecc_error
     route = None
     route_miss = group_invalid = next_hop_invalid = False
     host_hit = ecmp = False
     next_hop = None
 
-    # Route word from the host table or the result table
+    # Route word from the host table, the long-prefix extension or the result table
+    pointer = ext.result_ptr if ext.trie_hit else walk.result_ptr
     if walk.bad_vrf or ecc:
         pass
     elif host.hit:
         host_hit = True
         route = (host.kind, host.index)
-    elif walk.route_hit:
-        if read(TABLE_RESULT, walk.result_ptr):
-            route = tables.route(walk.result_ptr)
+    elif ext.inline_hit:
+        route = (ext.kind, ext.index)
+    elif ext.trie_hit or walk.route_hit:
+        if read(TABLE_RESULT, pointer):
+            route = tables.route(pointer)
         else:
             ecc = True
     else:

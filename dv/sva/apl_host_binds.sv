@@ -13,8 +13,9 @@ bind apl_host_table apl_host_table_chk u_host_table_chk (
 );
 
 bind apl_host_stash apl_host_stash_chk #(
-    .ADDR_W(IndexWidth),
-    .DATA_W(EntryWidth)
+    .ADDR_W (IndexWidth),
+    .DATA_W (EntryWidth),
+    .ENTRIES(ENTRIES)
 ) u_host_stash_chk (
     .clk        (clk),
     .rst_n      (rst_n),

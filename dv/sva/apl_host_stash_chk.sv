@@ -3,22 +3,23 @@
 module apl_host_stash_chk
   import apl_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 3,
-    parameter int unsigned DATA_W = 156
+    parameter int unsigned ADDR_W  = 3,
+    parameter int unsigned DATA_W  = 156,
+    parameter int unsigned ENTRIES = HostStashEntries
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                             req_valid,
-    input logic                                             req_ready,
-    input apl_maint_op_e                                    req_op,
-    input logic          [          ADDR_W-1:0]             req_addr,
-    input logic          [          DATA_W-1:0]             req_data,
-    input logic                                             rsp_valid,
-    input logic                                             staged,
-    input logic                                             commit,
-    input logic                                             commit_done,
-    input logic          [HostStashEntries-1:0][DATA_W-1:0] entries
+    input logic                                    req_valid,
+    input logic                                    req_ready,
+    input apl_maint_op_e                           req_op,
+    input logic          [ ADDR_W-1:0]             req_addr,
+    input logic          [ DATA_W-1:0]             req_data,
+    input logic                                    rsp_valid,
+    input logic                                    staged,
+    input logic                                    commit,
+    input logic                                    commit_done,
+    input logic          [ENTRIES-1:0][DATA_W-1:0] entries
 );
 
   logic grant;
@@ -45,7 +46,7 @@ module apl_host_stash_chk
   else $error("host stash: commit done with no token or staged entry");
 
   // Change entries only by a commit or a granted write
-  for (genvar index = 0; index < HostStashEntries; index++) begin : gen_entry
+  for (genvar index = 0; index < ENTRIES; index++) begin : gen_entry
     assert property (!$stable(
         entries[index]
     ) |-> $past(
@@ -57,9 +58,9 @@ module apl_host_stash_chk
   end
 
   // Cover a full stash
-  logic [HostStashEntries-1:0] stash_valid;
+  logic [ENTRIES-1:0] stash_valid;
 
-  for (genvar index = 0; index < HostStashEntries; index++) begin : gen_valid
+  for (genvar index = 0; index < ENTRIES; index++) begin : gen_valid
     assign stash_valid[index] = entries[index][DATA_W-1];
   end
 

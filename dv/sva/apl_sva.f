@@ -8,6 +8,7 @@ apl_range_matcher_chk.sv
 apl_result_chk.sv
 apl_table_bank_chk.sv
 apl_walk_chk.sv
+apl_extension_chk.sv
 apl_axi_chk.sv
 apl_axil_chk.sv
 apl_control_chk.sv
@@ -35,6 +36,7 @@ apl_front_binds.sv
 apl_prim_binds.sv
 apl_result_binds.sv
 apl_walk_binds.sv
+apl_ext_binds.sv
 apl_ctrl_binds.sv
 apl_ecmp_binds.sv
 apl_alloc_binds.sv

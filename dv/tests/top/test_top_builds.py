@@ -90,6 +90,9 @@ class BuildRangeTest(RouteTest):
             "BUILD_ACL_GROUPS": self.build.acl_groups,
             "BUILD_ECMP_GROUPS": self.build.ecmp_groups,
             "BUILD_NEXT_HOP_DEPTH": self.build.next_hop_depth,
+            "BUILD_EXT_DEPTH": self.build.ext_depth,
+            "BUILD_ANCHOR_BUCKETS": self.build.anchor_buckets,
+            "BUILD_LATENCY": self.build.lookup_latency,
         }
         for name, value in expected.items():
             seen = await registers.read(name)

@@ -35,6 +35,8 @@ BUILDS = {
         "acl_overflow": 8,
         "node_depth": [64] * 14,
         "init_depth": 1024,
+        "ext_depth": 64,
+        "anchor_buckets": 16,
     },
     "default": {
         "vrf_count": 256,
@@ -49,9 +51,14 @@ BUILDS = {
         "acl_overflow": 128,
         "node_depth": [16384] * 4 + [131072, 32768] + [16384] * 4 + [32768] + [16384] * 3,
         "init_depth": 262144,
+        "ext_depth": 4096,
+        "anchor_buckets": 512,
     },
 }
 PARAMS = BUILDS[BUILD]
+
+# The long-prefix extension adds three cycles to the lookup
+LOOKUP_LATENCY = 44 if PARAMS["ext_depth"] else 41
 
 COMMAND_QUEUE_DEPTH = 32
 COMPLETION_QUEUE_DEPTH = 64
@@ -152,6 +159,12 @@ def table_facts(table):
         return True, ENGINE_ACL, p["acl_overflow"], 6, True
     if table == 43:
         return True, ENGINE_ROUTE, 8, 2, True
+    if p["ext_depth"] and table in (44, 45):
+        return True, ENGINE_ROUTE, p["anchor_buckets"], 6, False
+    if p["ext_depth"] and table == 46:
+        return True, ENGINE_ROUTE, 8, 2, True
+    if p["ext_depth"] and 47 <= table <= 61:
+        return True, ENGINE_ROUTE, p["ext_depth"], 1, False
     return False, ENGINE_DISPATCHER, 0, 0, False
 
 

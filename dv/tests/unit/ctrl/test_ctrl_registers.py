@@ -9,6 +9,7 @@ from ctrl_bench import (
     ERROR_EVENTS,
     ERROR_LOG_DEPTH,
     HEADER,
+    LOOKUP_LATENCY,
     OPCODES,
     PARAMS,
     CtrlBench,
@@ -36,7 +37,7 @@ REGISTERS = [
     ("BUILD_ACL_BUCKETS", RO, PARAMS["acl_buckets"], 0),
     ("BUILD_ACL_RULES", RO, PARAMS["acl_rules"], 0),
     ("BUILD_ACL_OVERFLOW", RO, PARAMS["acl_overflow"], 0),
-    ("BUILD_LATENCY", RO, 41, 0),
+    ("BUILD_LATENCY", RO, LOOKUP_LATENCY, 0),
     ("BUILD_QUEUES", RO, 0x10404020, 0),
     ("STATUS", RO, 0, 0),
     ("CMD_SPACE", RO, 32, 0),
@@ -59,6 +60,8 @@ REGISTERS = [
     ("SCRUB_INTERVAL", RW, 0, 0xFFFF),
     ("ECC_INJECT", RW, 0, 0x013F1F0C),
     ("ECC_INJECT_ADDR", RW, 0, 0xFFFFF),
+    ("BUILD_EXT_DEPTH", RO, PARAMS["ext_depth"], 0),
+    ("BUILD_ANCHOR_BUCKETS", RO, PARAMS["anchor_buckets"], 0),
 ] + [(f"BUILD_NODE_DEPTH{s}", RO, PARAMS["node_depth"][s - 1], 0) for s in range(1, 15)]
 
 
@@ -460,6 +463,7 @@ async def test_injection(dut):
         word(bits=3, target=3),
         word(bits=1, target=40),
         word(bits=1, target=43),
+        word(bits=1, target=46),
         word(bits=1, target=63),
         word(bits=1, target=16, allocator=1),
     ) + ((word(bits=1, target=absent_acl),) if absent_acl < 40 else ()):

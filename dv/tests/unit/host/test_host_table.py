@@ -7,19 +7,22 @@ from collections import Counter, deque
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-sys.path[:0] = [str(HERE)]
+sys.path[:0] = [str(HERE), str(HERE.parents[2] / "model")]
 
 import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
+import apl_model  # noqa: E402
 import apl_sim  # noqa: E402
 import host_model as model  # noqa: E402
 
 CLOCK_NS = 2.778
-# A key in cycle 2 gives its result in cycle 30
-RESULT_DELAY = 28
-TOKEN_STASH_DELAY = 26
+# A key in cycle 2 gives its result at the result read, in cycle 30 plus three more where the
+# build has the long-prefix extension
+KEY_CYCLE = 2
+RESULT_READ_CYCLE = 33 if apl_model.BUILDS[os.environ.get("APL_BUILD", "small")].ext_depth else 30
+RESULT_DELAY = RESULT_READ_CYCLE - KEY_CYCLE
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
 ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
 SOURCE_LOOKUP, SOURCE_MAINT, SOURCE_SCRUB = 0, 1, 2

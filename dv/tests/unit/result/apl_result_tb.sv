@@ -21,6 +21,12 @@ module apl_result_tb
     input  logic                                     host_route_kind,
     input  logic            [      NextHopWidth-1:0] host_route_index,
     input  logic                                     host_ecc_error,
+    input  logic                                     ext_inline_hit,
+    input  logic                                     ext_route_kind,
+    input  logic            [      NextHopWidth-1:0] ext_route_index,
+    input  logic                                     ext_trie_hit,
+    input  logic            [    ResultPtrWidth-1:0] ext_result_ptr,
+    input  logic                                     ext_ecc_error,
     input  logic                                     acl_hit,
     input  logic            [       RuleIdWidth-1:0] acl_rule_id,
     input  logic            [                   1:0] acl_action,
@@ -134,7 +140,7 @@ module apl_result_tb
 
   apl_inject_if inject ();
 
-  // Assemble the walk and side results
+  // Assemble the walk, extension and side results
   assign route.walk = '{
           valid: walk_valid,
           epoch: walk_epoch,
@@ -149,6 +155,13 @@ module apl_result_tb
           valid: token_valid,
           table_id: token_table_id,
           epoch_advance: token_epoch_advance
+      };
+  assign route.ext = '{
+          inline_hit: ext_inline_hit,
+          route: '{kind: apl_route_kind_e'(ext_route_kind), index: ext_route_index},
+          trie_hit: ext_trie_hit,
+          result_ptr: ext_result_ptr,
+          ecc_error: ext_ecc_error
       };
   assign side.host = '{
           hit: host_hit,

@@ -57,6 +57,7 @@ class Lookup:
     host: model.Host = field(default_factory=model.Host)
     acl: model.Acl = field(default_factory=model.Acl)
     label: str = ""
+    ext: model.Ext = field(default_factory=model.Ext)
 
 
 @dataclass
@@ -227,12 +228,13 @@ class ResultBench:
 
     # Stimulus
 
-    def lookup(self, walk=None, host=None, acl=None, label=""):
+    def lookup(self, walk=None, host=None, acl=None, label="", ext=None):
         """Queue a lookup and return its slot, which gets its expected result as it enters"""
         walk = walk or model.Walk()
         walk.tag = self.next_tag
         self.next_tag = (self.next_tag + 1) & 0xFFFF
-        slot = Slot(lookup=Lookup(walk, host or model.Host(), acl or model.Acl(), label))
+        lookup = Lookup(walk, host or model.Host(), acl or model.Acl(), label, ext or model.Ext())
+        slot = Slot(lookup=lookup)
         self.slots.append(slot)
         return slot
 
@@ -287,6 +289,7 @@ class ResultBench:
         rng = self.rng
         walk = lookup.walk if lookup else None
         host = lookup.host if lookup else None
+        ext = lookup.ext if lookup else None
 
         # Fill idle fields with noise, because nothing may depend on them
         dut.walk_valid.value = int(lookup is not None)
@@ -301,6 +304,12 @@ class ResultBench:
         dut.host_route_kind.value = host.kind if host else rng.getrandbits(1)
         dut.host_route_index.value = host.index if host else rng.getrandbits(16)
         dut.host_ecc_error.value = int(host.ecc_error) if host else rng.getrandbits(1)
+        dut.ext_inline_hit.value = int(ext.inline_hit) if ext else rng.getrandbits(1)
+        dut.ext_route_kind.value = ext.kind if ext else rng.getrandbits(1)
+        dut.ext_route_index.value = ext.index if ext else rng.getrandbits(16)
+        dut.ext_trie_hit.value = int(ext.trie_hit) if ext else rng.getrandbits(1)
+        dut.ext_result_ptr.value = ext.result_ptr if ext else rng.randrange(self.result_depth)
+        dut.ext_ecc_error.value = int(ext.ecc_error) if ext else rng.getrandbits(1)
         dut.token_valid.value = int(token is not None)
         dut.token_table_id.value = token if token is not None else rng.getrandbits(6)
         dut.token_epoch_advance.value = rng.getrandbits(1)
@@ -354,6 +363,7 @@ class ResultBench:
             self.miss_action,
             self.miss_data,
             slot.reads,
+            lookup.ext,
         )
         for read in slot.reads:
             if read in self.tables.broken:
@@ -489,7 +499,7 @@ class ResultBench:
             lookup = slot.lookup
             raise AssertionError(
                 f"cycle {self.cycle}: {lookup.label or 'lookup'} tag {lookup.walk.tag}\n"
-                f"  walk {lookup.walk}\n  host {lookup.host}\n  acl {lookup.acl}\n"
+                f"  walk {lookup.walk}\n  ext {lookup.ext}\n  host {lookup.host}\n  acl {lookup.acl}\n"
                 f"  reads {slot.reads}\n  expected {slot.expected}\n  got      {got}"
             )
         self.received += 1

@@ -15,7 +15,7 @@ import apl_sim  # noqa: E402
 import result_stage as model  # noqa: E402
 from result_bench import FOREIGN_TABLES, MAINT_READ, TABLE_NAMES, ResultBench  # noqa: E402
 
-# From the result table read (cycle 30) to tvalid on m_axis_res (cycle 40) through an empty FIFO
+# From the result table read to tvalid on m_axis_res through an empty FIFO
 OUTPUT_DELAY = 10
 SEED = 20250611
 
@@ -23,6 +23,7 @@ NextHop = model.NextHop
 Group = model.Group
 Walk = model.Walk
 Host = model.Host
+Ext = model.Ext
 Acl = model.Acl
 
 
@@ -104,7 +105,7 @@ def load_directed(bench):
 
 
 def directed_cases(bench, pointers):
-    """(label, expected reason, walk, host, acl) for every outcome of the precedence"""
+    """(label, expected reason, walk, host, acl, ext) for every outcome of the precedence"""
     rng = bench.rng
     cases = []
 
@@ -123,8 +124,8 @@ def directed_cases(bench, pointers):
         fields.setdefault("counter", rng.getrandbits(14))
         return Acl(hit=True, action=action, **fields)
 
-    def add(label, reason, walk_, host=None, acl_=None):
-        cases.append((label, reason, walk_, host or Host(), acl_ or Acl()))
+    def add(label, reason, walk_, host=None, acl_=None, ext=None):
+        cases.append((label, reason, walk_, host or Host(), acl_ or Acl(), ext or Ext()))
 
     # Next hop and ECMP
     add("next hop forward", model.REASON_NEXT_HOP, walk("forward"))
@@ -193,14 +194,33 @@ def directed_cases(bench, pointers):
         Host(hit=True, kind=model.ROUTE_GROUP, index=1))
     add("host hit to invalid group", model.REASON_GROUP_INVALID, walk(),
         Host(hit=True, kind=model.ROUTE_GROUP, index=3))
+
+    # Long-prefix matches between the host table and the walk
+    add("inline route skips result table", model.REASON_NEXT_HOP, walk("result word broken"),
+        ext=Ext(inline_hit=True, kind=model.ROUTE_NEXT_HOP, index=2))
+    add("inline route to a group", model.REASON_NEXT_HOP, walk(),
+        ext=Ext(inline_hit=True, kind=model.ROUTE_GROUP, index=1))
+    add("extension pointer beats the walk", model.REASON_NEXT_HOP, walk("result word broken"),
+        ext=Ext(trie_hit=True, result_ptr=pointers["forward"]))
+    add("extension pointer on a walk miss", model.REASON_NEXT_HOP, walk(),
+        ext=Ext(trie_hit=True, result_ptr=pointers["group of 64"]))
+    add("extension pointer to a broken word", model.REASON_ECC, walk("forward"),
+        ext=Ext(trie_hit=True, result_ptr=pointers["result word broken"]))
+    add("host hit beats the extension", model.REASON_NEXT_HOP, walk(),
+        Host(hit=True, kind=model.ROUTE_NEXT_HOP, index=2),
+        ext=Ext(trie_hit=True, result_ptr=pointers["result word broken"]))
+    add("ECC from the extension", model.REASON_ECC, walk("forward"),
+        ext=Ext(inline_hit=True, index=2, ecc_error=True))
+    add("bad VRF with an inline route", model.REASON_BAD_VRF, walk(bad_vrf=True),
+        ext=Ext(inline_hit=True, index=2))
     return cases
 
 
 async def run_cases(bench, cases, gap):
     """Queue the cases with gap idle slots between them and check their intended outcomes"""
     slots = []
-    for label, reason, walk, host, acl in cases:
-        slots.append((bench.lookup(walk, host, acl, label), reason))
+    for label, reason, walk, host, acl, ext in cases:
+        slots.append((bench.lookup(walk, host, acl, label, ext), reason))
         bench.idle(gap)
     await bench.drain()
     for slot, reason in slots:
@@ -273,6 +293,16 @@ def random_lookup(bench, next_hops, results, groups):
         index=rng.randrange(groups + 2 if kind == model.ROUTE_GROUP else next_hops + 8),
         ecc_error=rng.random() < 0.02,
     )
+    ext_kind = rng.choice([model.ROUTE_NEXT_HOP, model.ROUTE_GROUP])
+    ext_form = rng.random()
+    ext = Ext(
+        inline_hit=ext_form < 0.1,
+        kind=ext_kind,
+        index=rng.randrange(groups + 2 if ext_kind == model.ROUTE_GROUP else next_hops + 8),
+        trie_hit=0.1 <= ext_form < 0.25,
+        result_ptr=rng.randrange(results + 16) % bench.result_depth,
+        ecc_error=rng.random() < 0.02,
+    )
     acl = Acl(
         hit=rng.random() < 0.3,
         rule_id=rng.getrandbits(13),
@@ -284,7 +314,7 @@ def random_lookup(bench, next_hops, results, groups):
         counter=rng.getrandbits(14),
         ecc_error=rng.random() < 0.02,
     )
-    return walk, host, acl
+    return walk, host, acl, "", ext
 
 
 def offer(bench, count, load, space, foreign_tokens=0.0):

@@ -31,7 +31,11 @@ module apl_walk_stage_tb
   ) slot ();
 
   apl_walk_stage #(
-      .STAGE(STAGE)
+      .TABLE_ID (node_table(STAGE)),
+      .DEPTH    (NodeDepth[STAGE]),
+      .NIBBLE   (STAGE + 1),
+      .LAST     (STAGE == Stages),
+      .IPV4_LAST(STAGE >= Ipv4LastStage)
   ) u_stage (
       .clk           (clk),
       .rst_n         (rst_n),

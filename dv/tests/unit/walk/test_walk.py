@@ -241,7 +241,7 @@ class WalkBench:
         for table in range(WALK_TABLES):
             self.errors_seen += (errors >> (error_width * (table + 1) - 1)) & 1
 
-        # Check the token and the lookup due in cycle 30
+        # Check the token and the lookup due at the result read
         token = TOKEN.unpack(int(dut.walk_token.value))
         if self.tokens and self.tokens[0][0] == self.cycle - RESULT_READ_CYCLE:
             _, table = self.tokens.popleft()

@@ -1,13 +1,20 @@
 """Shared pieces of the walk unit tests"""
 
+import os
+
 import cocotb
 from cocotb.clock import Clock
 
+import apl_model as model
 import trie_image as trie
 
 CLOCK_NS = 2.778
-RESULT_READ_CYCLE = 30
 STEP_CYCLES = 2
+
+# The walk is done in cycle 30 and waits three cycles more for the long-prefix extension
+WALK_DONE_CYCLE = 30
+EXTENSION_WAIT = 3 if model.BUILDS[os.environ.get("APL_BUILD", "small")].ext_depth else 0
+RESULT_READ_CYCLE = WALK_DONE_CYCLE + EXTENSION_WAIT
 
 
 class Packed:
