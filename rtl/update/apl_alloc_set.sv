@@ -91,6 +91,14 @@ module apl_alloc_set
   assign release_busy[RuleAllocator] = 1'b0;
   assign rule_release_id = RuleIdWidth'(release_addr);
 
+  // Answer the extension banks' allocator ids
+  // The set builds no allocators for extension banks 2 to 16 yet, so a release to one of them is
+  // taken and dropped, and it never holds frees_pending high.
+  for (genvar allocator = ExtAllocatorBase; allocator < Allocators; allocator++) begin : gen_ext
+    assign release_ready[allocator] = 1'b1;
+    assign release_busy[allocator]  = 1'b0;
+  end
+
   // Offer an injection to every allocator, and let the one it names claim it
   apl_inject_if allocator_inject[BlockAllocators] ();
 
