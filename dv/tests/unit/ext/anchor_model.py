@@ -140,3 +140,82 @@ class AnchorTables:
         if family != 1 or vrf >= self.vrf_count:
             return []
         return [(way, home(way, vrf, address >> 64, self.buckets)) for way in range(WAYS)]
+
+
+class LongImage:
+    """Anchor entries and extension nodes for a set of long prefixes, built bottom up per /64
+
+    Every long prefix is (vrf, upper, low, length, route) with low the address bits 63 to 0 past the
+    length cleared. A /64 with one prefix is held inline. With two or more, the anchor holds the
+    first node and the prefixes take result pointers in the order of their node's internal bits.
+    """
+
+    def __init__(self, geometry, ext_depth):
+        self.geometry = geometry
+        self.ext_depth = ext_depth
+        self.banks = {stage: {} for stage in range(2, 17)}
+        self.free = {stage: 0 for stage in range(2, 17)}
+        self.next_result = 0
+        self.pointers = {}
+
+    def allocate(self, stage, count):
+        base = self.free[stage]
+        if base + count > self.ext_depth:
+            raise trie.TableFull(f"extension bank {stage}")
+        self.free[stage] = base + count
+        return base
+
+    def node(self, group, index, prefixes):
+        """Word of a /64's node on low nibble index, for its prefixes of length 64 + 4 index and longer"""
+        first = 64 + 4 * index
+        internal = 0
+        for low, length, _ in prefixes:
+            if length <= first + 3:
+                level = length - first
+                value = (low >> (60 - 4 * index)) & 0xF
+                internal |= 1 << trie.internal_position(level, value)
+        result_base = self.next_result
+        self.next_result += bin(internal).count("1")
+        for low, length, _ in prefixes:
+            if length <= first + 3:
+                level = length - first
+                position = trie.internal_position(level, (low >> (60 - 4 * index)) & 0xF)
+                self.pointers[(group, low, length)] = result_base + trie.popcount_below(internal, position)
+
+        # Children share one block in the next bank, in nibble order
+        children = {}
+        for low, length, route in prefixes:
+            if length > first + 3:
+                children.setdefault((low >> (60 - 4 * index)) & 0xF, []).append((low, length, route))
+        external = sum(1 << value for value in children)
+        child_base = 0
+        if children:
+            stage = index + 2
+            child_base = self.allocate(stage, len(children))
+            for offset, value in enumerate(sorted(children)):
+                self.banks[stage][child_base + offset] = self.node(group, index + 1, children[value])
+        return self.geometry.node_word(internal, external, child_base, result_base)
+
+    def path(self, first_node, address):
+        """(stage, address) of every extension node a lookup reads below the first node"""
+        reads = []
+        word = first_node
+        for index in range(15):
+            internal, external, child_base, _ = self.geometry.split_node(word)
+            value = (address >> (60 - 4 * index)) & 0xF
+            if not (external >> value) & 1:
+                break
+            child = child_base + trie.popcount_below(external, value)
+            reads.append((index + 2, child))
+            word = self.banks[index + 2].get(child, 0)
+        return reads
+
+
+def longest(prefixes, address):
+    """Longest of a /64's prefixes that covers the low address bits, or None"""
+    best = None
+    for low, length, route in prefixes:
+        mask = ((1 << (length - 64)) - 1) << (128 - length)
+        if address & mask == low and (best is None or length > best[1]):
+            best = (low, length, route)
+    return best
