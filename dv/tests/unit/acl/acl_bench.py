@@ -10,10 +10,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import acl_lookup_model as model
+import apl_model
 
 CLOCK_NS = 10
-# From the key in cycle 2 to the result in cycle 36
-RESULT_DELAY = 34
+# From the key in cycle 2 to the result in the next-hop read cycle, 36 plus three more where the
+# build has the long-prefix extension
+RESULT_DELAY = 34 + (3 if apl_model.BUILDS[os.environ.get("APL_BUILD", "small")].ext_depth else 0)
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
 ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
 SOURCE_LOOKUP, SOURCE_MAINT, SOURCE_SCRUB = 0, 1, 2

@@ -13,9 +13,11 @@ BUILD = os.environ.get("APL_BUILD", "small")
 VRF_COUNT = {"small": 2, "scale16": 16, "default": 256}[BUILD]
 VRF_MASK = (1 << max(1, (VRF_COUNT - 1).bit_length())) - 1
 OUTPUT_FIFO_DEPTH = 64
-LAST_READ_CYCLE = 36
-OUTPUT_CYCLE = 39
-LOOKUP_LATENCY = 41
+# The long-prefix extension delays the result read and everything after it by three cycles
+EXTENSION_WAIT = 3 if model.BUILDS[BUILD].ext_depth else 0
+LAST_READ_CYCLE = 36 + EXTENSION_WAIT
+OUTPUT_CYCLE = 39 + EXTENSION_WAIT
+LOOKUP_LATENCY = model.BUILDS[BUILD].lookup_latency
 ACL_KEY_CYCLE = 2
 EPOCHS = 4
 RANGE_ENTRIES = 64

@@ -31,8 +31,12 @@ async def test_token_slots(dut):
     )
 
     # A waiting token never takes a slot from a request
+    # A token left from the backpressure phase first takes a gap at the specified load.
     bench.token_rate = 0.0
     bench.ready_rate = 1.0
+    bench.offer_rate = 0.83
+    await bench.wait_token()
+    bench.offer_rate = 1.0
     await bench.run(100)
     bench.request_token(17, 1)
     tokens = bench.stats["tokens"]
