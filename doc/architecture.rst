@@ -3,7 +3,7 @@ Antipolo-LPM architecture
 
 Antipolo-LPM is a route and ACL lookup engine with one clock (360 MHz on ASAP7), one synchronous
 active-low reset and a lookup pipeline that takes one request per cycle and, while the result port
-is ready, returns every result 41 cycles after its request. Three update engines change the tables
+is ready, returns every result 44 cycles after its request. Three update engines change the tables
 between lookups. They use only the bank cycles that lookups leave free, and every change that a
 lookup can observe reaches the pipeline as a single commit that travels with the lookups. The
 ports, registers, command formats and statuses are specified in :doc:`interface`.
@@ -123,51 +123,68 @@ is read by a lookup at most once, in a fixed cycle.
    * - Root block, short-A, short-B
      - 0
      - every lookup with a good VRF
+   * - Anchor table ways 0 and 1
+     - 0
+     - IPv6 lookups with a good VRF
+   * - Anchor stash (flops)
+     - 2
+     - IPv6 lookups with a good VRF
    * - Node bank s (s = 1 to 14)
      - 2s
      - lookups whose walk reaches stage s
+   * - Extension bank k (k = 2 to 16)
+     - 2k - 1
+     - lookups whose extension walk reaches stage k
    * - Source and destination range matchers (flops)
      - 0
      - every lookup
    * - ACL bucket tables, all groups
-     - 26
+     - 29
      - every lookup
    * - Host table ways 0 and 1
-     - 26
+     - 29
      - IPv6 lookups with a good VRF
    * - ACL overflow array (flops)
-     - 27
+     - 30
      - every lookup
    * - Host stash (flops)
-     - 28
+     - 31
      - IPv6 lookups with a good VRF
    * - Result table
-     - 30
-     - lookups with a walk match and no host hit
+     - 33
+     - lookups with an extension or walk pointer and no host or inline hit
    * - ECMP group descriptor
-     - 32
+     - 35
      - lookups whose route is a group
    * - Rule table
-     - 34
+     - 37
      - lookups with an ACL hit
    * - ECMP bucket pool
-     - 34
+     - 37
      - lookups whose group is valid
    * - Next-hop table
-     - 36
+     - 39
      - lookups with a selected next-hop index in range
    * - Merge
-     - 38
+     - 41
      - none
    * - Output FIFO push
-     - 39
+     - 42
      - none
 
 The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
-hashes are formed in cycle 25, and the bucket candidates are resolved by priority in cycles 28
-to 33. The host hash is formed in the cycles before 26, and the host
-result reaches the result stage in cycle 30. Cycle 36 is the last table read, and a lookup leaves
+hashes are formed in cycle 28, and the bucket candidates are resolved by priority in cycles 31
+to 36. The host hash is formed in the cycles before 29, and the host
+result reaches the result stage in cycle 33. Cycle 39 is the last table read, and a lookup leaves
 its epoch count there.
+
+The anchor probe hashes the VRF and the upper 64 address bits from the intake register and reads
+both anchor ways in cycle 0. In cycle 2 it compares the eight way entries and the stash with the
+key and registers the lowest match. In cycle 3 an inline entry compares its prefix, and a trie entry
+steps through its first node and drives extension bank 2. Extension stage 16 is done in cycle 33,
+where the walk's answer, delayed three cycles after stage 14, meets it. A build without the
+extension (``APL_EXT_DEPTH`` 0) has no anchor or extension read, and every cycle from the ACL
+bucket tables on is three earlier than in the table.
 
 The latency budget, from the request handshake to the first cycle of the result on
 ``m_axis_res`` with an empty FIFO, is the sum below (``LookupLatency`` in ``apl_pkg``).
@@ -184,6 +201,8 @@ The latency budget, from the request handshake to the first cycle of the result 
      - 2
    * - Walk stages 1 to 14
      - 28
+   * - Wait for extension stage 16
+     - 3
    * - Result table
      - 2
    * - ECMP group and bucket
@@ -193,9 +212,10 @@ The latency budget, from the request handshake to the first cycle of the result 
    * - Merge and output register
      - 2
    * - Total
-     - 41
+     - 44
 
-Both families take 41 cycles, because an IPv4 lookup passes stages 7 to 14 without reading them.
+Both families take 44 cycles (41 without the extension), because an IPv4 lookup passes stages 7 to
+14 and the extension without reading them.
 A bank is free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4
 lookup at banks 7 to 14 and the host table, a walk that has ended, a bad VRF, a route that is not a
 group at the ECMP banks, a host hit at the result table). Update writes, audit reads, scrubbing,
@@ -208,9 +228,10 @@ tready is the registered credit check OR a result leaving the FIFO in that cycle
 a leaving result's credit uses that credit, which the count adds and removes in the same cycle.
 The credit return is not gated by reset, and the intake reloads its count and holds request tready
 low while ``rst_n`` is low, so a result at the FIFO head in the first reset cycle is not counted.
-Every credit not held belongs to a lookup in flight (at most 40, the latency less one) or a result
-in the FIFO, so with no credit held the FIFO holds at least 24 results and one leaves in any cycle
-the output is ready. The request port is therefore ready in every cycle the output is ready, and
+Every credit not held belongs to a lookup in flight (at most 43, the latency less one) or a result
+in the FIFO, so with no credit held the FIFO holds at least 21 results and one leaves in any cycle
+the output is ready. The FIFO depth is derived from the latency as the power of two at or above
+the latency plus eight. The request port is therefore ready in every cycle the output is ready, and
 ``apl_flow_chk`` asserts both facts on the top level.
 
 Tables
@@ -347,6 +368,24 @@ its group count), and the small build sets each parameter near the low end of it
      - 8
      - 8
      - 156
+   * - Anchor table way 0, way 1 (buckets)
+     - 44, 45
+     - 512 each
+     - 32 each
+     - 16 each
+     - 652
+   * - Anchor stash (flops)
+     - 46
+     - 8
+     - 8
+     - 8
+     - 163
+   * - Extension banks 2 to 16
+     - 47 to 61
+     - 4,096 each
+     - 256 each
+     - 64 each
+     - 66
 
 The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
 build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
@@ -446,8 +485,11 @@ sources, and the ``BUILD_`` registers report the values that were built.
    * - ``APL_ECMP_MAX_BUCKETS``
      - buckets of the largest ECMP group
      - 64 or 256
+   * - ``APL_EXT_DEPTH``
+     - depth of every extension bank, 0 for a build without the long-prefix extension
+     - 0, or a power of two up to the deepest node bank
    * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_NEXT_HOP_DEPTH``, ``APL_ECMP_GROUPS``,
-       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
+       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``, ``APL_ANCHOR_BUCKETS``
      - the other depths in the table above
      - power of two, built only at the preset values
 
@@ -464,7 +506,8 @@ its init sweep lasts 524,288 cycles).
    * - Build
      - Overrides
    * - ``min`` (``rtl/apl_min.f``)
-     - 1 VRF, every node bank 32 deep (ACL groups 2 and 64 ECMP buckets come from the preset)
+     - 1 VRF, every node bank 32 deep, no long-prefix extension (ACL groups 2 and 64 ECMP buckets
+       come from the preset)
    * - ``max`` (``rtl/apl_max.f``)
      - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
 

@@ -365,18 +365,19 @@ Timing and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A request accepted in cycle h gives a result whose ``m_axis_res_tvalid`` is first high in cycle
-h + 41 when the output FIFO is empty and ``m_axis_res_tready`` is high (``BUILD_LATENCY`` reads 41).
-Results leave in request order, one per cycle at most.
+h + L when the output FIFO is empty and ``m_axis_res_tready`` is high. The latency L is 44 cycles,
+or 41 in a build without the long-prefix extension (extension depth 0), and ``BUILD_LATENCY``
+reads it. Results leave in request order, one per cycle at most.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
 when A(t) - L(t) is below 64 or a result leaves in cycle t (``m_axis_res_tvalid`` and
 ``m_axis_res_tready`` both high). A request taken in such a cycle uses the credit of the leaving
-result, so the count never exceeds 64 and no lookup is dropped. At most 40 lookups are between the
-intake and the output FIFO, so when all 64 credits are taken the FIFO holds at least 24 results and
-``m_axis_res_tvalid`` is high. As a result ``s_axis_req_tready`` is high in every cycle after init in
+result, so the count never exceeds 64 and no lookup is dropped. At most L - 1 lookups are between
+the intake and the output FIFO, so when all 64 credits are taken the FIFO holds at least 65 - L
+results and ``m_axis_res_tvalid`` is high. As a result ``s_axis_req_tready`` is high in every cycle after init in
 which ``m_axis_res_tready`` is high, at any request rate and after any backpressure. With
-``m_axis_res_tready`` held high the count stays at 41 or less.
+``m_axis_res_tready`` held high the count stays at L or less.
 
 ``m_axis_res_tready`` reaches ``s_axis_req_tready`` through a few gates (the leaving result's
 credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
@@ -389,8 +390,9 @@ combinationally on ``s_axis_req_tready``, because the two would then form a loop
 Outcome
 ~~~~~~~
 
-The route result comes from the host table on a host hit (IPv6 only) and otherwise from the
-longest walk match. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
+The route result comes from the host table on a host hit (IPv6 only), otherwise from the longest
+IPv6 prefix of 65 to 127 bits that covers the address (a build with the long-prefix extension), and
+otherwise from the longest walk match. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
 winning rule's action, or the default ACL action when no rule matches. The selected next-hop index
 is, in this order, the redirect index of an applied redirect action, the bucket's next-hop index
 of a valid group, or the route's next-hop index. The result reports one outcome, the first that
@@ -467,9 +469,15 @@ ASCII string "123456789") and CRC-32C with polynomial 0x1EDC6F41 (check value 0x
        taken as 18 bytes, most significant byte first
    * - Host table way 1
      - the same with CRC-32C
+   * - Anchor table way 0
+     - low log2(buckets) bits of CRC-32 over {6 zero bits, vrf (10 bits), address[127:64]} taken as
+       10 bytes, most significant byte first
+   * - Anchor table way 1
+     - the same with CRC-32C
 
-For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), and an
-all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C.
+For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), an
+all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C, and an all-zero 10-byte input gives
+0x91E9AE38 and 0x29F04438.
 
 Commands
 --------
@@ -632,8 +640,9 @@ Opcodes
      - table owner
      - commits one lane of one table word if the word is still uncorrectable
 
-The route engine owns tables 0 to 19 and the stash (43), the ECMP manager tables 20 to 22, and the
-ACL engine tables 23 to 42.
+The route engine owns tables 0 to 19, the host stash (43) and the long-prefix tables 44 to 61, the
+ECMP manager tables 20 to 22, and the ACL engine tables 23 to 42. Tables 44 to 61 are present only
+in a build with the long-prefix extension.
 
 Route commands
 ~~~~~~~~~~~~~~
@@ -903,10 +912,16 @@ Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 12
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
 word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
 its own, so no lane crosses a slice. The ACL bucket tables have 24 lanes (lanes 6s to 6s + 5 in
-slot s), the host ways 5, the
-overflow array 6, the stash 2 and every other table 1. The flop tables (range tables 40 and 41,
-overflow 42, stash 43) can be read but not written by audit. A range-table read returns the active
-copy.
+slot s), the host ways 5, the anchor ways 6,
+the overflow array 6, the host and anchor stashes 2 each and every other table 1. The flop tables
+(range tables 40 and 41, overflow 42, stashes 43 and 46) can be read but not written by audit. A
+range-table read returns the active copy.
+
+An anchor entry holds pointers that software cannot rebuild, and its fields cross lane boundaries.
+An audit write or repair of an anchor way word (tables 44 and 45) therefore commits the word with
+every entry's valid bit clear, whatever the lane data. You must then re-add the long prefixes of
+every /64 homed in that bucket. The extension nodes and result entries that its entries held stay
+allocated until reset.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -1208,8 +1223,8 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
    * - 0x038
      - ``BUILD_LATENCY``
      - RO
-     - 41
-     - lookup latency in cycles
+     - build
+     - lookup latency in cycles, 44 (41 without the long-prefix extension)
    * - 0x03C
      - ``BUILD_QUEUES``
      - RO
@@ -1345,6 +1360,16 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
      - RW
      - 0
      - [19:0] word address
+   * - 0x0F8
+     - ``BUILD_EXT_DEPTH``
+     - RO
+     - build
+     - depth of each extension bank, 0 in a build without the long-prefix extension
+   * - 0x0FC
+     - ``BUILD_ANCHOR_BUCKETS``
+     - RO
+     - build
+     - buckets of each anchor way, 0 in a build without the long-prefix extension
    * - 0x400 + 32a + 4c
      - ``FREE_COUNT``
      - RO

@@ -1,9 +1,9 @@
 # Antipolo-LPM
 
 Antipolo-LPM is a route and ACL lookup engine in SystemVerilog. It answers one lookup per cycle at a
-fixed latency of 41 cycles, with a tree-bitmap route walk per VRF, hashed ACL groups with an
-overflow array, an IPv6 host table read beside the walk, ECMP groups with resilient buckets and a
-next-hop table, while commands rewrite the tables without dropping, stalling or wrongly answering
+fixed latency of 44 cycles, with a tree-bitmap route walk per VRF, hashed ACL groups with an
+overflow array, an IPv6 host table and a long-prefix extension read beside the walk, ECMP groups
+with resilient buckets and a next-hop table, while commands rewrite the tables without dropping, stalling or wrongly answering
 a lookup. The target is 360 MHz on ASAP7.
 
 ```
@@ -41,8 +41,8 @@ name a later tree were measured there.
 
 ## Features
 
-- One lookup per cycle, 41 cycles from request handshake to result for both families, results in
-  request order. Intake runs on credits against a 64-entry output FIFO, so output backpressure
+- One lookup per cycle, 44 cycles from request handshake to result for both families (41 in a
+  build without the long-prefix extension), results in request order. Intake runs on credits against a 64-entry output FIFO, so output backpressure
   stops intake and never loses a lookup. A result returns its credit in the cycle it leaves, so
   `s_axis_req_tready` is high in every cycle after init in which `m_axis_res_tready` is high.
 - Route trie per VRF: a 256-entry root block on the first 8 address bits, short nodes for /0 to
@@ -57,6 +57,10 @@ name a later tree were measured there.
   VRF and address and an 8-entry flop stash, read beside the walk. A hit overrides the walk.
   Inserts use bounded cuckoo moves (at most 8, each make-before-break) with stash fallback, and an
   insert that fits nowhere completes with TABLE_FULL and changes nothing.
+- Long-prefix lookup for IPv6 /65 to /127: an anchor table keyed by VRF and the upper 64 address
+  bits (two hashed ways and a flop stash, read from the intake register in cycle 0) holds one
+  prefix inline or the first node of an extension trie, whose stages 2 to 16 each have a node bank
+  of their own. Its match beats the walk and loses to a host hit, before the one result read.
 - Result stage with the result table, ECMP groups of 64 or 256 buckets selected by the flow hash,
   the next-hop table and the outcome merge.
 - Every table RAM sits in a SECDED table bank with a fixed-timing lookup slot, maintenance in free
@@ -87,7 +91,7 @@ name a later tree were measured there.
 | default | `rtl/apl_default.f` | shipped build (256 VRFs, 256K results, 64K next hops, 4K groups, 8 ACL groups) |
 | 1/16 scale | `rtl/apl_scale16.f` | every depth divided by 16; the build for `make pnr` |
 | small | `rtl/apl_small.f` | tests (2 VRFs, 64-node banks, 2 ACL groups) |
-| min | `rtl/apl_min.f` | low end of the ranges: 1 VRF, 32-node banks, 2 ACL groups, 64 ECMP buckets |
+| min | `rtl/apl_min.f` | low end of the ranges: 1 VRF, 32-node banks, 2 ACL groups, 64 ECMP buckets, no long-prefix extension |
 | max | `rtl/apl_max.f` | high end of the ranges: 1,024 VRFs, 8 ACL groups, 256 ECMP buckets |
 
 You set a build parameter with a define that overrides the preset (`APL_VRF_COUNT`,
@@ -261,3 +265,14 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Five rows left the table (verification plan, Mutants).
+- The route engine does not write the anchor table or the extension banks yet, and the long-prefix
+  maintenance ports are tied idle at the top level, so route commands for /65 to /127 still
+  complete with UNSUPPORTED_LENGTH. The lookup path is tested in unit tests of the anchor table,
+  an extension stage and the whole extension, not at the top level.
+- The allocator set builds no allocators for extension banks 2 to 16 (allocators 17 to 31). It
+  answers their releases without freeing anything, and the register file reports no free counts
+  for them.
+- An audit write or repair of an anchor way word must commit the word with every entry's valid bit
+  clear. The merged word is formed in the route engine's host-table update logic, which does not
+  take anchor tables yet.
+- The anchor table and the extension banks have not been synthesized, timed or laid out.
