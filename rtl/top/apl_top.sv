@@ -662,7 +662,7 @@ module apl_top
 
   // Park the long-prefix maintenance ports
   // The route engine does not drive the anchor and extension tables yet, so their ports stay
-  // idle here. This one instance is where the engine's connection goes.
+  // idle. The engine's connection takes the place of this instance.
   apl_ext_maint_idle u_ext_maint_idle (
       .anchor_way_maint  (anchor_way_maint),
       .anchor_stash_maint(anchor_stash_maint),
