@@ -3,7 +3,7 @@ Antipolo-LPM architecture
 
 Antipolo-LPM is a route and ACL lookup engine with one clock (360 MHz on ASAP7), one synchronous
 active-low reset and a lookup pipeline that takes one request per cycle and, while the result port
-is ready, returns every result 41 cycles after its request. Three update engines change the tables
+is ready, returns every result 44 cycles after its request. Three update engines change the tables
 between lookups. They use only the bank cycles that lookups leave free, and every change that a
 lookup can observe reaches the pipeline as a single commit that travels with the lookups. The
 ports, registers, command formats and statuses are specified in :doc:`interface`.
@@ -14,18 +14,22 @@ ports, registers, command formats and statuses are specified in :doc:`interface`
          |                                                                           ^
          v          apl_entry_if                    apl_route_if                     |
     +-----------+    +------------+    +--------------+    +--------------+    +--------+
-    | front end |--->| root stage |--->| walk stages  |--->| result stage |--->| output |
-    | intake,   |    | root,      |    | 1 to 14, one |    | result, ECMP,|    | FIFO   |
-    | credits,  |    | short-A,   |    | node bank    |    | next hop,    |    +--------+
-    | epoch,    |    | short-B    |    | each         |    | merge        |         |
-    | ranges    |    +------------+    +--------------+    +--------------+         |
-    +-----------+                                            ^     ^     |          |
-       |  |  ^ ^       +-------------------------------+     |     |     |          |
-       |  +--|-|------>| host table, two ways, stash   |-----+     |     |          |
-       |     | |       +-------------------------------+           |     |          |
-       +-----|-|------>| ACL key, groups, overflow,    |-----------+     |          |
-             | |       | priority, rule table          |  apl_side_if    |          |
-             | |       +-------------------------------+                 |          |
+    | front end |-+->| root stage |--->| walk stages  |--->| result stage |--->| output |
+    | intake,   | |  | root,      |    | 1 to 14, one |    | result, ECMP,|    | FIFO   |
+    | credits,  | |  | short-A,   |    | node bank    |    | next hop,    |    +--------+
+    | epoch,    | |  | short-B    |    | each         |    | merge        |         |
+    | ranges    | |  +------------+    +--------------+    +--------------+         |
+    +-----------+ |  +------------+    +--------------+      ^   ^   ^   |          |
+       |  |  ^ ^  +->| anchor     |--->| extension    |------+   |   |   |          |
+       |  |  | |     | probe,     |    | stages 2 to  |          |   |   |          |
+       |  |  | |     | stash      |    | 16, one bank |          |   |   |          |
+       |  |  | |     +------------+    +--------------+          |   |   |          |
+       |  |  | |     +-------------------------------+           |   |   |          |
+       |  +--|-|---->| host table, two ways, stash   |-----------+   |   |          |
+       |     | |     +-------------------------------+               |   |          |
+       +-----|-|---->| ACL key, groups, overflow,    |---------------+   |          |
+             | |     | priority, rule table          |  apl_side_if      |          |
+             | |     +-------------------------------+                   |          |
              | +------------------- apl_epoch_if (retire) ---------------+          |
              +-------------------------- apl_credit_if (credit return) -------------+
 
@@ -65,9 +69,17 @@ Units and interfaces
    * - Walk stage (14 instances)
      - Reads one node bank, carries the best result forward
      - ``apl_lookup_if`` stage port, ``apl_route_if`` source at stage 14
+   * - Anchor probe
+     - Hashes the VRF and upper 64 address bits, reads both anchor ways, compares with the anchor
+       stash, takes the inline compare or the first extension node's step
+     - ``apl_entry_if`` sink, two ``apl_lookup_if`` stage ports
+   * - Extension stage (15 instances)
+     - Reads one extension bank, carries the long-prefix best match forward
+     - ``apl_lookup_if`` stage port, ``apl_route_if`` extension source at stage 16
    * - Result stage
-     - Reads result table, group descriptors, bucket pool and next-hop table, merges the outcome,
-       retires the epoch count, pushes the output FIFO
+     - Picks the host, long-prefix or walk route, reads result table, group descriptors, bucket
+       pool and next-hop table, merges the outcome, retires the epoch count, pushes the output
+       FIFO
      - ``apl_route_if`` sink, ``apl_side_if`` merge, four ``apl_lookup_if`` stage ports,
        ``apl_epoch_if`` retire source, ``apl_credit_if`` source
    * - IPv6 host table
@@ -79,8 +91,8 @@ Units and interfaces
      - ``apl_side_if`` ACL source, ``apl_lookup_if`` per bucket table and for the rule table,
        ``apl_acl_slot_if`` bank side, ``apl_maint_if`` bank for the rule table
    * - Route engine
-     - Route insert, replace and delete, host-table updates, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 15 allocators,
+     - Route insert, replace and delete, host and anchor table updates, audits of its tables
+     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 30 allocators,
        ``apl_commit_if`` engine
    * - ACL engine
      - Rule insert and delete, group patterns, range tables, audits of its tables
@@ -91,7 +103,7 @@ Units and interfaces
      - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
        ``apl_commit_if`` engine
    * - Allocators
-     - Buddy allocation and free for node banks, result table and bucket pool
+     - Buddy allocation and free for node banks, extension banks, result table and bucket pool
      - ``apl_alloc_if`` allocator
    * - Commit sequencer and epoch unit
      - Grants commits in queue order, injects tokens, posts completions, keeps the deferred-free
@@ -111,7 +123,8 @@ Cycle 0 is the intake register, the cycle after the request handshake on ``s_axi
 table step takes two cycles. A bank latches its address at the end of its read cycle c, the
 corrected data is registered at the end of c+1, and in cycle c+2 the stage logic selects bitmap
 bits, counts them, adds the base and drives the next bank's address in that same cycle. Each table
-is read by a lookup at most once, in a fixed cycle.
+is read by a lookup at most once, in a fixed cycle. The walk of prefixes up to /64 and the
+extension walk of IPv6 prefixes from /65 to /127 run side by side and meet at the result read.
 
 .. list-table::
    :header-rows: 1
@@ -123,51 +136,70 @@ is read by a lookup at most once, in a fixed cycle.
    * - Root block, short-A, short-B
      - 0
      - every lookup with a good VRF
+   * - Anchor ways 0 and 1
+     - 0
+     - IPv6 lookups with a good VRF
+   * - Anchor stash (flops)
+     - 2
+     - IPv6 lookups with a good VRF
    * - Node bank s (s = 1 to 14)
      - 2s
      - lookups whose walk reaches stage s
+   * - Extension bank k (k = 2 to 16)
+     - 2k - 1
+     - lookups whose extension walk reaches stage k
    * - Source and destination range matchers (flops)
      - 0
      - every lookup
    * - ACL bucket tables, all groups
-     - 26
+     - 29
      - every lookup
    * - Host table ways 0 and 1
-     - 26
+     - 29
      - IPv6 lookups with a good VRF
    * - ACL overflow array (flops)
-     - 27
+     - 30
      - every lookup
    * - Host stash (flops)
-     - 28
+     - 31
      - IPv6 lookups with a good VRF
    * - Result table
-     - 30
-     - lookups with a walk match and no host hit
+     - 33
+     - lookups with an extension trie match or a walk match, and no host hit or inline hit
    * - ECMP group descriptor
-     - 32
+     - 35
      - lookups whose route is a group
    * - Rule table
-     - 34
+     - 37
      - lookups with an ACL hit
    * - ECMP bucket pool
-     - 34
+     - 37
      - lookups whose group is valid
    * - Next-hop table
-     - 36
+     - 39
      - lookups with a selected next-hop index in range
    * - Merge
-     - 38
+     - 41
      - none
    * - Output FIFO push
-     - 39
+     - 42
      - none
 
+The anchor probe hashes the VRF and the upper 64 address bits from the intake register and reads
+both anchor ways in cycle 0. In cycle 2 it compares the eight corrected way entries and the eight
+stash entries with them and registers the matching entry. In cycle 3 it makes the inline compare,
+or the step of the first extension node, which drives the address of extension bank 2 in the same
+cycle. The probe therefore takes one cycle more than a walk step, and the extension walk ends in
+cycle 33, three cycles after the walk. The walk unit holds its result for those three cycles.
+
 The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
-hashes are formed in cycle 25, and the bucket candidates are resolved by priority in cycles 28
-to 33. The host hash is formed in the cycles before 26, and the host
-result reaches the result stage in cycle 30. Cycle 36 is the last table read, and a lookup leaves
-its epoch count there.
+hashes are formed in cycle 28, and the bucket candidates are resolved by priority in cycles 31
+to 36. The host hash is formed in cycle 2, and the host result reaches the result stage in cycle
+33. Cycle 39 is the last table read, and a lookup leaves its epoch count there.
+
+The cycles in this document are those of a build with the extension. A build with extension depth
+0 has no anchor probe and no extension stages, its walk result goes to the result table in cycle
+30, and every cycle from the ACL hash (cycle 28) onward is three cycles earlier.
 
 The latency budget, from the request handshake to the first cycle of the result on
 ``m_axis_res`` with an empty FIFO, is the sum below (``LookupLatency`` in ``apl_pkg``).
@@ -180,10 +212,10 @@ The latency budget, from the request handshake to the first cycle of the result 
      - Cycles
    * - Handshake to intake register
      - 1
-   * - Root stage
-     - 2
-   * - Walk stages 1 to 14
-     - 28
+   * - Anchor probe
+     - 3
+   * - Extension stages 2 to 16
+     - 30
    * - Result table
      - 2
    * - ECMP group and bucket
@@ -193,24 +225,28 @@ The latency budget, from the request handshake to the first cycle of the result 
    * - Merge and output register
      - 2
    * - Total
-     - 41
+     - 44
 
-Both families take 41 cycles, because an IPv4 lookup passes stages 7 to 14 without reading them.
-A bank is free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4
-lookup at banks 7 to 14 and the host table, a walk that has ended, a bad VRF, a route that is not a
-group at the ECMP banks, a host hit at the result table). Update writes, audit reads, scrubbing,
-error injection and init use only these free cycles.
+The root stage and walk stages 1 to 14 take 30 cycles beside the probe and the extension stages,
+so a build with extension depth 0 has a latency of 41 cycles. Both families take the same time,
+because an IPv4 lookup passes stages 7 to 14 and the extension without reading them. A bank is
+free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4 lookup at
+banks 7 to 14, the anchor ways, the extension banks and the host table, a walk that has ended, an
+extension walk that has ended or has no trie anchor, a bad VRF, a route that is not a group at the
+ECMP banks, a host hit or an inline hit at the result table). Update writes, audit reads, scrubbing, error injection and init use only
+these free cycles.
 
-Results leave in request order through a 64-entry output FIFO. The front end holds one credit per
-free FIFO entry, takes one for each accepted request and gets it back in the cycle its result
-leaves, so backpressure on ``m_axis_res`` stops intake and no lookup in flight is ever lost. Request
-tready is the registered credit check OR a result leaving the FIFO in that cycle. A lookup taken on
-a leaving result's credit uses that credit, which the count adds and removes in the same cycle.
-The credit return is not gated by reset, and the intake reloads its count and holds request tready
-low while ``rst_n`` is low, so a result at the FIFO head in the first reset cycle is not counted.
-Every credit not held belongs to a lookup in flight (at most 40, the latency less one) or a result
-in the FIFO, so with no credit held the FIFO holds at least 24 results and one leaves in any cycle
-the output is ready. The request port is therefore ready in every cycle the output is ready, and
+Results leave in request order through a 64-entry output FIFO, the smallest power of two that is
+at least the latency plus 8. The front end holds one credit per free FIFO entry, takes one for
+each accepted request and gets it back in the cycle its result leaves, so backpressure on
+``m_axis_res`` stops intake and no lookup in flight is ever lost. Request tready is the registered
+credit check OR a result leaving the FIFO in that cycle. A lookup taken on a leaving result's
+credit uses that credit, which the count adds and removes in the same cycle. The credit return is
+not gated by reset, and the intake reloads its count and holds request tready low while ``rst_n``
+is low, so a result at the FIFO head in the first reset cycle is not counted. Every credit not
+held belongs to a lookup in flight (at most 43, the latency less one) or a result in the FIFO, so
+with no credit held the FIFO holds at least 21 results and one leaves in any cycle the output is
+ready. The request port is therefore ready in every cycle the output is ready, and
 ``apl_flow_chk`` asserts both facts on the top level.
 
 Tables
