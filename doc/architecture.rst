@@ -383,10 +383,29 @@ its group count), and the small build sets each parameter near the low end of it
      - 8
      - 8
      - 156
+   * - Anchor way 0, way 1 (buckets)
+     - 44, 45
+     - 512 each
+     - 32 each
+     - 16 each
+     - 652
+   * - Anchor stash (flops)
+     - 46
+     - 8
+     - 8
+     - 8
+     - 163
+   * - Extension bank k (k = 2 to 16)
+     - 45 + k
+     - 4,096 each
+     - 256 each
+     - 64 each
+     - 66
 
 The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
 build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
-fragmentation can never stop a group of either size from being created.
+fragmentation can never stop a group of either size from being created. A build with extension
+depth 0 contains none of tables 44 to 61.
 
 Node bank sizing
 ~~~~~~~~~~~~~~~~
@@ -452,6 +471,11 @@ The full-size mix of the same generator spreads 131,072 IPv4 and 32,768 IPv6 pre
 rest equally, so the default build also holds 252 small tenant tries. ``make capacity-full``
 inserts that mix into the default build (verification plan, Full-size capacity).
 
+The extension depth and the anchor bucket count of the presets are starting points, which the
+capacity runs set once the mix has its share of long prefixes, as they set the node banks. A /64
+with one long prefix keeps it in its anchor entry and takes no extension node and no result entry,
+so only /64s with two or more long prefixes use the extension banks.
+
 Build parameters
 ~~~~~~~~~~~~~~~~
 
@@ -476,22 +500,28 @@ sources, and the ``BUILD_`` registers report the values that were built.
    * - ``APL_NODE_DEPTH_1`` to ``APL_NODE_DEPTH_14``
      - depth of one node bank, ahead of ``APL_NODE_DEPTH``
      - power of two, 32 to 131,072
+   * - ``APL_EXT_DEPTH``
+     - depth of every extension bank, 0 for a build without the anchor table and the extension
+     - 0, or a power of two from 32 up to the depth of the deepest node bank
    * - ``APL_ACL_GROUPS``
      - ACL group count
      - 2 to 8
    * - ``APL_ECMP_MAX_BUCKETS``
      - buckets of the largest ECMP group
      - 64 or 256
-   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_NEXT_HOP_DEPTH``, ``APL_ECMP_GROUPS``,
-       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
+   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_ANCHOR_BUCKETS``, ``APL_NEXT_HOP_DEPTH``,
+       ``APL_ECMP_GROUPS``, ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
      - the other depths in the table above
      - power of two, built only at the preset values
 
-A node bank needs at least two blocks of 16 nodes, one of which is the reserve. With 1,024 VRFs
-every value of the request's VRF field is a valid VRF, so no lookup or command gets the bad-VRF
-outcome. Two builds sit at the ends of the ranges. Both start from the small preset, and both run
-in lint, elaboration and a short top-level test (the max build's only with ``-m long``, because
-its init sweep lasts 524,288 cycles).
+A node or extension bank needs at least two blocks of 16 nodes, one of which is the reserve. An
+extension word holds its child base in the N bits that the deepest node bank sets (see Word
+formats), so no extension bank may be deeper than that bank. A build with extension depth 0 has
+no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete with
+UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so no
+lookup or command gets the bad-VRF outcome. Two builds sit at the ends of the ranges. Both start
+from the small preset, and both run in lint, elaboration and a short top-level test (the max
+build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +530,8 @@ its init sweep lasts 524,288 cycles).
    * - Build
      - Overrides
    * - ``min`` (``rtl/apl_min.f``)
-     - 1 VRF, every node bank 32 deep (ACL groups 2 and 64 ECMP buckets come from the preset)
+     - 1 VRF, every node bank and extension bank 32 deep (ACL groups 2 and 64 ECMP buckets come
+       from the preset)
    * - ``max`` (``rtl/apl_max.f``)
      - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
 
@@ -565,11 +596,21 @@ Fields are listed from bit 0 upwards. The structs named here are in ``apl_pkg``.
    * - Host entry (ways and stash)
      - route [16:0] (result entry format), address [144:17], vrf [154:145], valid [155]. A host
        bucket word holds entry e in [156e+155:156e], e = 0 to 3
+   * - Anchor entry (``apl_anchor_entry_t``, ways and stash)
+     - payload [86:0], upper [150:87] (address bits [127:64]), vrf [160:151], form [161] (0 inline,
+       1 trie), valid [162]. An anchor bucket word holds entry e in [163e+162:163e], e = 0 to 3
+   * - Inline payload (``apl_anchor_inline_t``)
+     - route [16:0] (result entry format), low [79:17] (address bits [63:1], zero beyond the
+       length), length [86:80] (65 to 127)
+   * - Trie payload
+     - the first extension node in the node word format from bit 0, zero above it
+   * - Extension node (banks 2 to 16)
+     - node word format, child_base in the next extension bank and below the extension depth
    * - Range entry (``apl_range_entry_t``)
      - labels [15:0], boundary [31:16], valid [32]
 
-Init writes zero to every word, and zero is the empty value of every table: no route, no child, an
-invalid group, an invalid next hop, an empty slot.
+Init writes zero to every word, and zero is the empty value of every table: no route, no child, no
+anchor, an invalid group, an invalid next hop, an empty slot.
 
 Route trie
 ----------
