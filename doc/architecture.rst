@@ -664,7 +664,87 @@ The children of a node form one array of 1 to 16 nodes, and its results one arra
 entries, each placed in an allocator block of the next power of two. The route engine removes a
 node that holds no result and no child, and it clears a root word whose node is removed. No prefix
 is ever expanded, so deleting a prefix re-exposes the covering route with no further work. IPv6
-/128 routes live only in the host table, and IPv6 lengths 65 to 127 are refused.
+/128 routes live only in the host table, and IPv6 prefixes of 65 to 127 bits in the anchor table
+and its extension trie.
+
+Long prefixes
+~~~~~~~~~~~~~
+
+An IPv6 prefix of 65 to 127 bits (a long prefix) has exact upper 64 bits, so it belongs to one /64
+of one VRF. The anchor table holds one entry for every /64 that has at least one long prefix,
+keyed by the VRF and address bits [127:64]. It is built like the host table, with two ways of
+four-entry buckets and an 8-entry stash in flops. Way 0 is indexed by the CRC-32 hash and way 1 by
+the CRC-32C hash of {vrf, address[127:64]} (defined in :doc:`interface`). An anchor entry has one
+of two forms.
+
+* Inline, while its /64 holds exactly one long prefix. The entry holds the prefix's length, its
+  address bits [63:1] and its route word, and it uses no extension node and no result entry.
+* Trie, while its /64 holds two or more. The entry holds the first node of an extension trie, in
+  the node word format, in place of a pointer.
+
+The extension trie continues the stride-4 tree bitmap below the /64. The first node covers /64
+to /67 on nibble 16 (address bits [63:60]), and its internal bit 0 is never set, because a /64
+stays in the walk. Extension bank k holds the stage-k nodes for k = 2 to 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Structure
+     - Address
+     - Contents
+   * - Anchor entry
+     - a home bucket in way 0 or 1, or the stash
+     - inline, one long prefix and its route. Trie, the first node with prefixes /65 to /67 on
+       nibble 16 and children on nibble 16
+   * - Extension stage-k node
+     - in extension bank k
+     - prefixes /(60+4k) to /(63+4k) on nibble 15+k (internal), children on nibble 15+k
+       (external)
+   * - Stage-16 node
+     - in extension bank 16
+     - prefixes /124 to /127 on nibble 31, no children
+   * - Result array
+     - result_base in the result table
+     - internal positions, in bit order
+
+Children and results are addressed as in the walk. The first node's child for nibble value v is
+in extension bank 2 at child_base + popcount(external[v-1:0]), a stage-k node's child is in bank
+k+1, and an internal match at position p gives result result_base + popcount(internal[p-1:0]). The
+external bitmap of a stage-16 node is never set, because /128 routes stay in the host table, so a
+result array holds internal positions only. The children and results of extension nodes take
+blocks of the same sizes as the walk's, from the extension bank allocators and the result table
+allocator.
+
+An IPv6 lookup with a good VRF compares the entries of both anchor home buckets and the stash with
+its VRF and address bits [127:64]. A /64 is held in two places only while a cuckoo move copies its
+entry, and both copies are then equal, so the lowest match wins (way 0 slots, then way 1, then the
+stash). An inline entry of length L matches when address bits [63:128-L] equal its low bits
+[62:127-L], and the match carries the entry's route. A trie entry's first node is stepped in cycle
+3, and the extension stages then walk the low 64 address bits exactly as the walk stages do. They
+carry their own best match, and a deeper match replaces it. The extension walk ends at a clear
+external bit or after stage 16. A lookup without an anchor match carries no long-prefix match.
+
+At the result read, a host hit beats a long-prefix match, which beats the walk's match. Each
+source holds only longer prefixes than the next, so the lookup gets its longest matching prefix.
+After a host hit or an inline hit the route word is already known and the result table is not
+read. Otherwise the result table is read at the extension's result pointer, or at the walk's when
+the extension has none. Deleting a long prefix re-exposes the next shorter long prefix under the
+same /64, or the walk's best match when there is none.
+
+A token for table 44 or 45 commits that anchor way in cycle 0, a token for table 46 commits the
+stash in cycle 2, and a token for extension bank k commits it at the bank's read cycle. A
+double-bit error in either anchor way word sets the lookup's ECC flag whatever the compare gives,
+and one in an extension node sets the flag and ends the extension walk. Both are logged with the
+word's table id and address.
+
+The anchor ways and the extension banks are table banks like the node banks, with SECDED, scrub,
+error injection, init and audit. The anchor stash is built like the host stash, in flops without
+check bits that reset clears, and an audit can read it but not write it. Every IPv6 lookup compares
+every stash entry, so a double-bit error in a stash entry with check bits would trap every IPv6
+lookup until reset. An anchor entry spans lanes of its bucket word and holds pointers that
+software cannot rebuild, so an audit write or repair of an anchor way word clears all four of its
+entries (see Repair).
 
 Route updates
 ~~~~~~~~~~~~~
@@ -673,9 +753,70 @@ An insert or delete reads the path from the root in free cycles and finds the hi
 has to change (a root, short or node word). Below that word it writes new child arrays and a new
 result array bottom up into fresh blocks, copying unchanged sibling nodes (which keep their own
 subtrees). It then commits the one changed word in place. The arrays it replaced go to deferred
-free, never the subtrees their nodes point to. A route command allocates at most one block from
-each allocator and unlinks at most 15 blocks. A replace rewrites the one result entry in place and
-allocates nothing.
+free, never the subtrees their nodes point to. A route command on a prefix of up to 64 bits
+allocates at most one block from each allocator and unlinks at most 15 blocks. A replace rewrites
+the one result entry in place and allocates nothing.
+
+Long-prefix updates
+~~~~~~~~~~~~~~~~~~~
+
+The route engine handles a long prefix as it handles a short one, with the anchor entry in the
+role of the root word. It reads both anchor home buckets and the stash first, and the matching
+entry decides EXISTS and NOT_FOUND. New anchor entries are placed by a second instance of the host
+table's update unit (``apl_host_update``), which uses the shared planner and mover. A placement
+therefore follows the host table's cuckoo rules (a free slot, a chain of up to 8 make-before-break
+moves planned by reads before any write, or the stash), and its final write is the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Command and anchor entry
+     - Writes before the commit
+     - Commit
+   * - Insert, no anchor entry
+     - cuckoo moves of other anchor entries, if the placement needs them
+     - the new inline entry in its bucket or stash entry
+   * - Insert, inline entry of another prefix
+     - extension nodes below the first node and the result arrays for both prefixes, bottom up
+       into fresh blocks
+     - the anchor entry in place, in trie form
+   * - Insert or delete, trie entry, two or more prefixes left
+     - the changed path, copy-on-write as in the walk
+     - the highest changed extension node, or the anchor entry in place when the first node
+       changes
+   * - Delete, trie entry, one prefix left
+     - none
+     - the anchor entry in place, inline with the remaining prefix
+   * - Delete, inline entry of this prefix
+     - none
+     - the anchor entry, cleared
+   * - Replace, inline entry
+     - none
+     - the anchor entry in place, with the new route
+   * - Replace, trie entry
+     - none
+     - the result entry in place
+
+An insert that finds no place for a new anchor entry completes with TABLE_FULL and changes nothing.
+A delete that leaves one long prefix finds that prefix's length, low bits and route by following
+the one populated path of the trie, which takes at most 15 node reads and one result read. Its
+commit sends every block of the trie to deferred free. The arrays that a copy-on-write replaces go
+to deferred free with its commit, as in the walk.
+
+A long-prefix command allocates at most one block from each allocator and unlinks at most 16
+blocks, with two exceptions. The change to trie form allocates up to two blocks from each extension
+bank allocator and from the result table allocator, because the paths of the two prefixes can part
+at the first node and each prefix can have a result array of its own. The change back to inline
+form unlinks the whole trie, at most 31 blocks. A long-prefix delete takes no new anchor place,
+and like a walk delete it may take an allocator reserve, so it never fails for space.
+
+Clearing the last long prefix of a /64 unlinks no block, so it files no free and does not advance
+the epoch. A later insert can reuse the slot for the reason given for the host table under Host
+table updates, with the anchor ways read in cycle 0 and the stash compared in cycle 2. An
+uncorrectable word found by a long-prefix command ends it with ECC_ERROR before anything is
+written, except in the moves of a placement, which are handled as in the host table. The route
+engine also serves the audits of tables 44 to 61, in queue order.
 
 ACL
 ---
