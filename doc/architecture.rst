@@ -890,12 +890,12 @@ Table 0 of group g is addressed by the CRC-32 hash of the key ANDed with the gro
 table 1 by the CRC-32C hash (both defined in :doc:`interface`). A bucket holds four slots. A rule
 may join a group only if its mask covers the pattern ((mask AND pattern) = pattern). A rule matches
 when the key ANDed with its mask equals its value, and the engine stores the value already ANDed
-with the mask. All 2G bucket tables are read in cycle 26, and the overflow array (up to 128 entries
-in flops) is compared in cycle 27. A bucket bank corrects and compares in the cycle after its read
+with the mask. All 2G bucket tables are read in cycle 29, and the overflow array (up to 128 entries
+in flops) is compared in cycle 30. A bucket bank corrects and compares in the cycle after its read
 and registers only each slot's match bit, priority and rule ID, never the 2,680-bit word.
 
 Among the matching slots the winner has the lowest priority value, and on equal priority the
-lowest rule ID. Its rule ID reads the rule table in cycle 34 for the action (permit, deny,
+lowest rule ID. Its rule ID reads the rule table in cycle 37 for the action (permit, deny,
 redirect with a next-hop index, or trap, plus optional policer and counter indices). Lookups use
 the action bits whatever the rule table entry's valid bit says. A lookup with no match takes the
 default action from a register.
@@ -904,7 +904,7 @@ Lookup path
 ~~~~~~~~~~~
 
 ``apl_acl_lookup`` takes the key, its valid bit and the token from the front end in cycle 2 and
-drives ``side.acl`` in cycle 36, where the next-hop step samples it. The units and their cycles
+drives ``side.acl`` in cycle 39, where the next-hop step samples it. The units and their cycles
 are listed below.
 
 .. list-table::
@@ -915,20 +915,20 @@ are listed below.
      - Cycles
      - Function
    * - ``apl_acl_lookup``
-     - 2 to 36
-     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 24) and
+     - 2 to 39
+     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 27) and
        the valid bits and tokens in flops, reads the rule table, drives the result
    * - ``apl_acl_group`` (one per group)
-     - 25
+     - 28
      - Holds the pattern and registers both bucket indices, CRC-32 and CRC-32C of the masked key
    * - ``apl_acl_bucket_table`` (two per group)
-     - 26, 27
-     - Reads its bank in cycle 26, compares the four corrected slots with the key in cycle 27
+     - 29, 30
+     - Reads its bank in cycle 29, compares the four corrected slots with the key in cycle 30
    * - ``apl_acl_overflow``
-     - 27
+     - 30
      - Compares every overflow entry with the key, serves the overflow maintenance port
    * - ``apl_acl_priority``
-     - 28 to 33
+     - 31 to 36
      - Keeps the best of each four candidates per cycle, six stages for up to 4,096 candidates
 
 The bucket banks are built with ``EARLY_SLOT`` set, so the corrected word reaches the compare in the
@@ -947,14 +947,14 @@ compares two pairs and then the two winners, so two comparator levels sit in eac
 rule that appears twice during a cuckoo move gives two equal candidates, and either one yields the
 same result.
 
-A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 27, and
+A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 30, and
 its slots in that word are dropped from the candidates. A double-bit error in the rule table entry
-sets the flag in cycle 36. The rule table is read only for lookups with a hit, so it has many
+sets the flag in cycle 39. The rule table is read only for lookups with a hit, so it has many
 free cycles. Each bank reports every error on its own sideband.
 
 The overflow array keeps its 670-bit entries in flops. Its maintenance port follows the bank
 protocol. Reads return the entry with ``EccClean`` two cycles after the grant, ``MaintStage``
-holds one entry that the token for table 42 writes in cycle 27, and the port is closed in that
+holds one entry that the token for table 42 writes in cycle 30, and the port is closed in that
 cycle. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
 cycle, the engine must use it only on an entry that no lookup can match, and it must make every
 other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
@@ -1187,20 +1187,20 @@ IPv6 host table
 
 /128 routes live in a two-way cuckoo hash with four entries per bucket and an 8-entry stash in
 flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
-(defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 26 and
+(defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 29 and
 compares the eight entries and the stash with its VRF and destination address. A hit gives the
 route result, skips the result table and beats any walk match.
 
 The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
 ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and
-carries them, the key and the token to cycle 26, where it drives the two way banks. The hashes and
-the key wait in a 32-word register file (written in cycle 2, read in cycle 25), and only the read
+carries them, the key and the token to cycle 29, where it drives the two way banks. The hashes and
+the key wait in a 32-word register file (written in cycle 2, read in cycle 28), and only the read
 flag and the token are kept in flops. A token for
-table 18 or 19 commits that way in cycle 26, and a token for table 43 commits the stash in cycle
-28. In cycle 28 the unit compares the eight corrected way entries and the eight stash entries with
-the key and registers one match bit and the route of each. In cycle 29 it takes the lowest match
+table 18 or 19 commits that way in cycle 29, and a token for table 43 commits the stash in cycle
+31. In cycle 31 the unit compares the eight corrected way entries and the eight stash entries with
+the key and registers one match bit and the route of each. In cycle 32 it takes the lowest match
 (way 0 slots, then way 1, then the stash) and registers the host result, which
-``apl_route_read`` samples in cycle 30. Two entries can match only while a cuckoo move has copied
+``apl_route_read`` samples in cycle 33. Two entries can match only while a cuckoo move has copied
 an entry, and both copies then hold the same route. A double-bit error in either way word sets the
 result's ECC flag whatever the compare gives, so the lookup traps, and the bank logs the bucket.
 
@@ -1248,9 +1248,9 @@ nothing to free. A replace changes the inline route with the one commit of the e
 A host delete files no free and does not set ``epoch_advance``, as the epoch rule below states for
 every commit that unlinks nothing. The next insert can reuse the freed slot while lookups that
 read the slot before the delete are still in flight, and this needs no epoch. Those lookups read
-both ways in cycle 26 and carry the words in their own registers, and the stash is compared in
-cycle 28 and changes only in a token's cycle 28. The slot is written again either by a later token,
-which reaches cycles 26 and 28 after every older lookup, or by a move, which copies an entry that
+both ways in cycle 29 and carry the words in their own registers, and the stash is compared in
+cycle 31 and changes only in a token's cycle 31. The slot is written again either by a later token,
+which reaches cycles 29 and 31 after every older lookup, or by a move, which copies an entry that
 is already visible in its other home. No lookup can therefore see the reuse.
 
 An audit reads the addressed word through its port. A read returns the lane and the lane's own
@@ -1269,10 +1269,10 @@ moves already made are kept, and each of them has placed its entry in its other 
 ECMP and next hops
 ------------------
 
-A route whose result kind is a group reads its group descriptor in cycle 32. The group is invalid
+A route whose result kind is a group reads its group descriptor in cycle 35. The group is invalid
 when its index is at or above the group count, its descriptor is not valid, or its member count is
 zero. Otherwise bucket b is flow_hash[7:0] for a wide group and flow_hash[5:0] otherwise, and the
-lookup reads pool word bucket_base + (b >> 3) in cycle 34 and takes lane b[2:0] as the next-hop
+lookup reads pool word bucket_base + (b >> 3) in cycle 37 and takes lane b[2:0] as the next-hop
 index. A group's buckets are one block of 8 pool words (64 buckets) or 32 pool words (256
 buckets). A member change writes a whole new bucket array and commits it with one descriptor
 write, and the old array goes to deferred free. The reassignment rule is in :doc:`interface`.
@@ -1343,7 +1343,7 @@ that long after the descriptor, and writes the new buckets into the old block. T
 points the group at the old block again and files the reserve block. The manager takes its next
 command only once no free of the pool allocator is left in deferred free or on its way back.
 
-An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 36. A
+An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 39. A
 next-hop index at or above the next-hop depth, or an entry that is not valid, makes the next hop
 invalid.
 
@@ -1382,7 +1382,7 @@ commit at every table or at none, and a lookup that enters later sees every comm
 saw. A token whose table id is ``TableNone`` writes nothing and only carries an epoch advance.
 
 Each lookup is stamped with the 2-bit current epoch at entry. The front end counts the lookups of
-each epoch from entry until cycle 36, and ``busy[e]`` is high while the count of epoch e is not
+each epoch from entry until cycle 39, and ``busy[e]`` is high while the count of epoch e is not
 zero. A commit that unlinks blocks (or deletes an ACL rule, whose ID is freed the same way) sets
 ``epoch_advance``, and the epoch register increments when its token enters, so lookups accepted
 after the token carry the new epoch. Only such commits advance the epoch. With current epoch C,
@@ -1394,7 +1394,8 @@ commit's frees under the current epoch C when its token enters. The entry at the
 E, is released when E is no longer current and ``busy[e]`` is low for every epoch e from C+1 mod 4
 forward to E. A released block returns to its allocator, and a released rule ID becomes free for
 insert. The allocator ids in ``apl_free_t`` are 0 to 13 for node banks 1 to 14, 14 for the result
-table, 15 for the bucket pool and 16 for ACL rule IDs (address = rule ID).
+table, 15 for the bucket pool, 16 for ACL rule IDs (address = rule ID) and 17 to 31 for extension
+banks 2 to 16.
 
 The sequencer holds a token, which stalls commands and never lookups, while the completion queue
 is full, while the deferred-free queue lacks room for the commit's frees, or while the epoch cannot
@@ -1427,11 +1428,11 @@ The ordering models fixed the following rules, which the RTL must keep exactly:
 - A scrub write-back is dropped when a commit or a maintenance write has written the word since
   the scrub read it, and deferred when a stage or a slice write takes the bank's code-word
   register first.
-- A lookup is counted from its entry cycle through the cycle of its last read (cycle 36). A block
+- A lookup is counted from its entry cycle through the cycle of its last read (cycle 39). A block
   released in one cycle can be granted in the next.
 - Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
   ready turn waits at most the longest run of back-to-back requests, and an allocation waiting for
-  a pending free gets its block at most 37 cycles after the last lookup of the free's epoch (or an
+  a pending free gets its block at most 40 cycles after the last lookup of the free's epoch (or an
   older one) entered, plus one cycle per older entry in the deferred-free queue.
 
 The commit, epoch and reclamation rules and the make-before-break moves are model-checked in
@@ -1441,8 +1442,9 @@ Murphi. The models, what they cover and what they leave out are described in
 Allocators
 ----------
 
-Each node bank, the result table and the bucket pool has a buddy allocator. Only the route
-engine uses the node and result allocators, and only the ECMP manager uses the pool allocator.
+Each node bank, each extension bank, the result table and the bucket pool has a buddy allocator.
+Only the route engine uses the node, extension and result allocators, and only the ECMP manager
+uses the pool allocator.
 
 .. list-table::
    :header-rows: 1
@@ -1464,6 +1466,13 @@ engine uses the node and result allocators, and only the ECMP manager uses the p
      - bucket pool
      - 8, 16, 32 words (3 to 5), requests of 64 buckets (class 3) or 256 buckets (class 5)
      - groups + 8 blocks of class 5
+   * - 17 to 31
+     - extension bank 2 to 16
+     - 1, 2, 4, 8, 16 nodes (0 to 4)
+     - depth / 16 blocks of class 4
+
+Id 16 stands for the ACL rule IDs in deferred free and is not a buddy allocator. A build with
+extension depth 0 has no allocators 17 to 31.
 
 The size class is log2 of the block size in table words. A request takes the lowest-addressed free
 block of the smallest class that fits, splits it, and leaves the upper halves free. A free merges
@@ -1507,15 +1516,15 @@ including the piece of the reserve, go to deferred free, and the engine waits un
 in their allocators. The reserve is whole again before the next command, so a delete never fails
 for space.
 
-The route engine waits ``LastReadCycle`` (36) cycles after the first commit is written before it
+The route engine waits ``LastReadCycle`` (39) cycles after the first commit is written before it
 writes the old block again. The pipeline never stalls, so by then every lookup that entered ahead
 of the token has passed its last read, which is the release condition of the epoch the token
 closed. The first commit carries the epoch advance and files no frees. The unused part of an old
 block is returned as buddy halves from the top down, so a block of class k that now holds an array
 of class j gives back one block of each class from k - 1 down to j. The second commit files every
 block the delete unlinked, with each replaced old block swapped for the new block that was written
-first, and the engine starts its next command only when no free of the node or result allocators
-is left in deferred free or on its way back.
+first, and the engine starts its next command only when no free of the node, extension or result
+allocators is left in deferred free or on its way back.
 
 Errors in allocator words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1549,9 +1558,10 @@ and the lanes are placed in order from data bit 0. A bank built with ``SLICES`` 
 its S slices of W / S bits in the same way, slice 0 lowest, so that no lane crosses a slice
 boundary. The ACL bucket tables are built with four slices, one per rule slot, so a bucket word has
 24 lanes (six of 112, 112, 112, 112, 111 and 111 bits per slot) and 2,872 stored bits. A host bucket
-word has 5 lanes (four of 125 bits, then 124), and every other RAM word one lane. For audit commands
-the overflow entry (6 lanes of 112, 112, 112, 112, 111 and 111 bits) and the stash entry (2 lanes of
-78 bits) are split the same way. A word has one status per read: clean, corrected (some lane had a
+word has 5 lanes (four of 125 bits, then 124), an anchor bucket word 6 lanes (four of 109 bits, then
+two of 108), and every other RAM word one lane. For audit commands the overflow entry (6 lanes of
+112, 112, 112, 112, 111 and 111 bits), the host stash entry (2 lanes of 78 bits) and the anchor
+stash entry (lanes of 82 and 81 bits) are split the same way. A word has one status per read: clean, corrected (some lane had a
 single-bit error) or uncorrectable (some lane had a double-bit error).
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
@@ -1669,3 +1679,11 @@ serves audit commands in queue order, and an audit write or repair is a commit o
 An audit write changes the one word and nothing else. Blocks that only the lost word referenced
 stay allocated until reset, and engine state such as rule table entries and group rule counts is
 not adjusted (a later rule delete handles the mismatch as described under rule placement).
+
+An audit write or repair of an anchor way word (table 44 or 45) commits the merged word with the
+valid bit of all four entries clear, whatever the lane data, under the same ECC_ERROR and
+NOT_REPAIRED rules. The 163-bit entries do not line up with the 109-bit lanes, so a lane write could
+otherwise leave an entry valid with part of its result base replaced, and lookups would forward to
+a wrong result instead of trapping. Every long prefix whose /64 had its entry in that bucket is
+then absent, and the extension blocks and result arrays of its trie stay allocated until reset.
+Software adds those prefixes again as described in :doc:`interface` (Repairing an anchor bucket).
