@@ -1189,7 +1189,7 @@ IPv6 host table
 flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
 (defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 29 and
 compares the eight entries and the stash with its VRF and destination address. A hit gives the
-route result, skips the result table and beats any walk match.
+route result, skips the result table and beats any long-prefix or walk match.
 
 The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
 ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and

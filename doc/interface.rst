@@ -214,7 +214,7 @@ allocators restart with every block free. The table RAMs are not reset. Instead,
 writes every word of every table RAM and allocator bitmap with zero data and valid check bits,
 address k in cycle k, all RAMs in parallel. Zero is the empty value of every table, so after init
 there is no route, rule or group, every next hop is invalid, the range tables and group patterns
-are zero and the overflow array and stash are empty.
+are zero and the overflow array and both stashes are empty.
 
 .. list-table::
    :header-rows: 1
@@ -365,18 +365,20 @@ Timing and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A request accepted in cycle h gives a result whose ``m_axis_res_tvalid`` is first high in cycle
-h + 41 when the output FIFO is empty and ``m_axis_res_tready`` is high (``BUILD_LATENCY`` reads 41).
-Results leave in request order, one per cycle at most.
+h + 44 when the output FIFO is empty and ``m_axis_res_tready`` is high. In a build whose
+``BUILD_EXT_DEPTH`` reads 0 the latency is 41 cycles instead, and ``BUILD_LATENCY`` reads the
+latency of the build. Results leave in request order, one per cycle at most.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
 when A(t) - L(t) is below 64 or a result leaves in cycle t (``m_axis_res_tvalid`` and
 ``m_axis_res_tready`` both high). A request taken in such a cycle uses the credit of the leaving
-result, so the count never exceeds 64 and no lookup is dropped. At most 40 lookups are between the
-intake and the output FIFO, so when all 64 credits are taken the FIFO holds at least 24 results and
-``m_axis_res_tvalid`` is high. As a result ``s_axis_req_tready`` is high in every cycle after init in
-which ``m_axis_res_tready`` is high, at any request rate and after any backpressure. With
-``m_axis_res_tready`` held high the count stays at 41 or less.
+result, so the count never exceeds 64 and no lookup is dropped. At most the latency less one
+lookups (43) are between the intake and the output FIFO, so when all 64 credits are taken the FIFO
+holds at least 21 results (24 with a latency of 41) and ``m_axis_res_tvalid`` is high. As a result
+``s_axis_req_tready`` is high in every cycle after init in which ``m_axis_res_tready`` is high, at
+any request rate and after any backpressure. With ``m_axis_res_tready`` held high the count stays
+at the latency or less.
 
 ``m_axis_res_tready`` reaches ``s_axis_req_tready`` through a few gates (the leaving result's
 credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
@@ -389,8 +391,10 @@ combinationally on ``s_axis_req_tready``, because the two would then form a loop
 Outcome
 ~~~~~~~
 
-The route result comes from the host table on a host hit (IPv6 only) and otherwise from the
-longest walk match. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
+The route result comes from the host table on a host hit (IPv6 /128), otherwise from the longest
+matching IPv6 prefix of 65 to 127 bits under the destination's /64, and otherwise from the longest
+match of up to 64 bits (32 for IPv4). This is the longest matching prefix of the lookup's VRF and
+family. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
 winning rule's action, or the default ACL action when no rule matches. The selected next-hop index
 is, in this order, the redirect index of an applied redirect action, the bucket's next-hop index
 of a valid group, or the route's next-hop index. The result reports one outcome, the first that
@@ -438,7 +442,9 @@ applies:
      - next hop
      - entry data
 
-A bad VRF gives the miss action even when the ACL redirects. A result with reason ECC carries the
+A bad VRF gives the miss action even when the ACL redirects. Every IPv6 lookup with a good VRF reads
+both of its host home buckets and both of its anchor home buckets (see Hashes), so an uncorrectable
+word in any of them traps the lookup whatever the word holds. A result with reason ECC carries the
 tag, the action and the reason, and zero in every other field. Otherwise ``next_hop`` holds the
 selected index for the reasons next hop and next hop invalid, and zero for the others. ``acl_hit``
 and ``rule_id`` report the winning rule, the policer and counter fields come from the applied ACL
@@ -467,9 +473,17 @@ ASCII string "123456789") and CRC-32C with polynomial 0x1EDC6F41 (check value 0x
        taken as 18 bytes, most significant byte first
    * - Host table way 1
      - the same with CRC-32C
+   * - Anchor way 0
+     - low log2(buckets) bits of CRC-32 over {6 zero bits, vrf (10 bits), address bits [127:64]}
+       taken as 10 bytes, most significant byte first
+   * - Anchor way 1
+     - the same with CRC-32C
 
 For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), and an
-all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C.
+all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C. For VRF 1 and the /64 2001:db8:0:1::/64
+the anchor input is the bytes 00 01 20 01 0D B8 00 00 00 01, which give 0xA5E974E4 (CRC-32C) and
+0x150D7E98 (CRC-32), so with 512 buckets per way the /64 has home bucket 152 in way 0 and 228 in
+way 1.
 
 Commands
 --------
@@ -632,8 +646,8 @@ Opcodes
      - table owner
      - commits one lane of one table word if the word is still uncorrectable
 
-The route engine owns tables 0 to 19 and the stash (43), the ECMP manager tables 20 to 22, and the
-ACL engine tables 23 to 42.
+The route engine owns tables 0 to 19, the host stash (43) and tables 44 to 61, the ECMP manager
+tables 20 to 22, and the ACL engine tables 23 to 42.
 
 Route commands
 ~~~~~~~~~~~~~~
@@ -653,7 +667,7 @@ Route commands
      - 0 IPv4, 1 IPv6
    * - 19
      - length
-     - 0 to 32 for IPv4, 0 to 64 or 128 for IPv6
+     - 0 to 32 for IPv4, 0 to 128 for IPv6
    * - 20 to 21
      - index
      - next-hop index or group, insert and replace only
@@ -665,7 +679,9 @@ Route commands
      - address in the request layout (IPv4 in bits [31:0]). Bits beyond the length are ignored
 
 A prefix is identified by VRF, family, length and its first length bits. An IPv6 prefix of length
-128 goes to the host table, and lengths 0 to 64 go to the trie.
+128 goes to the host table, a length of 65 to 127 to the anchor table and its extension trie, and
+lengths 0 to 64 go to the trie. A build whose ``BUILD_EXT_DEPTH`` reads 0 refuses lengths 65 to 127
+with UNSUPPORTED_LENGTH.
 
 Next-hop and ECMP commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
