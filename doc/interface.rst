@@ -481,8 +481,8 @@ ASCII string "123456789") and CRC-32C with polynomial 0x1EDC6F41 (check value 0x
 
 For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), and an
 all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C. For VRF 1 and the /64 2001:db8:0:1::/64
-the anchor input is the bytes 00 01 20 01 0D B8 00 00 00 01, which give 0xA5E974E4 (CRC-32C) and
-0x150D7E98 (CRC-32), so with 512 buckets per way the /64 has home bucket 152 in way 0 and 228 in
+the anchor input is the bytes 00 01 20 01 0D B8 00 00 00 01, which give 0x150D7E98 (CRC-32) and
+0xA5E974E4 (CRC-32C), so with 512 buckets per way the /64 has home bucket 152 in way 0 and 228 in
 way 1.
 
 Commands
@@ -680,8 +680,7 @@ Route commands
 
 A prefix is identified by VRF, family, length and its first length bits. An IPv6 prefix of length
 128 goes to the host table, a length of 65 to 127 to the anchor table and its extension trie, and
-lengths 0 to 64 go to the trie. A build whose ``BUILD_EXT_DEPTH`` reads 0 refuses lengths 65 to 127
-with UNSUPPORTED_LENGTH.
+lengths 0 to 64 go to the trie.
 
 Next-hop and ECMP commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,10 +918,13 @@ Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 12
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
 word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
 its own, so no lane crosses a slice. The ACL bucket tables have 24 lanes (lanes 6s to 6s + 5 in
-slot s), the host ways 5, the
-overflow array 6, the stash 2 and every other table 1. The flop tables (range tables 40 and 41,
-overflow 42, stash 43) can be read but not written by audit. A range-table read returns the active
-copy.
+slot s), the host ways 5, the anchor ways 6, the overflow array 6, the host and anchor stashes 2
+each and every other table 1. The flop tables (range tables 40 and 41, overflow 42, host stash 43,
+anchor stash 46) can be read but not written by audit. A range-table read returns the active copy.
+
+The anchor ways (44, 45) are ``BUILD_ANCHOR_BUCKETS`` deep, the anchor stash (46) holds 8 entries,
+and extension bank k (table 45 + k, k = 2 to 16) is ``BUILD_EXT_DEPTH`` deep. A build whose
+``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -933,7 +935,26 @@ completes with ECC_ERROR. With ZERO_LANES set, the other lanes are written as ze
 then committed with fresh check bits. A repair commits only when some lane of the word is
 uncorrectable at its turn, and otherwise completes with NOT_REPAIRED. The plain audit write commits
 unconditionally, so use it only with updates stopped. An audit write changes that word and
-nothing else.
+nothing else. For an anchor way word it also clears the valid bit of all four entries before the
+commit, as described below.
+
+Repairing an anchor bucket
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An anchor entry holds pointers into the extension banks and the result table that you cannot
+rebuild from audit data. An audit write or repair of an anchor way word (table 44 or 45) therefore
+commits the word with the valid bit of all four of its entries clear, whatever lane data you give.
+From that command's version on, every long prefix (IPv6 /65 to /127) of each /64 whose anchor entry
+was in the bucket is absent, and lookups under those /64s get their match of up to 64 bits. The
+extension nodes and result arrays of those /64s stay allocated until reset, as lost blocks.
+
+To restore the routes after such a repair:
+
+1. Find the /64s of your route table that have long prefixes and whose home bucket in the repaired
+   way (see Hashes) is the repaired address.
+2. Insert every long prefix of those /64s again. A /64 whose entry was in its other way or in the
+   stash has kept its prefixes, and their inserts complete with EXISTS, so the statuses also tell
+   you which /64s had their entry in the bucket.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
