@@ -945,7 +945,8 @@ An anchor entry holds pointers into the extension banks and the result table tha
 rebuild from audit data. An audit write or repair of an anchor way word (table 44 or 45) therefore
 commits the word with the valid bit of all four of its entries clear, whatever lane data you give.
 From that command's version on, every long prefix (IPv6 /65 to /127) of each /64 whose anchor entry
-was in the bucket is absent, and lookups under those /64s get their match of up to 64 bits. The
+was in the bucket is absent, and lookups under those /64s are answered by the host table and the
+walk alone. The
 extension nodes and result arrays of those /64s stay allocated until reset, as lost blocks.
 
 To restore the routes after such a repair:
@@ -993,9 +994,15 @@ as they were. When several conditions hold, the first in this order is returned:
 UNSUPPORTED_LENGTH, ECC_ERROR, then NOT_FOUND, EXISTS, GROUP_NOT_EMPTY or NOT_REPAIRED, then
 TABLE_FULL. The one BAD_COMMAND that depends on table contents, the removal of a group's last
 member, is checked after NOT_FOUND. ECC_ERROR is returned when a word that the command has to read
-is uncorrectable. For route commands those words are the path from the root to the prefix's node
+is uncorrectable. For a route command on a prefix of up to 64 bits those words are the path from
+the root to the prefix's node
 and every node and result array the command copies. For a /128 command they are its two home
 buckets, and for an insert of an absent route also every bucket that its placement search reads.
+A command on an IPv6 prefix of 65 to 127 bits reads its two anchor home buckets and the anchor
+stash, which has no check bits. Under a trie entry it also reads the extension nodes on the path to
+the prefix and every node and result array it copies, and a delete that leaves one long prefix
+under the /64 reads the nodes and the result entry of that prefix. An insert that needs a new
+anchor entry also reads every bucket that its placement search reads.
 Every command returns OK when no condition in the table holds.
 
 .. list-table::
@@ -1017,7 +1024,7 @@ Every command returns OK when no condition in the table holds.
        the next-hop depth (kind 0) or the group count (kind 1)
    * -
      - UNSUPPORTED_LENGTH (3)
-     - IPv6 length 65 to 127
+     - IPv6 length 65 to 127 in a build whose ``BUILD_EXT_DEPTH`` reads 0
    * -
      - ECC_ERROR (6)
      - a word it reads is uncorrectable
@@ -1026,8 +1033,9 @@ Every command returns OK when no condition in the table holds.
      - the prefix is present
    * -
      - TABLE_FULL (4)
-     - an allocator has no block outside its reserve and no free pending, or a /128 finds no
-       place in the host table and stash
+     - an allocator has no block outside its reserve and no free pending, a /128 finds no place in
+       the host table and stash, or a long prefix under a /64 without an anchor entry finds no place
+       in the anchor ways and stash
    * - ``OpRouteReplace``
      - BAD_COMMAND, UNSUPPORTED_LENGTH, ECC_ERROR
      - as for insert
@@ -1170,8 +1178,8 @@ later of its AW and W transfers, and ``s_axil_bvalid`` rises in the cycle after 
 The ``BUILD_`` registers read the parameters of the build, after any override define (see
 Build parameters in :doc:`architecture`). Software should size its tables from them rather than
 from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 to 8,
-``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, and each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
-131,072.
+``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
+131,072, and ``BUILD_EXT_DEPTH`` 0 or a power of two from 32 up to the largest node bank depth.
 
 .. list-table::
    :header-rows: 1
@@ -1245,8 +1253,8 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
    * - 0x038
      - ``BUILD_LATENCY``
      - RO
-     - 41
-     - lookup latency in cycles
+     - build
+     - lookup latency in cycles (see Timing and flow control)
    * - 0x03C
      - ``BUILD_QUEUES``
      - RO
@@ -1382,11 +1390,21 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
      - RW
      - 0
      - [19:0] word address
+   * - 0x0F8
+     - ``BUILD_EXT_DEPTH``
+     - RO
+     - build
+     - depth of each extension bank, 0 in a build without IPv6 prefixes of 65 to 127 bits
+   * - 0x0FC
+     - ``BUILD_ANCHOR_BUCKETS``
+     - RO
+     - build
+     - buckets per anchor way, 0 when ``BUILD_EXT_DEPTH`` reads 0
    * - 0x400 + 32a + 4c
      - ``FREE_COUNT``
      - RO
      - see below
-     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 15)
+     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 31)
 
 A write to ``ECC_SINGLE_COUNT`` or ``ECC_DOUBLE_COUNT`` clears it, and a write to ``ERRLOG_STATUS``
 clears the dropped count. A write of 3 to ``MISS_ACTION`` leaves the register unchanged.
@@ -1447,14 +1465,17 @@ completes at once with SKIPPED set. A lookup accepted after GO reads 0 sees the 
 Free counts
 ~~~~~~~~~~~
 
-Allocators 0 to 13 serve node banks 1 to 14 with classes 0 to 4 (1 to 16 nodes), allocator 14 the
-result table with classes 0 to 5 (1 to 32 entries) and allocator 15 the bucket pool with classes 3
-to 5 (8 to 32 pool words). A count is the number of free blocks of that class that are not part of
-a larger free block. After reset only the largest class is free: node bank depth / 16,
-result depth / 32 and group count + 8. Counts of classes an allocator does not have read as zero.
-After every route and group has been deleted and a fence has completed, every count is back at its
-reset value, unless ``ALLOC_LOST`` is set. In the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED``
-read zero once every rule has been deleted and a fence has completed.
+Allocators 0 to 13 serve node banks 1 to 14 and allocators 17 to 31 extension banks 2 to 16, all
+with classes 0 to 4 (1 to 16 nodes). Allocator 14 serves the result table with classes 0 to 5 (1 to
+32 entries) and allocator 15 the bucket pool with classes 3 to 5 (8 to 32 pool words). Allocator 16
+has no counts, and neither have allocators 17 to 31 in a build whose ``BUILD_EXT_DEPTH`` reads 0.
+A count is the number of free blocks of that class that are not part of a larger free block. After
+reset only the largest class is free: node or extension bank depth / 16, result depth / 32 and
+group count + 8. Counts of classes or allocators that do not exist read as zero. After every route
+and group has been deleted and a fence has completed, every count is back at its reset value,
+unless ``ALLOC_LOST`` is set or an anchor bucket has been cleared by an audit write or repair. In
+the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` read zero once every rule has been
+deleted and a fence has completed.
 
 Ordering
 --------
