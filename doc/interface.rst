@@ -1494,8 +1494,11 @@ counted in ``CPL_COUNT``. At the ports you see two guarantees.
 
 More exactly, a lookup accepted in or after the cycle in which command k's completion is counted
 sees command k, and a lookup whose result leaves before the completion of command k - 1 is
-counted does not. A delete that restores an allocator reserve commits twice and can become visible
-some hundreds of cycles before its completion, which the first guarantee allows. The register values
+counted does not. A route command on an IPv6 prefix of 65 to 127 bits commits once, like any other
+route command. The change of its anchor entry between inline and trie form and the cuckoo moves of
+other anchor entries give every lookup the same result as the version before or after it. A delete
+that restores an allocator reserve commits twice and can become visible some hundreds of cycles
+before its completion, which the first guarantee allows. The register values
 ``MISS_ACTION``, ``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the
 versions. A lookup uses the value in its merge cycle, so a lookup accepted after the register write
 response uses the new value, a result that left before the write was issued used the old one, and
@@ -1513,13 +1516,16 @@ Requests that meet
    * - Lookup and a commit
      - The lookup sees the command at every table it reads or at none, as stated above
    * - Lookup and the writes a command makes before its commit
-     - No effect on any result. New arrays are unreachable, moved rules and host entries stay
-       visible in at least one slot, shadow range entries are unused
+     - No effect on any result. New arrays are unreachable, moved rules, host entries and anchor
+       entries stay visible in at least one slot, shadow range entries are unused
    * - Lookup and the reuse of a freed block
      - No effect. A block is reused only after every lookup that could read it has left
-   * - Two commands on one prefix, or on prefixes that share nodes
+   * - Two commands on one prefix, on prefixes that share nodes, or on long prefixes under one /64
      - Queue order. The second sees the first (an insert after an insert gives EXISTS)
-   * - A /128 delete, then an insert that takes the freed way slot or stash entry
+   * - Commands on a long prefix and on a shorter or longer prefix that covers the same address
+     - Queue order. A lookup takes the longest prefix present at its version, whichever table
+       holds it
+   * - A /128 or long-prefix delete, then an insert that takes the freed way slot or stash entry
      - Queue order. A lookup accepted before the delete's completion may still return the deleted
        route, and a lookup accepted after the insert's completion returns the new one
    * - Two commands on one rule ID
@@ -1558,6 +1564,9 @@ Requests that meet
        updates before a plain audit write
    * - Audit repair and an update that rewrote the word
      - The repair finds the word correctable and completes with NOT_REPAIRED, changing nothing
+   * - Audit write or repair of an anchor way word and long-prefix commands
+     - Queue order. Later commands see every entry of the bucket cleared, so a delete of a prefix
+       whose /64 had its entry there gives NOT_FOUND and an insert places a new entry
    * - Error injection and a write to the same word
      - A maintenance write to a table without slices between the injection's read and its
        write-back wins, the injection is dropped and SKIPPED is set. A stage, or a write to a table
