@@ -697,7 +697,7 @@ stays in the walk. Extension bank k holds the stage-k nodes for k = 2 to 16.
      - a home bucket in way 0 or 1, or the stash
      - inline, one long prefix and its route. Trie, the first node with prefixes /65 to /67 on
        nibble 16 and children on nibble 16
-   * - Extension stage-k node
+   * - Extension stage-k node (k = 2 to 15)
      - in extension bank k
      - prefixes /(60+4k) to /(63+4k) on nibble 15+k (internal), children on nibble 15+k
        (external)
@@ -721,9 +721,9 @@ its VRF and address bits [127:64]. A /64 is held in two places only while a cuck
 entry, and both copies are then equal, so the lowest match wins (way 0 slots, then way 1, then the
 stash). An inline entry of length L matches when address bits [63:128-L] equal its low bits
 [62:127-L], and the match carries the entry's route. A trie entry's first node is stepped in cycle
-3, and the extension stages then walk the low 64 address bits exactly as the walk stages do. They
-carry their own best match, and a deeper match replaces it. The extension walk ends at a clear
-external bit or after stage 16. A lookup without an anchor match carries no long-prefix match.
+3, and the extension stages then walk the low 64 address bits as the walk stages do. They carry
+their own best match, and a deeper match replaces it. The extension walk ends at a clear external
+bit or after stage 16. A lookup without an anchor match carries no long-prefix match.
 
 At the result read, a host hit beats a long-prefix match, which beats the walk's match. Each
 source holds only longer prefixes than the next, so the lookup gets its longest matching prefix.
@@ -809,14 +809,15 @@ blocks, with two exceptions. The change to trie form allocates up to two blocks 
 bank allocator and from the result table allocator, because the paths of the two prefixes can part
 at the first node and each prefix can have a result array of its own. The change back to inline
 form unlinks the whole trie, at most 31 blocks. A long-prefix delete takes no new anchor place,
-and like a walk delete it may take an allocator reserve, so it never fails for space.
+and like a walk delete it may take an allocator reserve, so it never fails for space. It restores
+the reserve as described under Reserve.
 
 Clearing the last long prefix of a /64 unlinks no block, so it files no free and does not advance
 the epoch. A later insert can reuse the slot for the reason given for the host table under Host
 table updates, with the anchor ways read in cycle 0 and the stash compared in cycle 2. An
-uncorrectable word found by a long-prefix command ends it with ECC_ERROR before anything is
-written, except in the moves of a placement, which are handled as in the host table. The route
-engine also serves the audits of tables 44 to 61, in queue order.
+uncorrectable word found by a long-prefix command ends it with ECC_ERROR, and no lookup sees a
+change. Moves that a placement has already made are kept, as in the host table. The route engine
+also serves the audits of tables 44 to 61, in queue order.
 
 ACL
 ---
