@@ -935,8 +935,7 @@ completes with ECC_ERROR. With ZERO_LANES set, the other lanes are written as ze
 then committed with fresh check bits. A repair commits only when some lane of the word is
 uncorrectable at its turn, and otherwise completes with NOT_REPAIRED. The plain audit write commits
 unconditionally, so use it only with updates stopped. An audit write changes that word and
-nothing else. For an anchor way word it also clears the valid bit of all four entries before the
-commit, as described below.
+nothing else, with the exception of an anchor way word described below.
 
 Repairing an anchor bucket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -946,8 +945,8 @@ rebuild from audit data. An audit write or repair of an anchor way word (table 4
 commits the word with the valid bit of all four of its entries clear, whatever lane data you give.
 From that command's version on, every long prefix (IPv6 /65 to /127) of each /64 whose anchor entry
 was in the bucket is absent, and lookups under those /64s are answered by the host table and the
-walk alone. The
-extension nodes and result arrays of those /64s stay allocated until reset, as lost blocks.
+walk alone. The extension nodes and result arrays of those /64s stay allocated until reset, as lost
+blocks.
 
 To restore the routes after such a repair:
 
@@ -989,21 +988,20 @@ Completion record
 Statuses
 ~~~~~~~~
 
-A command whose status is not OK changes nothing that a lookup can see and leaves the free counts
-as they were. When several conditions hold, the first in this order is returned: BAD_COMMAND,
+A command whose status is not OK changes nothing that a lookup can see and leaves the free counts as
+they were. When several conditions hold, the first in this order is returned: BAD_COMMAND,
 UNSUPPORTED_LENGTH, ECC_ERROR, then NOT_FOUND, EXISTS, GROUP_NOT_EMPTY or NOT_REPAIRED, then
 TABLE_FULL. The one BAD_COMMAND that depends on table contents, the removal of a group's last
 member, is checked after NOT_FOUND. ECC_ERROR is returned when a word that the command has to read
-is uncorrectable. For a route command on a prefix of up to 64 bits those words are the path from
-the root to the prefix's node
-and every node and result array the command copies. For a /128 command they are its two home
-buckets, and for an insert of an absent route also every bucket that its placement search reads.
-A command on an IPv6 prefix of 65 to 127 bits reads its two anchor home buckets and the anchor
-stash, which has no check bits. Under a trie entry it also reads the extension nodes on the path to
-the prefix and every node and result array it copies, and a delete that leaves one long prefix
-under the /64 reads the nodes and the result entry of that prefix. An insert that needs a new
-anchor entry also reads every bucket that its placement search reads.
-Every command returns OK when no condition in the table holds.
+is uncorrectable. For a route command on a prefix of up to 64 bits those words are the path from the
+root to the prefix's node and every node and result array the command copies. For a /128 command
+they are its two home buckets, and for an insert of an absent route also every bucket that its
+placement search reads. A command on an IPv6 prefix of 65 to 127 bits reads its two anchor home
+buckets and the anchor stash, which has no check bits. Under a trie entry it also reads the
+extension nodes on the path to the prefix and every node and result array it copies, and a delete
+that leaves one long prefix under the /64 reads the nodes and the result entry of that prefix. An
+insert that needs a new anchor entry also reads every bucket that its placement search reads. Every
+command returns OK when no condition in the table holds.
 
 .. list-table::
    :header-rows: 1
@@ -1493,16 +1491,16 @@ counted in ``CPL_COUNT``. At the ports you see two guarantees.
 * Results in order never go back in version.
 
 More exactly, a lookup accepted in or after the cycle in which command k's completion is counted
-sees command k, and a lookup whose result leaves before the completion of command k - 1 is
-counted does not. A route command on an IPv6 prefix of 65 to 127 bits commits once, like any other
-route command. The change of its anchor entry between inline and trie form and the cuckoo moves of
-other anchor entries give every lookup the same result as the version before or after it. A delete
-that restores an allocator reserve commits twice and can become visible some hundreds of cycles
-before its completion, which the first guarantee allows. The register values
-``MISS_ACTION``, ``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the
-versions. A lookup uses the value in its merge cycle, so a lookup accepted after the register write
-response uses the new value, a result that left before the write was issued used the old one, and
-a lookup in flight during the write may use either.
+sees command k, and a lookup whose result leaves before the completion of command k - 1 is counted
+does not. A route command on an IPv6 prefix of 65 to 127 bits becomes visible at one commit, like
+any other route command. The change of its anchor entry between inline and trie form and the cuckoo moves of other
+anchor entries give every lookup the same result as the version before or after it. A delete that
+restores an allocator reserve commits twice and can become visible some hundreds of cycles before
+its completion, which the first guarantee allows. The register values ``MISS_ACTION``,
+``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the versions. A lookup
+uses the value in its merge cycle, so a lookup accepted after the register write response uses the
+new value, a result that left before the write was issued used the old one, and a lookup in flight
+during the write may use either.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
