@@ -227,14 +227,14 @@ The latency budget, from the request handshake to the first cycle of the result 
    * - Total
      - 44
 
-The root stage and walk stages 1 to 14 take 30 cycles beside the probe and the extension stages,
-so a build with extension depth 0 has a latency of 41 cycles. Both families take the same time,
-because an IPv4 lookup passes stages 7 to 14 and the extension without reading them. A bank is
-free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4 lookup at
-banks 7 to 14, the anchor ways, the extension banks and the host table, a walk that has ended, an
-extension walk that has ended or has no trie anchor, a bad VRF, a route that is not a group at the
-ECMP banks, a host hit or an inline hit at the result table). Update writes, audit reads, scrubbing, error injection and init use only
-these free cycles.
+The root stage and walk stages 1 to 14 take 30 cycles beside the probe and the extension stages, so
+a build with extension depth 0 has a latency of 41 cycles. Both families take the same time, because
+an IPv4 lookup passes stages 7 to 14 and the extension without reading them. A bank is free in a
+cycle when the lookup at its read cycle is absent or does not need it (an IPv4 lookup at banks 7 to
+14, the anchor ways, the extension banks and the host table, a walk that has ended, an extension
+walk that has ended or has no trie anchor, a bad VRF, a route that is not a group at the ECMP banks,
+a host hit or an inline hit at the result table). Update writes, audit reads, scrubbing, error
+injection and init use only these free cycles.
 
 Results leave in request order through a 64-entry output FIFO, the smallest power of two that is
 at least the latency plus 8. The front end holds one credit per free FIFO entry, takes one for
@@ -1562,8 +1562,8 @@ boundary. The ACL bucket tables are built with four slices, one per rule slot, s
 word has 5 lanes (four of 125 bits, then 124), an anchor bucket word 6 lanes (four of 109 bits, then
 two of 108), and every other RAM word one lane. For audit commands the overflow entry (6 lanes of
 112, 112, 112, 112, 111 and 111 bits), the host stash entry (2 lanes of 78 bits) and the anchor
-stash entry (lanes of 82 and 81 bits) are split the same way. A word has one status per read: clean, corrected (some lane had a
-single-bit error) or uncorrectable (some lane had a double-bit error).
+stash entry (lanes of 82 and 81 bits) are split the same way. A word has one status per read: clean,
+corrected (some lane had a single-bit error) or uncorrectable (some lane had a double-bit error).
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
 write), the maintenance port, the write of a merged slice, an error injection, and the scrubber.

@@ -1493,10 +1493,10 @@ counted in ``CPL_COUNT``. At the ports you see two guarantees.
 More exactly, a lookup accepted in or after the cycle in which command k's completion is counted
 sees command k, and a lookup whose result leaves before the completion of command k - 1 is counted
 does not. A route command on an IPv6 prefix of 65 to 127 bits becomes visible at one commit, like
-any other route command. The change of its anchor entry between inline and trie form and the cuckoo moves of other
-anchor entries give every lookup the same result as the version before or after it. A delete that
-restores an allocator reserve commits twice and can become visible some hundreds of cycles before
-its completion, which the first guarantee allows. The register values ``MISS_ACTION``,
+any other route command. The change of its anchor entry between inline and trie form and the cuckoo
+moves of other anchor entries give every lookup the same result as the version before or after it. A
+delete that restores an allocator reserve commits twice and can become visible some hundreds of
+cycles before its completion, which the first guarantee allows. The register values ``MISS_ACTION``,
 ``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the versions. A lookup
 uses the value in its merge cycle, so a lookup accepted after the register write response uses the
 new value, a result that left before the write was issued used the old one, and a lookup in flight
