@@ -14,18 +14,22 @@ ports, registers, command formats and statuses are specified in :doc:`interface`
          |                                                                           ^
          v          apl_entry_if                    apl_route_if                     |
     +-----------+    +------------+    +--------------+    +--------------+    +--------+
-    | front end |--->| root stage |--->| walk stages  |--->| result stage |--->| output |
-    | intake,   |    | root,      |    | 1 to 14, one |    | result, ECMP,|    | FIFO   |
-    | credits,  |    | short-A,   |    | node bank    |    | next hop,    |    +--------+
-    | epoch,    |    | short-B    |    | each         |    | merge        |         |
-    | ranges    |    +------------+    +--------------+    +--------------+         |
-    +-----------+                                            ^     ^     |          |
-       |  |  ^ ^       +-------------------------------+     |     |     |          |
-       |  +--|-|------>| host table, two ways, stash   |-----+     |     |          |
-       |     | |       +-------------------------------+           |     |          |
-       +-----|-|------>| ACL key, groups, overflow,    |-----------+     |          |
-             | |       | priority, rule table          |  apl_side_if    |          |
-             | |       +-------------------------------+                 |          |
+    | front end |-+->| root stage |--->| walk stages  |--->| result stage |--->| output |
+    | intake,   | |  | root,      |    | 1 to 14, one |    | result, ECMP,|    | FIFO   |
+    | credits,  | |  | short-A,   |    | node bank    |    | next hop,    |    +--------+
+    | epoch,    | |  | short-B    |    | each         |    | merge        |         |
+    | ranges    | |  +------------+    +--------------+    +--------------+         |
+    +-----------+ |  +------------+    +--------------+      ^   ^   ^   |          |
+       |  |  ^ ^  +->| anchor     |--->| extension    |------+   |   |   |          |
+       |  |  | |     | probe,     |    | stages 2 to  |          |   |   |          |
+       |  |  | |     | stash      |    | 16, one bank |          |   |   |          |
+       |  |  | |     +------------+    +--------------+          |   |   |          |
+       |  |  | |     +-------------------------------+           |   |   |          |
+       |  +--|-|---->| host table, two ways, stash   |-----------+   |   |          |
+       |     | |     +-------------------------------+               |   |          |
+       +-----|-|---->| ACL key, groups, overflow,    |---------------+   |          |
+             | |     | priority, rule table          |  apl_side_if      |          |
+             | |     +-------------------------------+                   |          |
              | +------------------- apl_epoch_if (retire) ---------------+          |
              +-------------------------- apl_credit_if (credit return) -------------+
 
@@ -65,9 +69,17 @@ Units and interfaces
    * - Walk stage (14 instances)
      - Reads one node bank, carries the best result forward
      - ``apl_lookup_if`` stage port, ``apl_route_if`` source at stage 14
+   * - Anchor probe
+     - Hashes the VRF and upper 64 address bits, reads both anchor ways, compares with the anchor
+       stash, takes the inline compare or the first extension node's step
+     - ``apl_entry_if`` sink, two ``apl_lookup_if`` stage ports
+   * - Extension stage (15 instances)
+     - Reads one extension bank, carries the long-prefix best match forward
+     - ``apl_lookup_if`` stage port, ``apl_route_if`` extension source at stage 16
    * - Result stage
-     - Reads result table, group descriptors, bucket pool and next-hop table, merges the outcome,
-       retires the epoch count, pushes the output FIFO
+     - Picks the host, long-prefix or walk route, reads result table, group descriptors, bucket
+       pool and next-hop table, merges the outcome, retires the epoch count, pushes the output
+       FIFO
      - ``apl_route_if`` sink, ``apl_side_if`` merge, four ``apl_lookup_if`` stage ports,
        ``apl_epoch_if`` retire source, ``apl_credit_if`` source
    * - IPv6 host table
@@ -79,19 +91,19 @@ Units and interfaces
      - ``apl_side_if`` ACL source, ``apl_lookup_if`` per bucket table and for the rule table,
        ``apl_acl_slot_if`` bank side, ``apl_maint_if`` bank for the rule table
    * - Route engine
-     - Route insert, replace and delete, host-table updates, audits of its tables
-     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
-       15 allocators, ``apl_commit_if`` engine
+     - Route insert, replace and delete, host and anchor table updates, audits of its tables
+     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 30 allocators,
+       ``apl_commit_if`` engine
    * - ACL engine
      - Rule insert and delete, group patterns, range tables, audits of its tables
-     - ``apl_command_if`` engine, ``apl_acl_slot_if`` engine for the bucket tables and overflow
-       array, ``apl_maint_if`` engine for the rule table, ``apl_commit_if`` engine
+     - ``apl_acl_slot_if`` engine for the bucket tables and overflow array, ``apl_maint_if``
+       engine for the rule table, ``apl_commit_if`` engine
    * - ECMP manager
      - Next-hop writes, group and member commands, audits of its tables
-     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
-       the bucket pool, ``apl_commit_if`` engine
+     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
+       ``apl_commit_if`` engine
    * - Allocators
-     - Buddy allocation and free for node banks, result table and bucket pool
+     - Buddy allocation and free for node banks, extension banks, result table and bucket pool
      - ``apl_alloc_if`` allocator
    * - Commit sequencer and epoch unit
      - Grants commits in queue order, injects tokens, posts completions, keeps the deferred-free
@@ -99,7 +111,7 @@ Units and interfaces
      - ``apl_commit_if`` sequencer, ``apl_token_if`` sequencer, ``apl_epoch_if`` observer
    * - Control
      - AXI4 command and completion queues, dispatcher, AXI4-Lite registers, error log, interrupt
-     - ``apl_command_if`` dispatcher for each engine, flat ports of ``apl_top``
+     - flat ports of ``apl_top``
 
 Every bank also drives an error sideband (``apl_bank_error_t``) to the error log and an
 ``init_done`` flag.
@@ -111,7 +123,8 @@ Cycle 0 is the intake register, the cycle after the request handshake on ``s_axi
 table step takes two cycles. A bank latches its address at the end of its read cycle c, the
 corrected data is registered at the end of c+1, and in cycle c+2 the stage logic selects bitmap
 bits, counts them, adds the base and drives the next bank's address in that same cycle. Each table
-is read by a lookup at most once, in a fixed cycle.
+is read by a lookup at most once, in a fixed cycle. The walk of prefixes up to /64 and the
+extension walk of IPv6 prefixes from /65 to /127 run side by side and meet at the result read.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +136,7 @@ is read by a lookup at most once, in a fixed cycle.
    * - Root block, short-A, short-B
      - 0
      - every lookup with a good VRF
-   * - Anchor table ways 0 and 1
+   * - Anchor ways 0 and 1
      - 0
      - IPv6 lookups with a good VRF
    * - Anchor stash (flops)
@@ -152,7 +165,7 @@ is read by a lookup at most once, in a fixed cycle.
      - IPv6 lookups with a good VRF
    * - Result table
      - 33
-     - lookups with an extension or walk pointer and no host or inline hit
+     - lookups with an extension trie match or a walk match, and no host hit or inline hit
    * - ECMP group descriptor
      - 35
      - lookups whose route is a group
@@ -172,19 +185,21 @@ is read by a lookup at most once, in a fixed cycle.
      - 42
      - none
 
+The anchor probe hashes the VRF and the upper 64 address bits from the intake register and reads
+both anchor ways in cycle 0. In cycle 2 it compares the eight corrected way entries and the eight
+stash entries with them and registers the matching entry. In cycle 3 it makes the inline compare,
+or the step of the first extension node, which drives the address of extension bank 2 in the same
+cycle. The probe therefore takes one cycle more than a walk step, and the extension walk ends in
+cycle 33, three cycles after the walk. The walk unit holds its result for those three cycles.
+
 The range matchers select their labels in cycle 1, and the ACL key is complete in cycle 2. Its
 hashes are formed in cycle 28, and the bucket candidates are resolved by priority in cycles 31
-to 36. The host hash is formed in the cycles before 29, and the host
-result reaches the result stage in cycle 33. Cycle 39 is the last table read, and a lookup leaves
-its epoch count there.
+to 36. The host hash is formed in cycle 2, and the host result reaches the result stage in cycle
+33. Cycle 39 is the last table read, and a lookup leaves its epoch count there.
 
-The anchor probe hashes the VRF and the upper 64 address bits from the intake register and reads
-both anchor ways in cycle 0. In cycle 2 it compares the eight way entries and the stash with the
-key and registers the lowest match. In cycle 3 an inline entry compares its prefix, and a trie entry
-steps through its first node and drives extension bank 2. Extension stage 16 is done in cycle 33,
-where the walk's answer, delayed three cycles after stage 14, meets it. A build without the
-extension (``APL_EXT_DEPTH`` 0) has no anchor or extension read, and every cycle from the ACL
-bucket tables on is three earlier than in the table.
+The cycles in this document are those of a build with the extension. A build with extension depth
+0 has no anchor probe and no extension stages, its walk result goes to the result table in cycle
+30, and every cycle from the ACL hash (cycle 28) onward is three cycles earlier.
 
 The latency budget, from the request handshake to the first cycle of the result on
 ``m_axis_res`` with an empty FIFO, is the sum below (``LookupLatency`` in ``apl_pkg``).
@@ -197,12 +212,10 @@ The latency budget, from the request handshake to the first cycle of the result 
      - Cycles
    * - Handshake to intake register
      - 1
-   * - Root stage
-     - 2
-   * - Walk stages 1 to 14
-     - 28
-   * - Wait for extension stage 16
+   * - Anchor probe
      - 3
+   * - Extension stages 2 to 16
+     - 30
    * - Result table
      - 2
    * - ECMP group and bucket
@@ -214,24 +227,26 @@ The latency budget, from the request handshake to the first cycle of the result 
    * - Total
      - 44
 
-Both families take 44 cycles (41 without the extension), because an IPv4 lookup passes stages 7 to
-14 and the extension without reading them.
-A bank is free in a cycle when the lookup at its read cycle is absent or does not need it (an IPv4
-lookup at banks 7 to 14 and the host table, a walk that has ended, a bad VRF, a route that is not a
-group at the ECMP banks, a host hit at the result table). Update writes, audit reads, scrubbing,
-error injection and init use only these free cycles.
+The root stage and walk stages 1 to 14 take 30 cycles beside the probe and the extension stages, so
+a build with extension depth 0 has a latency of 41 cycles. Both families take the same time, because
+an IPv4 lookup passes stages 7 to 14 and the extension without reading them. A bank is free in a
+cycle when the lookup at its read cycle is absent or does not need it (an IPv4 lookup at banks 7 to
+14, the anchor ways, the extension banks and the host table, a walk that has ended, an extension
+walk that has ended or has no trie anchor, a bad VRF, a route that is not a group at the ECMP banks,
+a host hit or an inline hit at the result table). Update writes, audit reads, scrubbing, error
+injection and init use only these free cycles.
 
-Results leave in request order through a 64-entry output FIFO. The front end holds one credit per
-free FIFO entry, takes one for each accepted request and gets it back in the cycle its result
-leaves, so backpressure on ``m_axis_res`` stops intake and no lookup in flight is ever lost. Request
-tready is the registered credit check OR a result leaving the FIFO in that cycle. A lookup taken on
-a leaving result's credit uses that credit, which the count adds and removes in the same cycle.
-The credit return is not gated by reset, and the intake reloads its count and holds request tready
-low while ``rst_n`` is low, so a result at the FIFO head in the first reset cycle is not counted.
-Every credit not held belongs to a lookup in flight (at most 43, the latency less one) or a result
-in the FIFO, so with no credit held the FIFO holds at least 21 results and one leaves in any cycle
-the output is ready. The FIFO depth is derived from the latency as the power of two at or above
-the latency plus eight. The request port is therefore ready in every cycle the output is ready, and
+Results leave in request order through a 64-entry output FIFO, the smallest power of two that is
+at least the latency plus 8. The front end holds one credit per free FIFO entry, takes one for
+each accepted request and gets it back in the cycle its result leaves, so backpressure on
+``m_axis_res`` stops intake and no lookup in flight is ever lost. Request tready is the registered
+credit check OR a result leaving the FIFO in that cycle. A lookup taken on a leaving result's
+credit uses that credit, which the count adds and removes in the same cycle. The credit return is
+not gated by reset, and the intake reloads its count and holds request tready low while ``rst_n``
+is low, so a result at the FIFO head in the first reset cycle is not counted. Every credit not
+held belongs to a lookup in flight (at most 43, the latency less one) or a result in the FIFO, so
+with no credit held the FIFO holds at least 21 results and one leaves in any cycle the output is
+ready. The request port is therefore ready in every cycle the output is ready, and
 ``apl_flow_chk`` asserts both facts on the top level.
 
 Tables
@@ -368,7 +383,7 @@ its group count), and the small build sets each parameter near the low end of it
      - 8
      - 8
      - 156
-   * - Anchor table way 0, way 1 (buckets)
+   * - Anchor way 0, way 1 (buckets)
      - 44, 45
      - 512 each
      - 32 each
@@ -380,8 +395,8 @@ its group count), and the small build sets each parameter near the low end of it
      - 8
      - 8
      - 163
-   * - Extension banks 2 to 16
-     - 47 to 61
+   * - Extension bank k (k = 2 to 16)
+     - 45 + k
      - 4,096 each
      - 256 each
      - 64 each
@@ -389,7 +404,8 @@ its group count), and the small build sets each parameter near the low end of it
 
 The largest ECMP group has 256 buckets in the default and 1/16-scale builds and 64 in the small
 build. The bucket pool holds every group at 256 buckets plus eight spare groups, so buddy
-fragmentation can never stop a group of either size from being created.
+fragmentation can never stop a group of either size from being created. A build with extension
+depth 0 contains none of tables 44 to 61.
 
 Node bank sizing
 ~~~~~~~~~~~~~~~~
@@ -455,6 +471,11 @@ The full-size mix of the same generator spreads 131,072 IPv4 and 32,768 IPv6 pre
 rest equally, so the default build also holds 252 small tenant tries. ``make capacity-full``
 inserts that mix into the default build (verification plan, Full-size capacity).
 
+The extension depth and the anchor bucket count of the presets are starting points, which the
+capacity runs set once the mix has its share of long prefixes, as they set the node banks. A /64
+with one long prefix keeps it in its anchor entry and takes no extension node and no result entry,
+so only /64s with two or more long prefixes use the extension banks.
+
 Build parameters
 ~~~~~~~~~~~~~~~~
 
@@ -479,25 +500,28 @@ sources, and the ``BUILD_`` registers report the values that were built.
    * - ``APL_NODE_DEPTH_1`` to ``APL_NODE_DEPTH_14``
      - depth of one node bank, ahead of ``APL_NODE_DEPTH``
      - power of two, 32 to 131,072
+   * - ``APL_EXT_DEPTH``
+     - depth of every extension bank, 0 for a build without the anchor table and the extension
+     - 0, or a power of two from 32 up to the depth of the deepest node bank
    * - ``APL_ACL_GROUPS``
      - ACL group count
      - 2 to 8
    * - ``APL_ECMP_MAX_BUCKETS``
      - buckets of the largest ECMP group
      - 64 or 256
-   * - ``APL_EXT_DEPTH``
-     - depth of every extension bank, 0 for a build without the long-prefix extension
-     - 0, or a power of two up to the deepest node bank
-   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_NEXT_HOP_DEPTH``, ``APL_ECMP_GROUPS``,
-       ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``, ``APL_ANCHOR_BUCKETS``
+   * - ``APL_RESULT_DEPTH``, ``APL_HOST_BUCKETS``, ``APL_ANCHOR_BUCKETS``, ``APL_NEXT_HOP_DEPTH``,
+       ``APL_ECMP_GROUPS``, ``APL_ACL_BUCKETS``, ``APL_ACL_RULES``, ``APL_ACL_OVERFLOW``
      - the other depths in the table above
      - power of two, built only at the preset values
 
-A node bank needs at least two blocks of 16 nodes, one of which is the reserve. With 1,024 VRFs
-every value of the request's VRF field is a valid VRF, so no lookup or command gets the bad-VRF
-outcome. Two builds sit at the ends of the ranges. Both start from the small preset, and both run
-in lint, elaboration and a short top-level test (the max build's only with ``-m long``, because
-its init sweep lasts 524,288 cycles).
+A node or extension bank needs at least two blocks of 16 nodes, one of which is the reserve. An
+extension word holds its child base in the N bits that the deepest node bank sets (see Word
+formats), so no extension bank may be deeper than that bank. A build with extension depth 0 has
+no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete with
+UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so no
+lookup or command gets the bad-VRF outcome. Two builds sit at the ends of the ranges. Both start
+from the small preset, and both run in lint, elaboration and a short top-level test (the max
+build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -506,8 +530,8 @@ its init sweep lasts 524,288 cycles).
    * - Build
      - Overrides
    * - ``min`` (``rtl/apl_min.f``)
-     - 1 VRF, every node bank 32 deep, no long-prefix extension (ACL groups 2 and 64 ECMP buckets
-       come from the preset)
+     - 1 VRF, every node bank and extension bank 32 deep (ACL groups 2 and 64 ECMP buckets come
+       from the preset)
    * - ``max`` (``rtl/apl_max.f``)
      - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
 
@@ -572,11 +596,21 @@ Fields are listed from bit 0 upwards. The structs named here are in ``apl_pkg``.
    * - Host entry (ways and stash)
      - route [16:0] (result entry format), address [144:17], vrf [154:145], valid [155]. A host
        bucket word holds entry e in [156e+155:156e], e = 0 to 3
+   * - Anchor entry (``apl_anchor_entry_t``, ways and stash)
+     - payload [86:0], upper [150:87] (address bits [127:64]), vrf [160:151], form [161] (0 inline,
+       1 trie), valid [162]. An anchor bucket word holds entry e in [163e+162:163e], e = 0 to 3
+   * - Inline payload (``apl_anchor_inline_t``)
+     - route [16:0] (result entry format), low [79:17] (address bits [63:1], zero beyond the
+       length), length [86:80] (65 to 127)
+   * - Trie payload
+     - the first extension node in the node word format from bit 0, zero above it
+   * - Extension node (banks 2 to 16)
+     - node word format, child_base in the next extension bank and below the extension depth
    * - Range entry (``apl_range_entry_t``)
      - labels [15:0], boundary [31:16], valid [32]
 
-Init writes zero to every word, and zero is the empty value of every table: no route, no child, an
-invalid group, an invalid next hop, an empty slot.
+Init writes zero to every word, and zero is the empty value of every table: no route, no child, no
+anchor, an invalid group, an invalid next hop, an empty slot.
 
 Route trie
 ----------
@@ -630,7 +664,87 @@ The children of a node form one array of 1 to 16 nodes, and its results one arra
 entries, each placed in an allocator block of the next power of two. The route engine removes a
 node that holds no result and no child, and it clears a root word whose node is removed. No prefix
 is ever expanded, so deleting a prefix re-exposes the covering route with no further work. IPv6
-/128 routes live only in the host table, and IPv6 lengths 65 to 127 are refused.
+/128 routes live only in the host table, and IPv6 prefixes of 65 to 127 bits in the anchor table
+and its extension trie.
+
+Long prefixes
+~~~~~~~~~~~~~
+
+An IPv6 prefix of 65 to 127 bits (a long prefix) has exact upper 64 bits, so it belongs to one /64
+of one VRF. The anchor table holds one entry for every /64 that has at least one long prefix,
+keyed by the VRF and address bits [127:64]. It is built like the host table, with two ways of
+four-entry buckets and an 8-entry stash in flops. Way 0 is indexed by the CRC-32 hash and way 1 by
+the CRC-32C hash of {vrf, address[127:64]} (defined in :doc:`interface`). An anchor entry has one
+of two forms.
+
+* Inline, while its /64 holds exactly one long prefix. The entry holds the prefix's length, its
+  address bits [63:1] and its route word, and it uses no extension node and no result entry.
+* Trie, while its /64 holds two or more. The entry holds the first node of an extension trie, in
+  the node word format, in place of a pointer.
+
+The extension trie continues the stride-4 tree bitmap below the /64. The first node covers /64
+to /67 on nibble 16 (address bits [63:60]), and its internal bit 0 is never set, because a /64
+stays in the walk. Extension bank k holds the stage-k nodes for k = 2 to 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Structure
+     - Address
+     - Contents
+   * - Anchor entry
+     - a home bucket in way 0 or 1, or the stash
+     - inline, one long prefix and its route. Trie, the first node with prefixes /65 to /67 on
+       nibble 16 and children on nibble 16
+   * - Extension stage-k node (k = 2 to 15)
+     - in extension bank k
+     - prefixes /(60+4k) to /(63+4k) on nibble 15+k (internal), children on nibble 15+k
+       (external)
+   * - Stage-16 node
+     - in extension bank 16
+     - prefixes /124 to /127 on nibble 31, no children
+   * - Result array
+     - result_base in the result table
+     - internal positions, in bit order
+
+Children and results are addressed as in the walk. The first node's child for nibble value v is
+in extension bank 2 at child_base + popcount(external[v-1:0]), a stage-k node's child is in bank
+k+1, and an internal match at position p gives result result_base + popcount(internal[p-1:0]). The
+external bitmap of a stage-16 node is never set, because /128 routes stay in the host table, so a
+result array holds internal positions only. The children and results of extension nodes take
+blocks of the same sizes as the walk's, from the extension bank allocators and the result table
+allocator.
+
+An IPv6 lookup with a good VRF compares the entries of both anchor home buckets and the stash with
+its VRF and address bits [127:64]. A /64 is held in two places only while a cuckoo move copies its
+entry, and both copies are then equal, so the lowest match wins (way 0 slots, then way 1, then the
+stash). An inline entry of length L matches when address bits [63:128-L] equal its low bits
+[62:127-L], and the match carries the entry's route. A trie entry's first node is stepped in cycle
+3, and the extension stages then walk the low 64 address bits as the walk stages do. They carry
+their own best match, and a deeper match replaces it. The extension walk ends at a clear external
+bit or after stage 16. A lookup without an anchor match carries no long-prefix match.
+
+At the result read, a host hit beats a long-prefix match, which beats the walk's match. Each
+source holds only longer prefixes than the next, so the lookup gets its longest matching prefix.
+After a host hit or an inline hit the route word is already known and the result table is not
+read. Otherwise the result table is read at the extension's result pointer, or at the walk's when
+the extension has none. Deleting a long prefix re-exposes the next shorter long prefix under the
+same /64, or the walk's best match when there is none.
+
+A token for table 44 or 45 commits that anchor way in cycle 0, a token for table 46 commits the
+stash in cycle 2, and a token for extension bank k commits it at the bank's read cycle. A
+double-bit error in either anchor way word sets the lookup's ECC flag whatever the compare gives,
+and one in an extension node sets the flag and ends the extension walk. Both are logged with the
+word's table id and address.
+
+The anchor ways and the extension banks are table banks like the node banks, with SECDED, scrub,
+error injection, init and audit. The anchor stash is built like the host stash, in flops without
+check bits that reset clears, and an audit can read it but not write it. Every IPv6 lookup compares
+every stash entry, so a double-bit error in a stash entry with check bits would trap every IPv6
+lookup until reset. An anchor entry spans lanes of its bucket word and holds pointers that
+software cannot rebuild, so an audit write or repair of an anchor way word clears all four of its
+entries (see Repair).
 
 Route updates
 ~~~~~~~~~~~~~
@@ -639,9 +753,71 @@ An insert or delete reads the path from the root in free cycles and finds the hi
 has to change (a root, short or node word). Below that word it writes new child arrays and a new
 result array bottom up into fresh blocks, copying unchanged sibling nodes (which keep their own
 subtrees). It then commits the one changed word in place. The arrays it replaced go to deferred
-free, never the subtrees their nodes point to. A route command allocates at most one block from
-each allocator and unlinks at most 15 blocks. A replace rewrites the one result entry in place and
-allocates nothing.
+free, never the subtrees their nodes point to. A route command on a prefix of up to 64 bits
+allocates at most one block from each allocator and unlinks at most 15 blocks. A replace rewrites
+the one result entry in place and allocates nothing.
+
+Long-prefix updates
+~~~~~~~~~~~~~~~~~~~
+
+The route engine handles a long prefix as it handles a short one, with the anchor entry in the
+role of the root word. It reads both anchor home buckets and the stash first, and the matching
+entry decides EXISTS and NOT_FOUND. New anchor entries are placed by a second instance of the host
+table's update unit (``apl_host_update``), which uses the shared planner and mover. A placement
+therefore follows the host table's cuckoo rules (a free slot, a chain of up to 8 make-before-break
+moves planned by reads before any write, or the stash), and its final write is the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Command and anchor entry
+     - Writes before the commit
+     - Commit
+   * - Insert, no anchor entry
+     - cuckoo moves of other anchor entries, if the placement needs them
+     - the new inline entry in its bucket or stash entry
+   * - Insert, inline entry of another prefix
+     - extension nodes below the first node and the result arrays for both prefixes, bottom up
+       into fresh blocks
+     - the anchor entry in place, in trie form
+   * - Insert or delete, trie entry, two or more prefixes left
+     - the changed path, copy-on-write as in the walk
+     - the highest changed extension node, or the anchor entry in place when the first node
+       changes
+   * - Delete, trie entry, one prefix left
+     - none
+     - the anchor entry in place, inline with the remaining prefix
+   * - Delete, inline entry of this prefix
+     - none
+     - the anchor entry, cleared
+   * - Replace, inline entry
+     - none
+     - the anchor entry in place, with the new route
+   * - Replace, trie entry
+     - none
+     - the result entry in place
+
+An insert that finds no place for a new anchor entry completes with TABLE_FULL and changes nothing.
+A delete that leaves one long prefix finds that prefix's length, low bits and route by following
+the one populated path of the trie, which takes at most 15 node reads and one result read. Its
+commit sends every block of the trie to deferred free. The arrays that a copy-on-write replaces go
+to deferred free with its commit, as in the walk.
+
+A long-prefix command allocates at most one block from each allocator and unlinks at most 16
+blocks, with two exceptions. The change to trie form allocates up to two blocks from each extension
+bank allocator and from the result table allocator, because the paths of the two prefixes can part
+at the first node and each prefix can have a result array of its own. The change back to inline
+form unlinks the whole trie, at most 31 blocks. A long-prefix delete takes no new anchor place,
+and like a walk delete it may take an allocator reserve, so it never fails for space. It restores
+the reserve as described under Reserve.
+
+Clearing the last long prefix of a /64 unlinks no block, so it files no free and does not advance
+the epoch. A later insert can reuse the slot for the reason given for the host table under Host
+table updates, with the anchor ways read in cycle 0 and the stash compared in cycle 2. An
+uncorrectable word found by a long-prefix command ends it with ECC_ERROR, and no lookup sees a
+change. Moves that a placement has already made are kept, as in the host table. The route engine
+also serves the audits of tables 44 to 61, in queue order.
 
 ACL
 ---
@@ -715,12 +891,12 @@ Table 0 of group g is addressed by the CRC-32 hash of the key ANDed with the gro
 table 1 by the CRC-32C hash (both defined in :doc:`interface`). A bucket holds four slots. A rule
 may join a group only if its mask covers the pattern ((mask AND pattern) = pattern). A rule matches
 when the key ANDed with its mask equals its value, and the engine stores the value already ANDed
-with the mask. All 2G bucket tables are read in cycle 26, and the overflow array (up to 128 entries
-in flops) is compared in cycle 27. A bucket bank corrects and compares in the cycle after its read
+with the mask. All 2G bucket tables are read in cycle 29, and the overflow array (up to 128 entries
+in flops) is compared in cycle 30. A bucket bank corrects and compares in the cycle after its read
 and registers only each slot's match bit, priority and rule ID, never the 2,680-bit word.
 
 Among the matching slots the winner has the lowest priority value, and on equal priority the
-lowest rule ID. Its rule ID reads the rule table in cycle 34 for the action (permit, deny,
+lowest rule ID. Its rule ID reads the rule table in cycle 37 for the action (permit, deny,
 redirect with a next-hop index, or trap, plus optional policer and counter indices). Lookups use
 the action bits whatever the rule table entry's valid bit says. A lookup with no match takes the
 default action from a register.
@@ -729,7 +905,7 @@ Lookup path
 ~~~~~~~~~~~
 
 ``apl_acl_lookup`` takes the key, its valid bit and the token from the front end in cycle 2 and
-drives ``side.acl`` in cycle 36, where the next-hop step samples it. The units and their cycles
+drives ``side.acl`` in cycle 39, where the next-hop step samples it. The units and their cycles
 are listed below.
 
 .. list-table::
@@ -740,20 +916,20 @@ are listed below.
      - Cycles
      - Function
    * - ``apl_acl_lookup``
-     - 2 to 36
-     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 24) and
+     - 2 to 39
+     - Delays the key in a 32-word register file (written in cycle 2, read back in cycle 27) and
        the valid bits and tokens in flops, reads the rule table, drives the result
    * - ``apl_acl_group`` (one per group)
-     - 25
+     - 28
      - Holds the pattern and registers both bucket indices, CRC-32 and CRC-32C of the masked key
    * - ``apl_acl_bucket_table`` (two per group)
-     - 26, 27
-     - Reads its bank in cycle 26, compares the four corrected slots with the key in cycle 27
+     - 29, 30
+     - Reads its bank in cycle 29, compares the four corrected slots with the key in cycle 30
    * - ``apl_acl_overflow``
-     - 27
+     - 30
      - Compares every overflow entry with the key, serves the overflow maintenance port
    * - ``apl_acl_priority``
-     - 28 to 33
+     - 31 to 36
      - Keeps the best of each four candidates per cycle, six stages for up to 4,096 candidates
 
 The bucket banks are built with ``EARLY_SLOT`` set, so the corrected word reaches the compare in the
@@ -772,14 +948,14 @@ compares two pairs and then the two winners, so two comparator levels sit in eac
 rule that appears twice during a cuckoo move gives two equal candidates, and either one yields the
 same result.
 
-A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 27, and
+A double-bit error in either bucket word of any group sets the lookup's ECC flag in cycle 30, and
 its slots in that word are dropped from the candidates. A double-bit error in the rule table entry
-sets the flag in cycle 36. The rule table is read only for lookups with a hit, so it has many
+sets the flag in cycle 39. The rule table is read only for lookups with a hit, so it has many
 free cycles. Each bank reports every error on its own sideband.
 
 The overflow array keeps its 670-bit entries in flops. Its maintenance port follows the bank
 protocol. Reads return the entry with ``EccClean`` two cycles after the grant, ``MaintStage``
-holds one entry that the token for table 42 writes in cycle 27, and the port is closed in that
+holds one entry that the token for table 42 writes in cycle 30, and the port is closed in that
 cycle. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
 cycle, the engine must use it only on an entry that no lookup can match, and it must make every
 other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
@@ -1012,20 +1188,20 @@ IPv6 host table
 
 /128 routes live in a two-way cuckoo hash with four entries per bucket and an 8-entry stash in
 flops. Way 0 is indexed by the CRC-32 hash and way 1 by the CRC-32C hash of {vrf, address}
-(defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 26 and
+(defined in :doc:`interface`). An IPv6 lookup with a good VRF reads both ways in cycle 29 and
 compares the eight entries and the stash with its VRF and destination address. A hit gives the
-route result, skips the result table and beats any walk match.
+route result, skips the result table and beats any long-prefix or walk match.
 
 The unit (``apl_host_table``) takes the family, VRF and destination address from the front end's
 ACL key in cycle 2, together with the token of that slot. It forms both hashes in cycle 2 and
-carries them, the key and the token to cycle 26, where it drives the two way banks. The hashes and
-the key wait in a 32-word register file (written in cycle 2, read in cycle 25), and only the read
+carries them, the key and the token to cycle 29, where it drives the two way banks. The hashes and
+the key wait in a 32-word register file (written in cycle 2, read in cycle 28), and only the read
 flag and the token are kept in flops. A token for
-table 18 or 19 commits that way in cycle 26, and a token for table 43 commits the stash in cycle
-28. In cycle 28 the unit compares the eight corrected way entries and the eight stash entries with
-the key and registers one match bit and the route of each. In cycle 29 it takes the lowest match
+table 18 or 19 commits that way in cycle 29, and a token for table 43 commits the stash in cycle
+31. In cycle 31 the unit compares the eight corrected way entries and the eight stash entries with
+the key and registers one match bit and the route of each. In cycle 32 it takes the lowest match
 (way 0 slots, then way 1, then the stash) and registers the host result, which
-``apl_route_read`` samples in cycle 30. Two entries can match only while a cuckoo move has copied
+``apl_route_read`` samples in cycle 33. Two entries can match only while a cuckoo move has copied
 an entry, and both copies then hold the same route. A double-bit error in either way word sets the
 result's ECC flag whatever the compare gives, so the lookup traps, and the bank logs the bucket.
 
@@ -1073,9 +1249,9 @@ nothing to free. A replace changes the inline route with the one commit of the e
 A host delete files no free and does not set ``epoch_advance``, as the epoch rule below states for
 every commit that unlinks nothing. The next insert can reuse the freed slot while lookups that
 read the slot before the delete are still in flight, and this needs no epoch. Those lookups read
-both ways in cycle 26 and carry the words in their own registers, and the stash is compared in
-cycle 28 and changes only in a token's cycle 28. The slot is written again either by a later token,
-which reaches cycles 26 and 28 after every older lookup, or by a move, which copies an entry that
+both ways in cycle 29 and carry the words in their own registers, and the stash is compared in
+cycle 31 and changes only in a token's cycle 31. The slot is written again either by a later token,
+which reaches cycles 29 and 31 after every older lookup, or by a move, which copies an entry that
 is already visible in its other home. No lookup can therefore see the reuse.
 
 An audit reads the addressed word through its port. A read returns the lane and the lane's own
@@ -1094,10 +1270,10 @@ moves already made are kept, and each of them has placed its entry in its other 
 ECMP and next hops
 ------------------
 
-A route whose result kind is a group reads its group descriptor in cycle 32. The group is invalid
+A route whose result kind is a group reads its group descriptor in cycle 35. The group is invalid
 when its index is at or above the group count, its descriptor is not valid, or its member count is
 zero. Otherwise bucket b is flow_hash[7:0] for a wide group and flow_hash[5:0] otherwise, and the
-lookup reads pool word bucket_base + (b >> 3) in cycle 34 and takes lane b[2:0] as the next-hop
+lookup reads pool word bucket_base + (b >> 3) in cycle 37 and takes lane b[2:0] as the next-hop
 index. A group's buckets are one block of 8 pool words (64 buckets) or 32 pool words (256
 buckets). A member change writes a whole new bucket array and commits it with one descriptor
 write, and the old array goes to deferred free. The reassignment rule is in :doc:`interface`.
@@ -1168,7 +1344,7 @@ that long after the descriptor, and writes the new buckets into the old block. T
 points the group at the old block again and files the reserve block. The manager takes its next
 command only once no free of the pool allocator is left in deferred free or on its way back.
 
-An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 36. A
+An ACL redirect replaces the route's next-hop index before the next-hop read in cycle 39. A
 next-hop index at or above the next-hop depth, or an entry that is not valid, makes the next hop
 invalid.
 
@@ -1190,48 +1366,12 @@ engine may prepare its next command while an earlier command of another engine h
 committed, but it starts its next command only after its commit has been written. The commit of a
 range swap is written when the front end copies the table.
 
-The command queue writes each descriptor into its register files in the cycle after the push,
-from a register, so that no macro write pin is timed from the command window. A descriptor pushed
-in cycle t into an empty queue is at the head in cycle t + 3, one cycle later than a direct write
-would allow. The queue's count, and with it ``CMD_SPACE``, ``STATUS.IDLE`` and the push ready,
-includes the descriptor from the push on. The completion queue writes its records directly.
-
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
 commands that the dispatcher completes itself (NOP, FENCE and refused commands) wait for their
 turn in a 4-entry queue of their own. A command stays at the head of the command queue while the
 order queue or, for its own commands, the dispatcher's queue is full, and the sequencer grants a
 turn only while the completion queue has room. No entry is ever offered to a full queue.
-
-The engines do not see the whole descriptor. Each engine's ``apl_command_if`` carries the
-sequence number and a packed structure of the fields that the engine reads, defined in ``apl_pkg``
-together with the function that fills it. The dispatcher fills the three structures from the queue
-head without a register, and the engine latches its structure with the handshake. Every field
-keeps its descriptor width, because the engine checks it at full width. Where the layouts of one
-engine's commands share bytes, the structure carries those bytes once and the engine names the
-fields within them. The route engine, for example, takes the index and kind of an insert and the
-address of an audit from the same four bytes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 22 48 12
-
-   * - Engine
-     - Structure
-     - Descriptor bytes
-     - Bits
-   * - Route engine
-     - ``apl_route_fields_t``
-     - 0, bit 0 of 1, 16 and 17, bit 0 of 18, 19 to 23, 32 to 47
-     - 194
-   * - ECMP manager
-     - ``apl_ecmp_fields_t``
-     - 0, 16 and 17, bit 0 of 18, 19 to 23, 32 to 127
-     - 833
-   * - ACL engine
-     - ``apl_acl_fields_t``
-     - 0, bit 0 of 1, 16 to 27, 32 to 111
-     - 745
 
 The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
 the intake register in a cycle in which it accepts no request, so tokens never lower
@@ -1243,7 +1383,7 @@ commit at every table or at none, and a lookup that enters later sees every comm
 saw. A token whose table id is ``TableNone`` writes nothing and only carries an epoch advance.
 
 Each lookup is stamped with the 2-bit current epoch at entry. The front end counts the lookups of
-each epoch from entry until cycle 36, and ``busy[e]`` is high while the count of epoch e is not
+each epoch from entry until cycle 39, and ``busy[e]`` is high while the count of epoch e is not
 zero. A commit that unlinks blocks (or deletes an ACL rule, whose ID is freed the same way) sets
 ``epoch_advance``, and the epoch register increments when its token enters, so lookups accepted
 after the token carry the new epoch. Only such commits advance the epoch. With current epoch C,
@@ -1255,7 +1395,8 @@ commit's frees under the current epoch C when its token enters. The entry at the
 E, is released when E is no longer current and ``busy[e]`` is low for every epoch e from C+1 mod 4
 forward to E. A released block returns to its allocator, and a released rule ID becomes free for
 insert. The allocator ids in ``apl_free_t`` are 0 to 13 for node banks 1 to 14, 14 for the result
-table, 15 for the bucket pool and 16 for ACL rule IDs (address = rule ID).
+table, 15 for the bucket pool, 16 for ACL rule IDs (address = rule ID) and 17 to 31 for extension
+banks 2 to 16.
 
 The sequencer holds a token, which stalls commands and never lookups, while the completion queue
 is full, while the deferred-free queue lacks room for the commit's frees, or while the epoch cannot
@@ -1288,11 +1429,11 @@ The ordering models fixed the following rules, which the RTL must keep exactly:
 - A scrub write-back is dropped when a commit or a maintenance write has written the word since
   the scrub read it, and deferred when a stage or a slice write takes the bank's code-word
   register first.
-- A lookup is counted from its entry cycle through the cycle of its last read (cycle 36). A block
+- A lookup is counted from its entry cycle through the cycle of its last read (cycle 39). A block
   released in one cycle can be granted in the next.
 - Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
   ready turn waits at most the longest run of back-to-back requests, and an allocation waiting for
-  a pending free gets its block at most 37 cycles after the last lookup of the free's epoch (or an
+  a pending free gets its block at most 40 cycles after the last lookup of the free's epoch (or an
   older one) entered, plus one cycle per older entry in the deferred-free queue.
 
 The commit, epoch and reclamation rules and the make-before-break moves are model-checked in
@@ -1302,8 +1443,9 @@ Murphi. The models, what they cover and what they leave out are described in
 Allocators
 ----------
 
-Each node bank, the result table and the bucket pool has a buddy allocator. Only the route
-engine uses the node and result allocators, and only the ECMP manager uses the pool allocator.
+Each node bank, each extension bank, the result table and the bucket pool has a buddy allocator.
+Only the route engine uses the node, extension and result allocators, and only the ECMP manager
+uses the pool allocator.
 
 .. list-table::
    :header-rows: 1
@@ -1325,6 +1467,13 @@ engine uses the node and result allocators, and only the ECMP manager uses the p
      - bucket pool
      - 8, 16, 32 words (3 to 5), requests of 64 buckets (class 3) or 256 buckets (class 5)
      - groups + 8 blocks of class 5
+   * - 17 to 31
+     - extension bank 2 to 16
+     - 1, 2, 4, 8, 16 nodes (0 to 4)
+     - depth / 16 blocks of class 4
+
+Id 16 stands for the ACL rule IDs in deferred free and is not a buddy allocator. A build with
+extension depth 0 has no allocators 17 to 31.
 
 The size class is log2 of the block size in table words. A request takes the lowest-addressed free
 block of the smallest class that fits, splits it, and leaves the upper halves free. A free merges
@@ -1368,15 +1517,15 @@ including the piece of the reserve, go to deferred free, and the engine waits un
 in their allocators. The reserve is whole again before the next command, so a delete never fails
 for space.
 
-The route engine waits ``LastReadCycle`` (36) cycles after the first commit is written before it
+The route engine waits ``LastReadCycle`` (39) cycles after the first commit is written before it
 writes the old block again. The pipeline never stalls, so by then every lookup that entered ahead
 of the token has passed its last read, which is the release condition of the epoch the token
 closed. The first commit carries the epoch advance and files no frees. The unused part of an old
 block is returned as buddy halves from the top down, so a block of class k that now holds an array
 of class j gives back one block of each class from k - 1 down to j. The second commit files every
 block the delete unlinked, with each replaced old block swapped for the new block that was written
-first, and the engine starts its next command only when no free of the node or result allocators
-is left in deferred free or on its way back.
+first, and the engine starts its next command only when no free of the node, extension or result
+allocators is left in deferred free or on its way back.
 
 Errors in allocator words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1410,10 +1559,11 @@ and the lanes are placed in order from data bit 0. A bank built with ``SLICES`` 
 its S slices of W / S bits in the same way, slice 0 lowest, so that no lane crosses a slice
 boundary. The ACL bucket tables are built with four slices, one per rule slot, so a bucket word has
 24 lanes (six of 112, 112, 112, 112, 111 and 111 bits per slot) and 2,872 stored bits. A host bucket
-word has 5 lanes (four of 125 bits, then 124), and every other RAM word one lane. For audit commands
-the overflow entry (6 lanes of 112, 112, 112, 112, 111 and 111 bits) and the stash entry (2 lanes of
-78 bits) are split the same way. A word has one status per read: clean, corrected (some lane had a
-single-bit error) or uncorrectable (some lane had a double-bit error).
+word has 5 lanes (four of 125 bits, then 124), an anchor bucket word 6 lanes (four of 109 bits, then
+two of 108), and every other RAM word one lane. For audit commands the overflow entry (6 lanes of
+112, 112, 112, 112, 111 and 111 bits), the host stash entry (2 lanes of 78 bits) and the anchor
+stash entry (lanes of 82 and 81 bits) are split the same way. A word has one status per read: clean,
+corrected (some lane had a single-bit error) or uncorrectable (some lane had a double-bit error).
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
 write), the maintenance port, the write of a merged slice, an error injection, and the scrubber.
@@ -1424,17 +1574,6 @@ responses return in request order ``BankReadLatency`` (2) cycles after the grant
 slice write answers 2 cycles after its RAM write. Reads return corrected data, the word's status
 and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is
 24), and writes and stages return an acknowledgement.
-
-A bank built with ``MAINT_REGISTER`` takes each maintenance request into a one-entry input
-register and arbitrates it there as above, so no path runs from the maintenance port to the RAM.
-Its ``maint.req_ready`` is high out of reset and after init whenever the register is empty or its
-request is granted in that cycle, so requests still pass at one per free cycle, and it does not
-depend on the request. A request is granted at the earliest in the cycle after its handshake, and
-its response comes ``BankReadLatency`` cycles after the grant. An engine must therefore take
-responses by order and tag, never at a fixed time after its handshake, and it can have up to
-``MaintInFlight`` (3) requests accepted and not answered on one port. The four banks of the result
-stage use this option. Their lookup slots are not registered, so the walk's result pointer, the
-route index and the commit token still reach the RAM pins through the slot in their cycle.
 
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup port
 in the cycle after the read, unregistered. Its read register then holds only maintenance read
@@ -1541,3 +1680,11 @@ serves audit commands in queue order, and an audit write or repair is a commit o
 An audit write changes the one word and nothing else. Blocks that only the lost word referenced
 stay allocated until reset, and engine state such as rule table entries and group rule counts is
 not adjusted (a later rule delete handles the mismatch as described under rule placement).
+
+An audit write or repair of an anchor way word (table 44 or 45) commits the merged word with the
+valid bit of all four entries clear, whatever the lane data, under the same ECC_ERROR and
+NOT_REPAIRED rules. The 163-bit entries do not line up with the 109-bit lanes, so a lane write could
+otherwise leave an entry valid with part of its result base replaced, and lookups would forward to
+a wrong result instead of trapping. Every long prefix whose /64 had its entry in that bucket is
+then absent, and the extension blocks and result arrays of its trie stay allocated until reset.
+Software adds those prefixes again as described in :doc:`interface` (Repairing an anchor bucket).

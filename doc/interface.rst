@@ -214,7 +214,7 @@ allocators restart with every block free. The table RAMs are not reset. Instead,
 writes every word of every table RAM and allocator bitmap with zero data and valid check bits,
 address k in cycle k, all RAMs in parallel. Zero is the empty value of every table, so after init
 there is no route, rule or group, every next hop is invalid, the range tables and group patterns
-are zero and the overflow array and stash are empty.
+are zero and the overflow array and both stashes are empty.
 
 .. list-table::
    :header-rows: 1
@@ -365,19 +365,20 @@ Timing and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A request accepted in cycle h gives a result whose ``m_axis_res_tvalid`` is first high in cycle
-h + L when the output FIFO is empty and ``m_axis_res_tready`` is high. The latency L is 44 cycles,
-or 41 in a build without the long-prefix extension (extension depth 0), and ``BUILD_LATENCY``
-reads it. Results leave in request order, one per cycle at most.
+h + 44 when the output FIFO is empty and ``m_axis_res_tready`` is high. In a build whose
+``BUILD_EXT_DEPTH`` reads 0 the latency is 41 cycles instead, and ``BUILD_LATENCY`` reads the
+latency of the build. Results leave in request order, one per cycle at most.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
 when A(t) - L(t) is below 64 or a result leaves in cycle t (``m_axis_res_tvalid`` and
 ``m_axis_res_tready`` both high). A request taken in such a cycle uses the credit of the leaving
-result, so the count never exceeds 64 and no lookup is dropped. At most L - 1 lookups are between
-the intake and the output FIFO, so when all 64 credits are taken the FIFO holds at least 65 - L
-results and ``m_axis_res_tvalid`` is high. As a result ``s_axis_req_tready`` is high in every cycle after init in
-which ``m_axis_res_tready`` is high, at any request rate and after any backpressure. With
-``m_axis_res_tready`` held high the count stays at L or less.
+result, so the count never exceeds 64 and no lookup is dropped. At most the latency less one
+lookups (43) are between the intake and the output FIFO, so when all 64 credits are taken the FIFO
+holds at least 21 results (24 with a latency of 41) and ``m_axis_res_tvalid`` is high. As a result
+``s_axis_req_tready`` is high in every cycle after init in which ``m_axis_res_tready`` is high, at
+any request rate and after any backpressure. With ``m_axis_res_tready`` held high the count stays
+at the latency or less.
 
 ``m_axis_res_tready`` reaches ``s_axis_req_tready`` through a few gates (the leaving result's
 credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
@@ -390,9 +391,10 @@ combinationally on ``s_axis_req_tready``, because the two would then form a loop
 Outcome
 ~~~~~~~
 
-The route result comes from the host table on a host hit (IPv6 only), otherwise from the longest
-IPv6 prefix of 65 to 127 bits that covers the address (a build with the long-prefix extension), and
-otherwise from the longest walk match. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
+The route result comes from the host table on a host hit (IPv6 /128), otherwise from the longest
+matching IPv6 prefix of 65 to 127 bits under the destination's /64, and otherwise from the longest
+match of up to 64 bits (32 for IPv4). This is the longest matching prefix of the lookup's VRF and
+family. Its kind is a next-hop index or an ECMP group. The applied ACL action is the
 winning rule's action, or the default ACL action when no rule matches. The selected next-hop index
 is, in this order, the redirect index of an applied redirect action, the bucket's next-hop index
 of a valid group, or the route's next-hop index. The result reports one outcome, the first that
@@ -440,7 +442,9 @@ applies:
      - next hop
      - entry data
 
-A bad VRF gives the miss action even when the ACL redirects. A result with reason ECC carries the
+A bad VRF gives the miss action even when the ACL redirects. Every IPv6 lookup with a good VRF reads
+both of its host home buckets and both of its anchor home buckets (see Hashes), so an uncorrectable
+word in any of them traps the lookup whatever the word holds. A result with reason ECC carries the
 tag, the action and the reason, and zero in every other field. Otherwise ``next_hop`` holds the
 selected index for the reasons next hop and next hop invalid, and zero for the others. ``acl_hit``
 and ``rule_id`` report the winning rule, the policer and counter fields come from the applied ACL
@@ -469,15 +473,17 @@ ASCII string "123456789") and CRC-32C with polynomial 0x1EDC6F41 (check value 0x
        taken as 18 bytes, most significant byte first
    * - Host table way 1
      - the same with CRC-32C
-   * - Anchor table way 0
-     - low log2(buckets) bits of CRC-32 over {6 zero bits, vrf (10 bits), address[127:64]} taken as
-       10 bytes, most significant byte first
-   * - Anchor table way 1
+   * - Anchor way 0
+     - low log2(buckets) bits of CRC-32 over {6 zero bits, vrf (10 bits), address bits [127:64]}
+       taken as 10 bytes, most significant byte first
+   * - Anchor way 1
      - the same with CRC-32C
 
-For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), an
-all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C, and an all-zero 10-byte input gives
-0x91E9AE38 and 0x29F04438.
+For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), and an
+all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C. For VRF 1 and the /64 2001:db8:0:1::/64
+the anchor input is the bytes 00 01 20 01 0D B8 00 00 00 01, which give 0x150D7E98 (CRC-32) and
+0xA5E974E4 (CRC-32C), so with 512 buckets per way the /64 has home bucket 152 in way 0 and 228 in
+way 1.
 
 Commands
 --------
@@ -640,9 +646,8 @@ Opcodes
      - table owner
      - commits one lane of one table word if the word is still uncorrectable
 
-The route engine owns tables 0 to 19, the host stash (43) and the long-prefix tables 44 to 61, the
-ECMP manager tables 20 to 22, and the ACL engine tables 23 to 42. Tables 44 to 61 are present only
-in a build with the long-prefix extension.
+The route engine owns tables 0 to 19, the host stash (43) and tables 44 to 61, the ECMP manager
+tables 20 to 22, and the ACL engine tables 23 to 42.
 
 Route commands
 ~~~~~~~~~~~~~~
@@ -662,7 +667,7 @@ Route commands
      - 0 IPv4, 1 IPv6
    * - 19
      - length
-     - 0 to 32 for IPv4, 0 to 64 or 128 for IPv6
+     - 0 to 32 for IPv4, 0 to 128 for IPv6
    * - 20 to 21
      - index
      - next-hop index or group, insert and replace only
@@ -674,7 +679,8 @@ Route commands
      - address in the request layout (IPv4 in bits [31:0]). Bits beyond the length are ignored
 
 A prefix is identified by VRF, family, length and its first length bits. An IPv6 prefix of length
-128 goes to the host table, and lengths 0 to 64 go to the trie.
+128 goes to the host table, a length of 65 to 127 to the anchor table and its extension trie, and
+lengths 0 to 64 go to the trie.
 
 Next-hop and ECMP commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -912,16 +918,13 @@ Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 12
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
 word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
 its own, so no lane crosses a slice. The ACL bucket tables have 24 lanes (lanes 6s to 6s + 5 in
-slot s), the host ways 5, the anchor ways 6,
-the overflow array 6, the host and anchor stashes 2 each and every other table 1. The flop tables
-(range tables 40 and 41, overflow 42, stashes 43 and 46) can be read but not written by audit. A
-range-table read returns the active copy.
+slot s), the host ways 5, the anchor ways 6, the overflow array 6, the host and anchor stashes 2
+each and every other table 1. The flop tables (range tables 40 and 41, overflow 42, host stash 43,
+anchor stash 46) can be read but not written by audit. A range-table read returns the active copy.
 
-An anchor entry holds pointers that software cannot rebuild, and its fields cross lane boundaries.
-An audit write or repair of an anchor way word (tables 44 and 45) therefore commits the word with
-every entry's valid bit clear, whatever the lane data. You must then re-add the long prefixes of
-every /64 homed in that bucket. The extension nodes and result entries that its entries held stay
-allocated until reset.
+The anchor ways (44, 45) are ``BUILD_ANCHOR_BUCKETS`` deep, the anchor stash (46) holds 8 entries,
+and extension bank k (table 45 + k, k = 2 to 16) is ``BUILD_EXT_DEPTH`` deep. A build whose
+``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -932,7 +935,26 @@ completes with ECC_ERROR. With ZERO_LANES set, the other lanes are written as ze
 then committed with fresh check bits. A repair commits only when some lane of the word is
 uncorrectable at its turn, and otherwise completes with NOT_REPAIRED. The plain audit write commits
 unconditionally, so use it only with updates stopped. An audit write changes that word and
-nothing else.
+nothing else, with the exception of an anchor way word described below.
+
+Repairing an anchor bucket
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An anchor entry holds pointers into the extension banks and the result table that you cannot
+rebuild from audit data. An audit write or repair of an anchor way word (table 44 or 45) therefore
+commits the word with the valid bit of all four of its entries clear, whatever lane data you give.
+From that command's version on, every long prefix (IPv6 /65 to /127) of each /64 whose anchor entry
+was in the bucket is absent, and lookups under those /64s are answered by the host table and the
+walk alone. The extension nodes and result arrays of those /64s stay allocated until reset, as lost
+blocks.
+
+To restore the routes after such a repair:
+
+1. Find the /64s of your route table that have long prefixes and whose home bucket in the repaired
+   way (see Hashes) is the repaired address.
+2. Insert every long prefix of those /64s again. A /64 whose entry was in its other way or in the
+   stash has kept its prefixes, and their inserts complete with EXISTS, so the statuses also tell
+   you which /64s had their entry in the bucket.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -966,15 +988,20 @@ Completion record
 Statuses
 ~~~~~~~~
 
-A command whose status is not OK changes nothing that a lookup can see and leaves the free counts
-as they were. When several conditions hold, the first in this order is returned: BAD_COMMAND,
+A command whose status is not OK changes nothing that a lookup can see and leaves the free counts as
+they were. When several conditions hold, the first in this order is returned: BAD_COMMAND,
 UNSUPPORTED_LENGTH, ECC_ERROR, then NOT_FOUND, EXISTS, GROUP_NOT_EMPTY or NOT_REPAIRED, then
 TABLE_FULL. The one BAD_COMMAND that depends on table contents, the removal of a group's last
 member, is checked after NOT_FOUND. ECC_ERROR is returned when a word that the command has to read
-is uncorrectable. For route commands those words are the path from the root to the prefix's node
-and every node and result array the command copies. For a /128 command they are its two home
-buckets, and for an insert of an absent route also every bucket that its placement search reads.
-Every command returns OK when no condition in the table holds.
+is uncorrectable. For a route command on a prefix of up to 64 bits those words are the path from the
+root to the prefix's node and every node and result array the command copies. For a /128 command
+they are its two home buckets, and for an insert of an absent route also every bucket that its
+placement search reads. A command on an IPv6 prefix of 65 to 127 bits reads its two anchor home
+buckets and the anchor stash, which has no check bits. Under a trie entry it also reads the
+extension nodes on the path to the prefix and every node and result array it copies, and a delete
+that leaves one long prefix under the /64 reads the nodes and the result entry of that prefix. An
+insert that needs a new anchor entry also reads every bucket that its placement search reads. Every
+command returns OK when no condition in the table holds.
 
 .. list-table::
    :header-rows: 1
@@ -995,7 +1022,7 @@ Every command returns OK when no condition in the table holds.
        the next-hop depth (kind 0) or the group count (kind 1)
    * -
      - UNSUPPORTED_LENGTH (3)
-     - IPv6 length 65 to 127
+     - IPv6 length 65 to 127 in a build whose ``BUILD_EXT_DEPTH`` reads 0
    * -
      - ECC_ERROR (6)
      - a word it reads is uncorrectable
@@ -1004,8 +1031,9 @@ Every command returns OK when no condition in the table holds.
      - the prefix is present
    * -
      - TABLE_FULL (4)
-     - an allocator has no block outside its reserve and no free pending, or a /128 finds no
-       place in the host table and stash
+     - an allocator has no block outside its reserve and no free pending, a /128 finds no place in
+       the host table and stash, or a long prefix under a /64 without an anchor entry finds no place
+       in the anchor ways and stash
    * - ``OpRouteReplace``
      - BAD_COMMAND, UNSUPPORTED_LENGTH, ECC_ERROR
      - as for insert
@@ -1148,8 +1176,8 @@ later of its AW and W transfers, and ``s_axil_bvalid`` rises in the cycle after 
 The ``BUILD_`` registers read the parameters of the build, after any override define (see
 Build parameters in :doc:`architecture`). Software should size its tables from them rather than
 from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 to 8,
-``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, and each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
-131,072.
+``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
+131,072, and ``BUILD_EXT_DEPTH`` 0 or a power of two from 32 up to the largest node bank depth.
 
 .. list-table::
    :header-rows: 1
@@ -1224,7 +1252,7 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
      - ``BUILD_LATENCY``
      - RO
      - build
-     - lookup latency in cycles, 44 (41 without the long-prefix extension)
+     - lookup latency in cycles (see Timing and flow control)
    * - 0x03C
      - ``BUILD_QUEUES``
      - RO
@@ -1364,17 +1392,17 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
      - ``BUILD_EXT_DEPTH``
      - RO
      - build
-     - depth of each extension bank, 0 in a build without the long-prefix extension
+     - depth of each extension bank, 0 in a build without IPv6 prefixes of 65 to 127 bits
    * - 0x0FC
      - ``BUILD_ANCHOR_BUCKETS``
      - RO
      - build
-     - buckets of each anchor way, 0 in a build without the long-prefix extension
+     - buckets per anchor way, 0 when ``BUILD_EXT_DEPTH`` reads 0
    * - 0x400 + 32a + 4c
      - ``FREE_COUNT``
      - RO
      - see below
-     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 15)
+     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 31)
 
 A write to ``ECC_SINGLE_COUNT`` or ``ECC_DOUBLE_COUNT`` clears it, and a write to ``ERRLOG_STATUS``
 clears the dropped count. A write of 3 to ``MISS_ACTION`` leaves the register unchanged.
@@ -1435,14 +1463,17 @@ completes at once with SKIPPED set. A lookup accepted after GO reads 0 sees the 
 Free counts
 ~~~~~~~~~~~
 
-Allocators 0 to 13 serve node banks 1 to 14 with classes 0 to 4 (1 to 16 nodes), allocator 14 the
-result table with classes 0 to 5 (1 to 32 entries) and allocator 15 the bucket pool with classes 3
-to 5 (8 to 32 pool words). A count is the number of free blocks of that class that are not part of
-a larger free block. After reset only the largest class is free: node bank depth / 16,
-result depth / 32 and group count + 8. Counts of classes an allocator does not have read as zero.
-After every route and group has been deleted and a fence has completed, every count is back at its
-reset value, unless ``ALLOC_LOST`` is set. In the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED``
-read zero once every rule has been deleted and a fence has completed.
+Allocators 0 to 13 serve node banks 1 to 14 and allocators 17 to 31 extension banks 2 to 16, all
+with classes 0 to 4 (1 to 16 nodes). Allocator 14 serves the result table with classes 0 to 5 (1 to
+32 entries) and allocator 15 the bucket pool with classes 3 to 5 (8 to 32 pool words). Allocator 16
+has no counts, and neither have allocators 17 to 31 in a build whose ``BUILD_EXT_DEPTH`` reads 0.
+A count is the number of free blocks of that class that are not part of a larger free block. After
+reset only the largest class is free: node or extension bank depth / 16, result depth / 32 and
+group count + 8. Counts of classes or allocators that do not exist read as zero. After every route
+and group has been deleted and a fence has completed, every count is back at its reset value,
+unless ``ALLOC_LOST`` is set or an anchor bucket has been cleared by an audit write or repair. In
+the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED`` read zero once every rule has been
+deleted and a fence has completed.
 
 Ordering
 --------
@@ -1460,13 +1491,16 @@ counted in ``CPL_COUNT``. At the ports you see two guarantees.
 * Results in order never go back in version.
 
 More exactly, a lookup accepted in or after the cycle in which command k's completion is counted
-sees command k, and a lookup whose result leaves before the completion of command k - 1 is
-counted does not. A delete that restores an allocator reserve commits twice and can become visible
-some hundreds of cycles before its completion, which the first guarantee allows. The register values
-``MISS_ACTION``, ``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the
-versions. A lookup uses the value in its merge cycle, so a lookup accepted after the register write
-response uses the new value, a result that left before the write was issued used the old one, and
-a lookup in flight during the write may use either.
+sees command k, and a lookup whose result leaves before the completion of command k - 1 is counted
+does not. A route command on an IPv6 prefix of 65 to 127 bits becomes visible at one commit, like
+any other route command. The change of its anchor entry between inline and trie form and the cuckoo
+moves of other anchor entries give every lookup the same result as the version before or after it. A
+delete that restores an allocator reserve commits twice and can become visible some hundreds of
+cycles before its completion, which the first guarantee allows. The register values ``MISS_ACTION``,
+``MISS_DATA``, ``ACL_DEFAULT_ACTION`` and ``ACL_DEFAULT_INDEX`` are outside the versions. A lookup
+uses the value in its merge cycle, so a lookup accepted after the register write response uses the
+new value, a result that left before the write was issued used the old one, and a lookup in flight
+during the write may use either.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1480,13 +1514,16 @@ Requests that meet
    * - Lookup and a commit
      - The lookup sees the command at every table it reads or at none, as stated above
    * - Lookup and the writes a command makes before its commit
-     - No effect on any result. New arrays are unreachable, moved rules and host entries stay
-       visible in at least one slot, shadow range entries are unused
+     - No effect on any result. New arrays are unreachable, moved rules, host entries and anchor
+       entries stay visible in at least one slot, shadow range entries are unused
    * - Lookup and the reuse of a freed block
      - No effect. A block is reused only after every lookup that could read it has left
-   * - Two commands on one prefix, or on prefixes that share nodes
+   * - Two commands on one prefix, on prefixes that share nodes, or on long prefixes under one /64
      - Queue order. The second sees the first (an insert after an insert gives EXISTS)
-   * - A /128 delete, then an insert that takes the freed way slot or stash entry
+   * - Commands on a long prefix and on a shorter or longer prefix that covers the same address
+     - Queue order. A lookup takes the longest prefix present at its version, whichever table
+       holds it
+   * - A /128 or long-prefix delete, then an insert that takes the freed way slot or stash entry
      - Queue order. A lookup accepted before the delete's completion may still return the deleted
        route, and a lookup accepted after the insert's completion returns the new one
    * - Two commands on one rule ID
@@ -1525,6 +1562,9 @@ Requests that meet
        updates before a plain audit write
    * - Audit repair and an update that rewrote the word
      - The repair finds the word correctable and completes with NOT_REPAIRED, changing nothing
+   * - Audit write or repair of an anchor way word and long-prefix commands
+     - Queue order. Later commands see every entry of the bucket cleared, so a delete of a prefix
+       whose /64 had its entry there gives NOT_FOUND and an insert places a new entry
    * - Error injection and a write to the same word
      - A maintenance write to a table without slices between the injection's read and its
        write-back wins, the injection is dropped and SKIPPED is set. A stage, or a write to a table
