@@ -6,8 +6,15 @@ from dataclasses import dataclass, field, replace
 IPV4, IPV6 = 0, 1
 FAMILIES = (IPV4, IPV6)
 ADDRESS_BITS = {IPV4: 32, IPV6: 128}
-TRIE_LENGTHS = {IPV4: range(32, -1, -1), IPV6: range(64, -1, -1)}
+WALK_TOP = {IPV4: 32, IPV6: 64}
+MATCH_LENGTHS = {IPV4: range(32, -1, -1), IPV6: range(127, -1, -1)}
 HOST_LENGTH = 128
+ANCHOR_LENGTH = 64
+LONG_LENGTHS = range(65, 128)
+
+# Lookup latency without and with the anchor table and extension stages
+BASE_LATENCY = 41
+EXTENSION_LATENCY = 44
 
 ACTION_FORWARD, ACTION_DROP, ACTION_TRAP = 0, 1, 2
 ACTION_NAMES = ("forward", "drop", "trap", "invalid")
@@ -117,18 +124,23 @@ class Build:
     acl_overflow: int
     host_buckets: int
     init_depth: int
-    lookup_latency: int = 41
+    ext_depth: int = 0
+    anchor_buckets: int = 0
     output_fifo_depth: int = 64
     command_queue: int = 32
     completion_queue: int = 64
 
+    @property
+    def lookup_latency(self):
+        return EXTENSION_LATENCY if self.ext_depth else BASE_LATENCY
+
 
 BUILDS = {
-    "default": Build("default", 256, 65536, 4096, 256, 8, 8192, 128, 2048, 262144),
-    "scale16": Build("scale16", 16, 4096, 256, 256, 8, 512, 8, 128, 16384),
-    "small": Build("small", 2, 256, 16, 64, 2, 64, 8, 16, 1024),
-    "min": Build("min", 1, 256, 16, 64, 2, 64, 8, 16, 768),
-    "max": Build("max", 1024, 256, 16, 256, 8, 64, 8, 16, 524288),
+    "default": Build("default", 256, 65536, 4096, 256, 8, 8192, 128, 2048, 262144, 4096, 512),
+    "scale16": Build("scale16", 16, 4096, 256, 256, 8, 512, 8, 128, 16384, 256, 32),
+    "small": Build("small", 2, 256, 16, 64, 2, 64, 8, 16, 1024, 64, 16),
+    "min": Build("min", 1, 256, 16, 64, 2, 64, 8, 16, 768, 64, 16),
+    "max": Build("max", 1024, 256, 16, 256, 8, 64, 8, 16, 524288, 64, 16),
 }
 
 
@@ -294,6 +306,12 @@ def host_bucket(way, vrf, address, buckets):
     return (crc32c(data) if way else crc32(data)) & (buckets - 1)
 
 
+def anchor_bucket(way, vrf, upper, buckets):
+    """Bucket of the anchor entry of a /64 (address bits 127:64) in one way of the anchor table"""
+    data = ((vrf & mask(10)) << 64 | (upper & mask(64))).to_bytes(10, "big")
+    return (crc32c(data) if way else crc32(data)) & (buckets - 1)
+
+
 def acl_bucket(table, key, pattern, buckets):
     """Bucket of a masked ACL key in one bucket table of a group"""
     data = (key & pattern).to_bytes(40, "big")
@@ -442,23 +460,35 @@ class Tables:
         return replace(self, routes=routes)
 
     def longest_match(self, vrf, family, key):
-        """(length, route) of the longest trie prefix that covers key, or None"""
+        """(length, route) of the longest prefix below /128 that covers key, or None"""
         per_vrf = self.routes.get((vrf, family), {})
-        for length in TRIE_LENGTHS[family]:
+        for length in MATCH_LENGTHS[family]:
             route = per_vrf.get(length, {}).get(prefix_bits(key, family, length))
             if route is not None:
                 return length, route
         return None
 
-    def has_longer(self, vrf, family, key, length):
-        """True when a trie prefix of at least length bits starts with key's first length bits"""
-        top = prefix_bits(key, family, length)
+    def has_longer(self, vrf, family, key, length, top=None):
+        """True when a prefix of length to top bits starts with key's first length bits.
+
+        top defaults to the longest walk prefix, so that long IPv6 prefixes count only when asked for."""
+        top = WALK_TOP[family] if top is None else top
+        first = prefix_bits(key, family, length)
         for longer, prefixes in self.routes.get((vrf, family), {}).items():
-            if longer >= length:
+            if length <= longer <= top:
                 shift = longer - length
-                if any(prefix >> shift == top for prefix in prefixes):
+                if any(prefix >> shift == first for prefix in prefixes):
                     return True
         return False
+
+    def long_prefixes(self, vrf, upper):
+        """Long prefixes under one /64 as (prefix bits, length)"""
+        per_vrf = self.routes.get((vrf, IPV6), {})
+        found = []
+        for length in LONG_LENGTHS:
+            shift = length - ANCHOR_LENGTH
+            found += [(bits, length) for bits in per_vrf.get(length, ()) if bits >> shift == upper]
+        return found
 
     def next_hop(self, index):
         return self.next_hops.get(index, NextHop())
@@ -537,6 +567,28 @@ def word_result(vrf, family, prefix, length):
 
 def word_host(way, bucket):
     return ("host", way, bucket)
+
+
+def word_anchor(way, bucket):
+    return ("anchor", way, bucket)
+
+
+def word_extension(vrf, stage, path):
+    """Extension stage node on the first 64 + 4(stage - 1) bits of the key"""
+    return ("extension", vrf, stage, path)
+
+
+def extension_stage(length):
+    """Extension stage whose node holds a long prefix, 1 for the anchor's own node"""
+    return (length - ANCHOR_LENGTH) // 4 + 1
+
+
+def extension_depth(stage):
+    """Prefix bits that name an extension stage node"""
+    return ANCHOR_LENGTH + 4 * (stage - 1)
+
+
+EXTENSION_STAGES = range(2, 17)
 
 
 def word_group(index):
@@ -632,7 +684,7 @@ class Model:
             limit = build.ecmp_groups if kind == KIND_GROUP else build.next_hop_depth
             if index >= limit:
                 return STATUS_BAD_COMMAND, None
-        if family == IPV6 and 64 < length < 128:
+        if family == IPV6 and length in LONG_LENGTHS and not build.ext_depth:
             return STATUS_UNSUPPORTED_LENGTH, None
         address = fields["prefix"] & mask(ADDRESS_BITS[family])
         if length < ADDRESS_BITS[family]:
@@ -750,6 +802,28 @@ class Model:
             stage += 1
         return reads
 
+    def long_reads(self, request, tables):
+        """Anchor and extension words an IPv6 lookup reads, ending at the first uncorrectable one.
+
+        Only uncorrectable words change a result, so nothing is listed while no word is broken."""
+        build = self.build
+        if not build.ext_depth or not tables.broken:
+            return []
+        vrf, key = request.vrf, request.route_key()
+        upper = key >> ANCHOR_LENGTH
+        reads = [word_anchor(way, anchor_bucket(way, vrf, upper, build.anchor_buckets)) for way in (0, 1)]
+        if any(word in tables.broken for word in reads) or len(tables.long_prefixes(vrf, upper)) < 2:
+            return reads
+        for stage in EXTENSION_STAGES:
+            depth = extension_depth(stage)
+            if not tables.has_longer(vrf, IPV6, key, depth, top=LONG_LENGTHS[-1]):
+                break
+            word = word_extension(vrf, stage, prefix_bits(key, IPV6, depth))
+            reads.append(word)
+            if word in tables.broken:
+                break
+        return reads
+
     def lookup(self, request, version=None, registers=None):
         """Expected result of one request at one version"""
         build = self.build
@@ -770,6 +844,7 @@ class Model:
                     word_host(way, host_bucket(way, vrf, key, build.host_buckets))
                     for way in (0, 1)
                 ]
+                reads += self.long_reads(request, tables)
                 host_route = tables.hosts.get((vrf, key))
                 if host_route is not None:
                     route, host_hit = host_route, True
@@ -777,7 +852,14 @@ class Model:
                 match = tables.longest_match(vrf, family, key)
                 if match is not None:
                     length, route = match
-                    reads.append(word_result(vrf, family, prefix_bits(key, family, length), length))
+                    # An inline anchor holds its route, so only a walk or trie match reads the result table
+                    inline = (
+                        length > ANCHOR_LENGTH
+                        and tables.broken
+                        and len(tables.long_prefixes(vrf, key >> ANCHOR_LENGTH)) == 1
+                    )
+                    if not inline:
+                        reads.append(word_result(vrf, family, prefix_bits(key, family, length), length))
 
         # Apply the winning rule or the default action
         winner = self.acl_winner(request, tables)

@@ -75,6 +75,10 @@ class HostTable:
     def homes(self, vrf, address):
         return tuple(model.host_bucket(way, vrf, address, self.buckets) for way in range(WAYS))
 
+    @staticmethod
+    def entry(vrf, address, route):
+        return HostEntry(vrf, address, route)
+
     # Search
     def find(self, vrf, address):
         """(way, bucket, slot) or ("stash", index) of a present entry, or None"""
@@ -129,7 +133,7 @@ class HostTable:
             chain.append(victim)
             entry = self.ways[way][bucket][victim[2]]
             other = 1 - way
-            home = self.homes(entry.vrf, entry.address)[other]
+            home = self.homes(*entry.key)[other]
             reads.append((other, home))
             slot = self.free_slot(other, home)
             if slot is not None:
@@ -141,7 +145,7 @@ class HostTable:
     def insert(self, vrf, address, route):
         """Place a new entry; returns the placement, which does not fit when the table is full"""
         placement = self.plan(vrf, address)
-        entry = HostEntry(vrf, address, route)
+        entry = self.entry(vrf, address, route)
         if placement.stash is not None:
             self.stash[placement.stash] = entry
             return placement
@@ -158,7 +162,7 @@ class HostTable:
 
     def replace(self, vrf, address, route):
         location = self.find(vrf, address)
-        self._put(location, HostEntry(vrf, address, route))
+        self._put(location, self.entry(vrf, address, route))
 
     def delete(self, vrf, address):
         self._put(self.find(vrf, address), None)
