@@ -1,4 +1,4 @@
-"""Data-center prefix mix"""
+"""Data-center prefix mix generator"""
 
 import random
 import sys
@@ -19,7 +19,9 @@ GROUP_SHARE = 0.05
 # longer routes come from small subnets, point-to-point links, loopbacks and host routes of
 # virtual machines and service addresses. IPv6 sites take /48s, racks /56s and subnets /64s under
 # per-VRF aggregates, and virtual machines take /128 host routes inside the subnets. Addresses are handed out in runs, as an address plan would, so that
-# neighbouring routes share trie nodes the way real ones do.
+# neighbouring routes share trie nodes the way real ones do. IPv6 point-to-point links take a /127
+# each from a /64 of their own, or /127 and /126 links are numbered in order from shared /64s, and
+# container and translation prefixes take /80 and /96 inside the subnets.
 VRF_SHARES = (0.4, 0.2, 0.2, 0.2)
 
 # Past the four fabric VRFs, the full-size mix gives each further VRF an equal tenant share
@@ -37,6 +39,17 @@ IPV6_AGGREGATES = {32: 1, 36: 1, 40: 2, 44: 2, 46: 1}
 IPV6_ODD = (52, 60, 62, 63)
 HOST_SHARE = 0.30
 SITES_PER_BLOCK = 96
+
+# The long-prefix share of the IPv6 routes below /128, in parts taken from racks and subnets
+LONG_SHARE = 0.11
+LONG_PARTS = {"link": 6, "shared": 3, "long": 2}
+LONG_TAKEN = {"rack": 3, "subnet": 8}
+LINK_SITE = 0xFFF0
+SHARED_SITE = 0xFFF1
+SHARED_LINKS = 64
+SHARED_126 = 0.3
+LONG_LENGTHS = {80: 1, 96: 1}
+LONG_SAME_SUBNET = 0.3
 
 
 def prefix(address, width, length):
@@ -122,9 +135,21 @@ def ipv4_routes(rng, count):
     return routes
 
 
-def ipv6_routes(rng, count, block, hosts):
+def ipv6_shares(long_share):
+    """Class shares of the IPv6 routes below /128, with the long classes when long_share is not 0"""
+    shares = dict(IPV6_SHARES)
+    parts = sum(LONG_PARTS.values())
+    if long_share:
+        for name, part in LONG_TAKEN.items():
+            shares[name] -= long_share * part / parts
+        for name, part in LONG_PARTS.items():
+            shares[name] = long_share * part / parts
+    return shares
+
+
+def ipv6_routes(rng, count, block, hosts, long_share=LONG_SHARE):
     """IPv6 prefixes of one VRF under its own /32 blocks as {(prefix, length)}, hosts of them /128"""
-    share = quotas(count - hosts, IPV6_SHARES)
+    share = quotas(count - hosts, ipv6_shares(long_share))
     routes = set()
 
     def add(address, length):
@@ -173,7 +198,43 @@ def ipv6_routes(rng, count, block, hosts):
     add(0, 0)
     while len(routes) < target:
         add(rng.choice(blocks) << 96 ^ rng.getrandbits(32) << 96, rng.randint(3, 31))
+    if long_share:
+        long_routes(rng, routes, share, blocks[0] << 96, subnets)
     return routes
+
+
+def long_routes(rng, routes, share, block, subnets):
+    """Add the link, shared-link and /80 and /96 classes to one VRF's IPv6 routes"""
+
+    def add(address, length):
+        before = len(routes)
+        routes.add((prefix(address, 128, length), length))
+        return len(routes) > before
+
+    # Number links in order, one /127 from each /64 of the link site
+    for number in range(share["link"]):
+        add(block | LINK_SITE << 80 | number << 64, 127)
+
+    # Number /127 and /126 links in order from shared /64s, a /126 on a boundary of four
+    offset = 0
+    for number in range(share["shared"]):
+        subnet = block | SHARED_SITE << 80 | number // SHARED_LINKS << 64
+        if number % SHARED_LINKS == 0:
+            offset = 0
+        length = 126 if rng.random() < SHARED_126 else 127
+        if length == 126:
+            offset += offset % 4
+        add(subnet | offset, length)
+        offset += 1 << (128 - length)
+
+    # Carve /80 and /96 prefixes out of the subnets, some of them next to another one
+    parents = []
+    target = len(routes) + share["long"]
+    while len(routes) < target:
+        parent = rng.choice(parents) if parents and rng.random() < LONG_SAME_SUBNET else rng.choice(subnets)
+        length = weighted(rng, LONG_LENGTHS)
+        if add(parent | rng.getrandbits(length - 64) << (128 - length), length):
+            parents.append(parent)
 
 
 def vrf_shares(vrfs):
@@ -199,12 +260,13 @@ def generate(
     host_share=HOST_SHARE,
     spread=False,
     groups=GROUPS,
+    long_share=LONG_SHARE,
 ):
     """Routes as (vrf, family, prefix, length, index, kind), shuffled as a control plane would send them.
 
     The routes go to the first four VRFs, or to every VRF of the build when spread is set, as in the
     full-size mix. Routes of kind 1 point at one of groups. A host share of 0 gives the mix without /128 routes that the trie-only capacity
-    runs used."""
+    runs used, and a long share of 0 the mix without IPv6 prefixes of 65 to 127 bits of release 1.0."""
     rng = random.Random(seed)
     vrfs = vrf_count if spread else min(vrf_count, len(VRF_SHARES))
     entries = []
@@ -212,7 +274,7 @@ def generate(
         entries += [(vrf, IPV4, address, length) for address, length in sorted(ipv4_routes(rng, count))]
     for vrf, count in enumerate(split(ipv6_count, vrfs)):
         block = 0x2001_0DB8 + 0x100 * vrf if vrf % 2 == 0 else 0xFD00_0000 | rng.getrandbits(20) << 4
-        prefixes = sorted(ipv6_routes(rng, count, block, int(count * host_share)))
+        prefixes = sorted(ipv6_routes(rng, count, block, int(count * host_share), long_share))
         entries += [(vrf, IPV6, address, length) for address, length in prefixes]
     rng.shuffle(entries)
     routes = []
