@@ -1,6 +1,6 @@
 """Trie arrays of a route set"""
 
-from collections import Counter
+from collections import Counter, defaultdict
 
 import apl_model as model
 
@@ -10,6 +10,10 @@ NODE_TOP_CLASS = 4
 RESULT_TOP_CLASS = 5
 NODE_REGION = 16
 RESULT_REGION = 32
+
+# Extension banks 2 to 16 are allocators 17 to 31
+EXTENSION_BASE = 17
+EXTENSION_ALLOCATORS = range(EXTENSION_BASE, EXTENSION_BASE + len(model.EXTENSION_STAGES))
 
 
 def size_class(count):
@@ -25,6 +29,81 @@ def top_class(allocator):
     return RESULT_TOP_CLASS if allocator == RESULTS else NODE_TOP_CLASS
 
 
+def extension_allocator(stage):
+    return EXTENSION_BASE + stage - 2
+
+
+def is_long(route):
+    _, family, _, length = route
+    return family == model.IPV6 and length in model.LONG_LENGTHS
+
+
+def anchor_key(route):
+    vrf, _, bits, length = route
+    return vrf, bits >> (length - model.ANCHOR_LENGTH)
+
+
+def extension_node(bits, length, stage):
+    """First bits of a long prefix that name its extension node at stage"""
+    return bits >> (length - model.extension_depth(stage))
+
+
+def long_arrays(prefixes):
+    """(allocator, size class) of every array of one /64's extension trie; none while it is inline.
+
+    The anchor entry holds the stage-1 node, so its child array goes to extension bank 2, and every
+    node with results has a result array in the result table."""
+    arrays = Counter()
+    if len(prefixes) < 2:
+        return arrays
+    ends = Counter()
+    children = defaultdict(set)
+    for bits, length in prefixes:
+        owner = model.extension_stage(length)
+        ends[(owner, extension_node(bits, length, owner))] += 1
+        for stage in range(1, owner):
+            children[(stage, extension_node(bits, length, stage))].add(extension_node(bits, length, stage + 1))
+    for count in ends.values():
+        arrays[(RESULTS, size_class(count))] += 1
+    for (stage, _), below in children.items():
+        arrays[(extension_allocator(stage + 1), size_class(len(below)))] += 1
+    return arrays
+
+
+def long_needs(prefixes, bits, length):
+    """(allocator, size class) of every block an insert of a long prefix takes under its /64.
+
+    The first prefix of a /64 goes inline and the second builds the whole trie. Later ones copy the
+    result array of their node and add a child to the first node that is new on their path."""
+    if not prefixes:
+        return []
+    if len(prefixes) == 1:
+        return sorted(long_arrays(set(prefixes) | {(bits, length)}).elements())
+    owner = model.extension_stage(length)
+
+    def below(stage, node):
+        """Prefixes under an extension node, and the distinct children they reach"""
+        depth = model.extension_depth(stage)
+        under = [(other, size) for other, size in prefixes if size >= depth and other >> (size - depth) == node]
+        children = {extension_node(other, size, stage + 1) for other, size in under if model.extension_stage(size) > stage}
+        return under, children
+
+    result = []
+    for stage in range(2, owner + 1):
+        under, _ = below(stage, extension_node(bits, length, stage))
+        if not under:
+            _, siblings = below(stage - 1, extension_node(bits, length, stage - 1))
+            result.append((extension_allocator(stage), size_class(len(siblings) + 1)))
+    node = extension_node(bits, length, owner)
+    ends = sum(
+        1
+        for other, size in prefixes
+        if model.extension_stage(size) == owner and extension_node(other, size, owner) == node
+    )
+    result.append((RESULTS, size_class(ends + 1)))
+    return result
+
+
 class TrieShape:
     """Nodes of the route tries and the array sizes of each node and result allocator.
 
@@ -36,9 +115,10 @@ class TrieShape:
         self.below = Counter()
         self.children = Counter()
         self.ends = Counter()
-        self.arrays = {allocator: Counter() for allocator in range(RESULTS + 1)}
+        self.arrays = {allocator: Counter() for allocator in [*range(RESULTS + 1), *EXTENSION_ALLOCATORS]}
         self.routes = set()
         self.synced = {}
+        self.long_sets = defaultdict(set)
 
     # Nodes of one route
     @staticmethod
@@ -86,15 +166,36 @@ class TrieShape:
         self.ends[node] += step
         self._resize(RESULTS, self.ends[node] - step, self.ends[node])
 
+    def _count_long(self, route, step):
+        """Swap the arrays of the route's /64 for those it has with the route added or removed"""
+        key = anchor_key(route)
+        prefixes = self.long_sets[key]
+        for (allocator, size), count in long_arrays(prefixes).items():
+            self.arrays[allocator][size] -= count
+        if step > 0:
+            prefixes.add(route[2:])
+        else:
+            prefixes.discard(route[2:])
+        for (allocator, size), count in long_arrays(prefixes).items():
+            self.arrays[allocator][size] += count
+        if not prefixes:
+            del self.long_sets[key]
+
     def add(self, route):
         if route not in self.routes:
             self.routes.add(route)
-            self._count(route, 1)
+            if is_long(route):
+                self._count_long(route, 1)
+            else:
+                self._count(route, 1)
 
     def remove(self, route):
         if route in self.routes:
             self.routes.discard(route)
-            self._count(route, -1)
+            if is_long(route):
+                self._count_long(route, -1)
+            else:
+                self._count(route, -1)
 
     # Model versions
     def sync(self, routes):
@@ -118,6 +219,8 @@ class TrieShape:
     # Allocations of an insert
     def needs(self, route):
         """(allocator, size class) of every block an insert of the route takes, on this route set"""
+        if is_long(route):
+            return long_needs(self.long_sets.get(anchor_key(route), set()), route[2], route[3])
         vrf, family, bits, length = route
         owner = self.owner(*route)
         result = []
@@ -137,6 +240,12 @@ class TrieShape:
     def largest_needs(self, route):
         """Largest size class that an insert of the route can take in each allocator, on any subset
         of this route set"""
+        if is_long(route):
+            prefixes = self.long_sets.get(anchor_key(route), set()) | {route[2:]}
+            largest = {}
+            for allocator, size in long_arrays(prefixes):
+                largest[allocator] = max(largest.get(allocator, 0), size)
+            return sorted(largest.items())
         vrf, family, bits, length = route
         owner = self.owner(*route)
         result = []
