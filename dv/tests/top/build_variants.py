@@ -13,6 +13,7 @@ ROOT_SPAN = 256
 VARIANTS = {
     "small_vrf1024": {"APL_VRF_COUNT": 1024, "APL_NODE_DEPTH_14": 131072},
     "small_groups8": {"APL_ACL_GROUPS": 8, "APL_ECMP_MAX_BUCKETS": 256},
+    "small_ext0": {"APL_EXT_DEPTH": 0},
 }
 
 
@@ -35,6 +36,7 @@ def register(name):
         acl_groups=defines.get("APL_ACL_GROUPS", base.acl_groups),
         ecmp_max_buckets=defines.get("APL_ECMP_MAX_BUCKETS", base.ecmp_max_buckets),
         init_depth=init_depth,
+        ext_depth=defines.get("APL_EXT_DEPTH", base.ext_depth),
     )
     trie.BUILDS[name] = dataclasses.replace(geometry, vrf_count=vrf_count, node_depth=tuple(node_depth))
     placement.BUCKETS[name] = placement.BUCKETS["small"]

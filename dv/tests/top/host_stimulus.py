@@ -62,49 +62,59 @@ def host_text(route):
     return f"vrf {vrf} {commands.prefix_text(family, prefix, length)}"
 
 
-def addresses_with_homes(rng, vrf, buckets, home0=None, home1=None, count=1, base=HOST_ANCHOR):
-    """Random host addresses whose way-0 and way-1 buckets are the ones asked for"""
+def keys_with_homes(bucket_of, buckets, home0, home1, count, draw):
+    """Random keys from draw whose way-0 and way-1 buckets, as bucket_of(way, key) gives them, are the ones asked for"""
     found = []
     for _ in range(4000 * count * (1 + (home0 is not None) * buckets + (home1 is not None) * buckets)):
-        address = base | rng.getrandbits(64)
-        if home0 is not None and model.host_bucket(0, vrf, address, buckets) != home0:
+        key = draw()
+        if home0 is not None and bucket_of(0, key) != home0:
             continue
-        if home1 is not None and model.host_bucket(1, vrf, address, buckets) != home1:
+        if home1 is not None and bucket_of(1, key) != home1:
             continue
-        if address not in found:
-            found.append(address)
+        if key not in found:
+            found.append(key)
         if len(found) == count:
             return found
-    raise AssertionError(f"stimulus: found {len(found)} of {count} addresses for buckets {home0}, {home1}")
+    raise AssertionError(f"stimulus: found {len(found)} of {count} keys for buckets {home0}, {home1}")
 
 
-def layout_addresses(rng, vrf, buckets, names0, names1, order):
-    """One address for each home pair of a cuckoo chain layout, its named buckets drawn at random"""
+def addresses_with_homes(rng, vrf, buckets, home0=None, home1=None, count=1, base=HOST_ANCHOR):
+    """Random host addresses whose way-0 and way-1 buckets are the ones asked for"""
+    return keys_with_homes(
+        lambda way, address: model.host_bucket(way, vrf, address, buckets),
+        buckets,
+        home0,
+        home1,
+        count,
+        lambda: base | rng.getrandbits(64),
+    )
+
+
+def layout_addresses(rng, vrf, buckets, names0, names1, order, find=addresses_with_homes):
+    """One key for each home pair of a cuckoo chain layout, its named buckets drawn at random"""
     names = dict(zip(names0, rng.sample(range(buckets), len(names0))))
     names.update(zip(names1, rng.sample(range(buckets), len(names1))))
     addresses = []
     for home0, home1 in order:
         fresh = [
             address
-            for address in addresses_with_homes(rng, vrf, buckets, names[home0], names[home1], count=4)
+            for address in find(rng, vrf, buckets, names[home0], names[home1], count=4)
             if address not in addresses
         ]
         addresses.append(fresh[0])
     return addresses
 
 
-def longest_chain_hosts(rng, build, vrf):
-    """Host routes, in insert order, whose last insert needs a chain of the bound's eight moves.
+def longest_chain_keys(rng, vrf, table, find=addresses_with_homes):
+    """Keys, in insert order, whose last insert into an empty table needs a chain of the bound's eight moves.
 
-    The routes follow the bucket layout of the cuckoo chain case, on buckets drawn at random.
+    The keys follow the bucket layout of the cuckoo chain case, on buckets drawn at random.
     Returns None when the placement model does not give that chain."""
-    buckets = build.host_buckets
     addresses = layout_addresses(
-        rng, vrf, buckets, cuckoo_chain.NAMES0, cuckoo_chain.NAMES1, cuckoo_chain.homes_in_order()
+        rng, vrf, table.buckets, cuckoo_chain.NAMES0, cuckoo_chain.NAMES1, cuckoo_chain.homes_in_order(), find
     )
 
     # Check the placement: no move before the last insert, then eight moves after a repeat
-    table = host_table.HostTable(buckets)
     for address in addresses[:-1]:
         placement = table.insert(vrf, address, (0, 0))
         if placement.slot is None or placement.chain:
@@ -112,7 +122,13 @@ def longest_chain_hosts(rng, build, vrf):
     placement = table.plan(vrf, addresses[-1])
     if placement.failures != ["repeat"] or len(placement.chain) != cuckoo_chain.MOVES:
         return None
-    return [host_route(vrf, address) for address in addresses]
+    return addresses
+
+
+def longest_chain_hosts(rng, build, vrf):
+    """Host routes, in insert order, whose last insert needs a chain of the bound's eight moves, or None"""
+    addresses = longest_chain_keys(rng, vrf, host_table.HostTable(build.host_buckets))
+    return None if addresses is None else [host_route(vrf, address) for address in addresses]
 
 
 def first_home_chain_hosts(rng, build, vrf):
@@ -230,7 +246,8 @@ class HostRouteModel(commands.RouteModel):
     def _trie_decide(self, command, device_status, strict):
         """ECC_ERROR exactly when a word on the command's path or in an array it copies is broken"""
         tables = self.tables()
-        if command.opcode in commands.ROUTE_OPS and tables.broken:
+        walk = command.opcode in commands.ROUTE_OPS and command.fields["length"] <= model.WALK_TOP[command.fields["family"] & 1]
+        if walk and tables.broken:
             status, _ = self._apply(command, tables)
             if status in (STATUS_OK, model.STATUS_EXISTS, model.STATUS_NOT_FOUND):
                 walked, copied = trie_reads(tables, command, status)
@@ -258,11 +275,11 @@ def trie_reads(tables, command, status):
     route = (model.prefix_bits(address, family, length), length)
 
     def under(depth, path):
-        """Routes of depth bits or more that start with path"""
+        """Walk routes of depth bits or more that start with path"""
         return [
             (bits, other)
             for other, prefixes in routes.items()
-            if other >= depth
+            if depth <= other <= model.WALK_TOP[family]
             for bits in prefixes
             if bits >> (other - depth) == path
         ]

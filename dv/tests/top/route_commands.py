@@ -426,7 +426,8 @@ class CommandRunner:
         The bound takes the current version with every open insert added, a superset of the
         routes present when the insert runs, so its arrays are at least as many and as large.
         /128 routes are left to the model, which places them or refuses every TABLE_FULL, because
-        a full host table needs at least 16 of them (both homes and the stash)."""
+        a full host table needs at least 16 of them (both homes and the stash). The model also
+        decides where a long prefix finds no anchor place, and the bound covers its extension arrays."""
         command = ticket.command
         if ticket.strict or command.opcode != model.OP_ROUTE_INSERT:
             return
@@ -458,15 +459,19 @@ class CommandRunner:
         self.room[ticket.room] += 1
 
     def trie_route(self, command):
+        """Route key of a command on the trie or the extension, or None"""
         fields = command.fields
+        build = self.model.build
         family, length = fields["family"] & 1, fields["length"]
-        if fields["vrf"] >= self.model.build.vrf_count or length > (32 if family == IPV4 else 64):
+        top = model.WALK_TOP[family]
+        if family == IPV6 and build.ext_depth:
+            top = model.LONG_LENGTHS[-1]
+        if fields["vrf"] >= build.vrf_count or length > top:
             return None
         return trie_shape.route_key(fields["vrf"], family, fields["prefix"], length)
 
     def allocator_depths(self):
-        name = self.model.build.name
-        return list(NODE_DEPTHS[name]) + [RESULT_DEPTHS[name]]
+        return allocator_depths(self.model.build)
 
     async def check_room(self, ticket):
         """Read the free counts after a TABLE_FULL and require an allocator that the insert
@@ -543,21 +548,37 @@ class CaseReport:
 
 
 # Allocator registers
+def allocators(build):
+    """Allocators with free counts: node banks, results and buckets, then the extension banks.
+    Allocator 16 hands out rule IDs and has none."""
+    extension = list(trie_shape.EXTENSION_ALLOCATORS) if build.ext_depth else []
+    return list(range(ALLOCATORS)) + extension
+
+
+def allocator_depths(build):
+    """Words of every allocator that route inserts draw on, by allocator"""
+    depths = dict(enumerate(NODE_DEPTHS[build.name]))
+    depths[RESULT_ALLOCATOR] = RESULT_DEPTHS[build.name]
+    if build.ext_depth:
+        depths.update((allocator, build.ext_depth) for allocator in trie_shape.EXTENSION_ALLOCATORS)
+    return depths
+
+
 def reset_free_counts(build):
     """Free counts after reset: only the largest class of every allocator is free"""
     counts = {
-        (allocator, size_class): 0 for allocator in range(ALLOCATORS) for size_class in range(SIZE_CLASSES)
+        (allocator, size_class): 0 for allocator in allocators(build) for size_class in range(SIZE_CLASSES)
     }
-    for allocator, depth in enumerate(NODE_DEPTHS[build.name]):
-        counts[(allocator, 4)] = depth // 16
-    counts[(RESULT_ALLOCATOR, 5)] = RESULT_DEPTHS[build.name] // 32
+    for allocator, depth in allocator_depths(build).items():
+        top = trie_shape.top_class(allocator)
+        counts[(allocator, top)] = depth >> top
     counts[(BUCKET_ALLOCATOR, 5)] = build.ecmp_groups + 8
     return counts
 
 
-async def read_free_counts(registers):
+async def read_free_counts(registers, build):
     counts = {}
-    for allocator in range(ALLOCATORS):
+    for allocator in allocators(build):
         for size_class in range(SIZE_CLASSES):
             address = FREE_COUNT_BASE + 32 * allocator + 4 * size_class
             counts[(allocator, size_class)] = await registers.master.read_dword(address) & FREE_COUNT_MASK
@@ -572,14 +593,17 @@ def free_words(counts, allocator):
 def allocator_name(allocator):
     if allocator < 14:
         return f"node bank {allocator + 1}"
+    if allocator in trie_shape.EXTENSION_ALLOCATORS:
+        return f"extension bank {allocator - trie_shape.EXTENSION_BASE + 2}"
     return "result table" if allocator == RESULT_ALLOCATOR else "bucket pool"
 
 
 def usage_lines(build, counts):
-    """Words in use per allocator, from the free counts"""
-    depths = list(NODE_DEPTHS[build.name]) + [RESULT_DEPTHS[build.name], (build.ecmp_groups + 8) * 32]
+    """Words in use per allocator, from the free counts, node banks and result table first"""
+    depths = allocator_depths(build)
+    depths[BUCKET_ALLOCATOR] = (build.ecmp_groups + 8) * 32
     lines = []
-    for allocator, depth in enumerate(depths):
+    for allocator, depth in sorted(depths.items()):
         used = depth - free_words(counts, allocator)
         classes = " ".join(str(counts[(allocator, size_class)]) for size_class in range(SIZE_CLASSES))
         lines.append(

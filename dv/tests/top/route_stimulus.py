@@ -30,6 +30,11 @@ LENGTHS = {
     IPV4: ((range(0, 8), 1), (range(8, 24), 4), (range(24, 25), 2), (range(25, 33), 3)),
     IPV6: ((range(0, 8), 1), (range(8, 48), 3), (range(48, 49), 1), (range(49, 65), 5)),
 }
+LONG_LENGTHS = ((range(127, 128), 8), (range(126, 127), 3), (range(96, 97), 3), (range(80, 81), 3), (range(65, 126), 3))
+
+# Long prefixes share a few /64s per IPv6 anchor and VRF, or take a /64 of their own
+SHARED_SUBNETS = 4
+OWN_SUBNET_SHARE = 0.3
 
 
 def top_bits(family, address, length):
@@ -134,6 +139,20 @@ class PrefixPool:
                 address ^= 1 << (width - rng.randint(max(1, length - 5), length))
         return vrf, family, top_bits(family, address, length), length
 
+    def long_prefix(self, vrf=None):
+        """An IPv6 prefix of 65 to 127 bits, mostly in a /64 that other long prefixes share"""
+        rng = self.rng
+        vrf = rng.choice(self.vrfs) if vrf is None else vrf
+        choice = rng.choices([span for span, _ in LONG_LENGTHS], [weight for _, weight in LONG_LENGTHS])[0]
+        length = rng.choice(choice)
+        upper = (rng.choice(ANCHORS[IPV6]) ^ (vrf << 116)) >> 64
+        if rng.random() < OWN_SUBNET_SHARE:
+            upper ^= rng.getrandbits(16)
+        else:
+            upper |= rng.randrange(SHARED_SUBNETS)
+        low = rng.getrandbits(8) << 56 | rng.getrandbits(12) if rng.random() < 0.5 else rng.getrandbits(64)
+        return vrf, IPV6, top_bits(IPV6, upper << 64 | low, length), length
+
 
 class RouteTraffic:
     """Lookups aimed at the prefixes a test works on, with misses and bad VRFs mixed in"""
@@ -182,7 +201,9 @@ class RouteTraffic:
 
 
 class Churn:
-    """Random route commands: inserts, replaces and deletes, with bad and unsupported ones mixed in"""
+    """Random route commands: inserts, replaces and deletes, with bad ones and long prefixes mixed in.
+
+    A build without the extension answers the long prefixes with UNSUPPORTED_LENGTH."""
 
     def __init__(self, rng, build, traffic, live_target):
         self.rng = rng
@@ -205,7 +226,7 @@ class Churn:
             "delete": 14 if len(present) < live_target else 34,
             "delete_absent": 4,
             "bad": 9,
-            "unsupported": 4,
+            "long": 4,
             "host": 2,
         }
         if not present:
@@ -233,7 +254,14 @@ class Churn:
                 return self.disguise(replace(*target, index, route_kind))
             self.shadow.discard(target)
             return self.disguise(delete(*target))
-        if kind == "unsupported":
+        if kind == "long" and build.ext_depth:
+            target = self.pool.long_prefix()
+            self.traffic.aim(*target)
+            if target in self.shadow:
+                return insert(*target, index, route_kind)
+            self.shadow.add(target)
+            return self.disguise(insert(*target, index, route_kind))
+        if kind == "long":
             vrf = rng.randrange(build.vrf_count)
             opcode = rng.choice(commands.ROUTE_OPS)
             length = rng.randint(65, 127)

@@ -148,7 +148,7 @@ class AclTest(commands.CaseReport, AplTest):
 
     async def read_free_counts(self):
         """Allocator free counts, and the ACL use counts keyed by register name"""
-        counts = await commands.read_free_counts(self.env.registers)
+        counts = await commands.read_free_counts(self.env.registers, self.build)
         for name, offset in stimulus.ACL_USE_REGISTERS.items():
             counts[name] = await self.env.registers.master.read_dword(offset)
         return counts

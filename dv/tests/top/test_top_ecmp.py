@@ -153,7 +153,7 @@ class PoolLostCounts:
     async def check_free_counts(self, when):
         if not getattr(self, "pool_lost", False):
             return await super().check_free_counts(when)
-        seen = await commands.read_free_counts(self.env.registers)
+        seen = await commands.read_free_counts(self.env.registers, self.build)
         kept = [key for key in self.reset_counts if key[0] != POOL_ALLOCATOR]
         expected = {key: self.reset_counts[key] for key in kept}
         differences = commands.count_differences(expected, {key: seen[key] for key in kept})

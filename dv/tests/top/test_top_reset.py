@@ -108,6 +108,8 @@ def reset_values(build):
         "ACL_OVERFLOW_USED": 0,
         "ECC_INJECT": 0,
         "ECC_INJECT_ADDR": 0,
+        "BUILD_EXT_DEPTH": build.ext_depth,
+        "BUILD_ANCHOR_BUCKETS": build.anchor_buckets,
     }
     for stage, depth in enumerate(geometry, start=1):
         values[f"BUILD_NODE_DEPTH{stage}"] = depth
