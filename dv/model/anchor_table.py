@@ -65,15 +65,18 @@ class StoredEntry:
     vrf: int
     upper: int
     payload: int
+    word: int
 
     @classmethod
     def decode(cls, word):
+        word &= model.mask(ENTRY_BITS)
         return cls(
             field(word, ENTRY_VALID),
             field(word, ENTRY_FORM),
             field(word, ENTRY_VRF),
             field(word, ENTRY_UPPER),
             field(word, ENTRY_PAYLOAD),
+            word,
         )
 
     @property

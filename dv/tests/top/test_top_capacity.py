@@ -24,6 +24,7 @@ import apl_sim  # noqa: E402
 import dc_prefix_mix  # noqa: E402
 import ecmp_group_set  # noqa: E402
 import host_table  # noqa: E402
+import long_stimulus  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_stimulus  # noqa: E402
 import test_top_routes  # noqa: E402
@@ -153,16 +154,19 @@ class CapacityFullTest(AclTest):
         inserts = [insert(*entry) for entry in mix]
         tickets = await self.run_batches("route inserts", inserts, strict=False)
 
-        # Count by family, and /128 routes as the host table's own
+        # Count by family, /128 routes as the host table's own and long prefixes as the extension's
         inserted = Counter()
         for (_, family, _, length, _, _), ticket in zip(mix, tickets):
             table = "host" if length == model.HOST_LENGTH else FAMILY_NAMES[family]
+            if family == IPV6 and length in model.LONG_LENGTHS:
+                table = "long"
             self.count(table, [ticket])
             if ticket.status == model.STATUS_OK:
                 inserted[family] += 1
         self.logger.info(
             f"capacity full: {inserted[IPV4]} IPv4 and {inserted[IPV6]} IPv6 prefixes in, TABLE_FULL "
-            f"IPv4 {self.refused['IPv4']}, IPv6 {self.refused['IPv6']}, /128 {self.refused['host']}"
+            f"IPv4 {self.refused['IPv4']}, IPv6 {self.refused['IPv6']}, long {self.refused['long']}, "
+            f"/128 {self.refused['host']}"
         )
         for family in (IPV4, IPV6):
             if inserted[family] < ROUTE_TARGET[family]:
@@ -223,7 +227,8 @@ class CapacityFullTest(AclTest):
             f"{slots} way slots and {placement.stash_count()} stash entries in use, "
             f"{counts['ACL_RULES_USED']} rules and {counts['ACL_OVERFLOW_USED']} overflow entries in use"
         )
-        for table in ("group", "IPv4", "IPv6", "host", "rule"):
+        self.logger.info(f"capacity full: {long_stimulus.anchor_text(self.model, self.build)}")
+        for table in ("group", "IPv4", "IPv6", "long", "host", "rule"):
             if self.failed[table]:
                 self.runner.fail(f"{table} fill", "OK or TABLE_FULL", f"{self.failed[table]} other statuses")
 

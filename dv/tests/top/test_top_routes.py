@@ -21,10 +21,12 @@ import acl_rule_set  # noqa: E402
 import acl_stimulus  # noqa: E402
 import apl_model as model  # noqa: E402
 import apl_sim  # noqa: E402
+import build_variants  # noqa: E402
 import dc_prefix_mix  # noqa: E402
 import ecmp_group_set  # noqa: E402
 import host_stimulus as host  # noqa: E402
 import host_table  # noqa: E402
+import long_stimulus  # noqa: E402
 import route_commands as commands  # noqa: E402
 import route_fill  # noqa: E402
 import route_stimulus as stimulus  # noqa: E402
@@ -191,7 +193,7 @@ class RouteTest(commands.CaseReport, AplTest):
             self.runner.fail(stimulus_text, "free counts unchanged", "; ".join(differences[:6]))
 
     async def check_free_counts(self, when):
-        seen = await commands.read_free_counts(self.env.registers)
+        seen = await commands.read_free_counts(self.env.registers, self.build)
         differences = commands.count_differences(self.reset_counts, seen)
         lost = await self.env.registers.read("ALLOC_LOST")
         if differences:
@@ -201,7 +203,7 @@ class RouteTest(commands.CaseReport, AplTest):
                 f"{len(differences)} differ: " + "; ".join(differences[:8]),
             )
         else:
-            self.logger.info(f"free counts {when}: all 96 as expected")
+            self.logger.info(f"free counts {when}: all {len(seen)} as expected")
         return seen
 
     async def fence_and_counts(self, when):
@@ -214,7 +216,7 @@ class RouteTest(commands.CaseReport, AplTest):
             self.runner.fail(f"fence, then read EPOCH {when}", "deferred-free level 0", f"level {level}")
         if not status & commands.STATUS_IDLE and not self.runner.open:
             self.runner.fail(f"fence, then read STATUS {when}", "IDLE set", f"STATUS {status:#x}")
-        return await commands.read_free_counts(self.env.registers)
+        return await commands.read_free_counts(self.env.registers, self.build)
 
     # Routes
     async def clear_tables(self):
@@ -699,9 +701,9 @@ class RouteRateTest(RouteTest):
         super().final_phase()
 
 
-class CapacityModel(host.HostRouteModel, commands.LatestModel):
+class CapacityModel(long_stimulus.LongRouteModel, commands.LatestModel):
     """Newest version only while the tables fill, every version once lookups run beside commands,
-    with /128 routes placed in the host table"""
+    with /128 routes placed in the host table and anchors in the anchor table"""
 
     keeps_versions = False
 
@@ -738,10 +740,10 @@ class WindowTally(ResultPairs):
         self.waiting = []
 
 
-def full_classes(counts):
+def full_classes(counts, build):
     """Lowest size class from which each full allocator has no free block outside its reserve"""
     full = {}
-    for allocator in range(commands.RESULT_ALLOCATOR + 1):
+    for allocator in commands.allocator_depths(build):
         top = trie_shape.top_class(allocator)
         if counts[(allocator, top)] > 1:
             continue
@@ -851,6 +853,7 @@ class CapacityTest(RouteTest):
             f"capacity: {hosts} /128 routes in the host table, {hosts - placement.stash_count()} of {slots} "
             f"way slots and {placement.stash_count()} stash entries in use"
         )
+        self.logger.info(f"capacity: {long_stimulus.anchor_text(self.model, self.build)}")
 
         # Look up a sample of the routes against the final version
         rng = self.rng
@@ -969,18 +972,19 @@ class CapacityTest(RouteTest):
 
     def log_occupancy(self, when):
         routes = Counter(
-            "/128" if length == model.HOST_LENGTH else "IPv6" if family == IPV6 else "IPv4"
+            "/128" if length == model.HOST_LENGTH else "long" if length > 64 else "IPv6" if family == IPV6 else "IPv4"
             for _, family, _, length in self.model.present()
         )
         placement = self.model.placement
         self.logger.info(
-            f"churn at full: {when}, {routes['IPv4']} IPv4, {routes['IPv6']} IPv6 trie and {routes['/128']} "
-            f"/128 routes, stash {placement.stash_count()}"
+            f"churn at full: {when}, {routes['IPv4']} IPv4, {routes['IPv6']} IPv6 trie, {routes['long']} long and "
+            f"{routes['/128']} /128 routes, stash {placement.stash_count()}, "
+            f"{long_stimulus.anchor_text(self.model, self.build)}"
         )
 
     def report_counts(self, before, after):
         for label, counts in (("before", before), ("after", after)):
-            full = full_classes(counts)
+            full = full_classes(counts, self.build)
             self.logger.info(f"churn at full: {label} the churn, {self.full_text(full)}")
             for line in commands.usage_lines(self.build, counts):
                 self.logger.info(f"churn at full: {label}: {line}")
@@ -991,7 +995,7 @@ class CapacityTest(RouteTest):
     async def refused_inserts(self, when):
         """Inserts that a full allocator or the host placement must refuse, changing nothing"""
         before = await self.fence_and_counts(f"before the refused inserts {when}")
-        full = full_classes(before)
+        full = full_classes(before, self.build)
         routes = [(route, False) for route in self.trie_refused(full)]
         routes += [(route, True) for route in self.host_refused()]
         for name, strict in (("trie", False), ("/128", True)):
@@ -1314,23 +1318,28 @@ def test_route_stimulus_on_model():
         assert reference.execute(delete(*route)) == model.STATUS_OK
         assert reference.lookup(request) != before, f"deleting {route} changes nothing at {address:#x}"
 
-    # Check that the churn reaches every status the model decides
-    traffic = stimulus.RouteTraffic(build, SEED)
-    churn = stimulus.Churn(rng, build, traffic, 26)
-    statuses = {}
-    for _ in range(2000):
-        command = churn()
-        status = reference.decide(command, model.STATUS_OK, strict=True)
-        statuses[status] = statuses.get(status, 0) + 1
-    print(f"route stimulus: churn statuses {sorted(statuses.items())}")
-    for status in (
-        model.STATUS_OK,
-        model.STATUS_EXISTS,
-        model.STATUS_NOT_FOUND,
-        model.STATUS_UNSUPPORTED_LENGTH,
-        model.STATUS_BAD_COMMAND,
-    ):
-        assert statuses.get(status, 0) >= 20, f"status {status} seen {statuses.get(status, 0)} times"
+    # Check that the churn reaches every status the model decides, with and without the extension
+    build_variants.register("small_ext0")
+    for name in ("small", "small_ext0"):
+        build = model.BUILDS[name]
+        reference = commands.RouteModel(build)
+        traffic = stimulus.RouteTraffic(build, SEED)
+        churn = stimulus.Churn(rng, build, traffic, 26)
+        statuses = {}
+        long_inserts = 0
+        for _ in range(2000):
+            command = churn()
+            status = reference.decide(command, model.STATUS_OK, strict=True)
+            statuses[status] = statuses.get(status, 0) + 1
+            long_inserts += status == model.STATUS_OK and command.fields["length"] in model.LONG_LENGTHS
+        print(f"route stimulus: churn statuses on the {name} build {sorted(statuses.items())}, {long_inserts} long")
+        expected = [model.STATUS_OK, model.STATUS_EXISTS, model.STATUS_NOT_FOUND, model.STATUS_BAD_COMMAND]
+        if build.ext_depth:
+            assert long_inserts >= 20 and model.STATUS_UNSUPPORTED_LENGTH not in statuses
+        else:
+            expected.append(model.STATUS_UNSUPPORTED_LENGTH)
+        for status in expected:
+            assert statuses.get(status, 0) >= 20, f"status {status} seen {statuses.get(status, 0)} times"
 
 
 def test_trie_shape_on_model():
@@ -1360,7 +1369,7 @@ def test_trie_shape_on_model():
         routes.append(route)
 
     # Compare the arrays with the replay's blocks
-    blocks = {allocator: Counter() for allocator in range(trie_shape.RESULTS + 1)}
+    blocks = {allocator: Counter() for allocator in shape.arrays}
     for array, (_, count) in fill.blocks.items():
         kind, path = array
         allocator = {"root": 0, "results": trie_shape.RESULTS}.get(kind, len(path) - 2)
@@ -1386,40 +1395,74 @@ def test_dc_prefix_mix():
     assert len(keys) == len(routes)
     for line in dc_prefix_mix.summary(routes):
         print(f"dc mix: {line}")
-    for family, peak, limit in ((IPV4, 24, 32), (IPV6, 48, 64)):
+    hosts = [route for route in routes if route[3] == model.HOST_LENGTH]
+    assert all(route[1] == IPV6 for route in hosts)
+    assert abs(len(hosts) / CAPACITY_TARGET[IPV6] - dc_prefix_mix.HOST_SHARE) < 0.01
+    for family, peak, limit in ((IPV4, 24, 32), (IPV6, 48, 127)):
         lengths = [route[3] for route in routes if route[1] == family]
         assert len(lengths) == CAPACITY_TARGET[family]
         assert max(length for length in lengths if length != model.HOST_LENGTH) <= limit
         assert max(set(lengths), key=lengths.count) == peak
-    hosts = [route for route in routes if route[3] == model.HOST_LENGTH]
-    assert all(route[1] == IPV6 for route in hosts)
-    assert abs(len(hosts) / CAPACITY_TARGET[IPV6] - dc_prefix_mix.HOST_SHARE) < 0.01
+
+    # Check the long share: links from their own /64s, links in shared /64s, /80 and /96
+    long_routes = [route for route in routes if route[1] == IPV6 and route[3] in model.LONG_LENGTHS]
+    subnets = Counter((vrf, prefix >> 64) for vrf, _, prefix, _, _, _ in long_routes)
+    lengths = Counter(route[3] for route in long_routes)
+    print(f"dc mix: {len(long_routes)} long prefixes under {len(subnets)} /64s, lengths {sorted(lengths.items())}")
+    assert abs(len(long_routes) / (CAPACITY_TARGET[IPV6] - len(hosts)) - dc_prefix_mix.LONG_SHARE) < 0.01
+    assert set(lengths) == {80, 96, 126, 127}
+    assert sum(1 for count in subnets.values() if count == 1) > len(subnets) // 2
+    assert max(subnets.values()) >= 8
     for vrf, family, prefix, length, _, _ in routes:
         assert prefix == stimulus.top_bits(family, prefix, length)
 
 
 def test_dc_prefix_mix_demand():
-    """Every 1/16-scale node bank and the result table hold the data-center mix with margin.
+    """Every 1/16-scale node bank, extension bank and the result table hold the data-center mix with
+    margin, and the anchor table places every /64 that holds a long prefix.
 
     The demand of a table is the mix's arrays at their buddy block sizes, plus the reserve and one
     block of the largest class for the path in flight."""
     geometry = trie.BUILDS["scale16"]
+    build = model.BUILDS["scale16"]
     prefixes = {}
+    shape = trie_shape.TrieShape()
     for vrf, family, prefix, length, _, _ in dc_prefix_mix.generate(geometry.vrf_count):
-        if length != model.HOST_LENGTH:
+        if family == IPV6 and length in model.LONG_LENGTHS:
+            shape.add(trie_shape.route_key(vrf, family, prefix, length))
+        elif length != model.HOST_LENGTH:
             prefixes.setdefault((vrf, family), {})[(prefix, length)] = 1
     image = trie.build_image(prefixes, geometry)
-    tables = [(f"node bank {stage}", trie.node_table(stage), 16) for stage in range(1, trie.STAGES + 1)]
-    tables.append(("result table", trie.TABLE_RESULT, 32))
+
+    # Add the extension arrays to the image's
+    words = Counter(image.buddy_words)
+    for allocator, arrays in shape.arrays.items():
+        table = trie.TABLE_RESULT if allocator == trie_shape.RESULTS else ("extension", allocator)
+        words[table] += sum(count << size_class for size_class, count in arrays.items())
+    tables = [
+        (f"node bank {stage}", trie.node_table(stage), 16, geometry.depth(trie.node_table(stage)))
+        for stage in range(1, trie.STAGES + 1)
+    ]
+    tables.append(("result table", trie.TABLE_RESULT, 32, geometry.depth(trie.TABLE_RESULT)))
+    tables += [
+        (commands.allocator_name(allocator), ("extension", allocator), 16, build.ext_depth)
+        for allocator in trie_shape.EXTENSION_ALLOCATORS
+    ]
     short = []
-    for name, table, largest in tables:
-        arrays = image.buddy_words[table]
+    for name, table, largest, depth in tables:
+        arrays = words[table]
         demand = arrays + 2 * largest
-        depth = geometry.depth(table)
         print(f"dc mix demand: {name}: arrays {arrays}, demand {demand}, depth {depth} ({depth / demand:.2f}x)")
         if depth < DEMAND_MARGIN * demand:
             short.append(name)
     assert not short, f"below {DEMAND_MARGIN} times the mix's demand: {', '.join(short)}"
+
+    # Place the anchors of the /64s
+    anchors = long_stimulus.AnchorTable(build.anchor_buckets)
+    refused = [key for key in shape.long_sets if not anchors.insert(*key, None).fits]
+    slots = host_table.WAYS * build.anchor_buckets * host_table.SLOTS
+    print(f"dc mix demand: {len(shape.long_sets)} anchors in {slots} way slots, stash {anchors.stash_count()}")
+    assert not refused, f"{len(refused)} anchors without a place"
 
 
 def test_dc_prefix_mix_hosts():
@@ -1442,27 +1485,33 @@ def test_dc_prefix_mix_hosts():
 
 
 @pytest.mark.parametrize(
-    "node_depth, host_share, reaches",
+    "node_depth, host_share, long_share, reaches",
     [
-        (trie.BUILDS["scale16"].node_depth, dc_prefix_mix.HOST_SHARE, True),
-        (trie.BUILDS["scale16"].node_depth, 0, True),
-        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, 0, False),
+        (trie.BUILDS["scale16"].node_depth, dc_prefix_mix.HOST_SHARE, dc_prefix_mix.LONG_SHARE, True),
+        (trie.BUILDS["scale16"].node_depth, 0, dc_prefix_mix.LONG_SHARE, True),
+        ((1024, 1024, 2048, 2048, 8192, 4096) + (1024,) * 8, 0, 0, False),
     ],
 )
-def test_dc_prefix_mix_fill(node_depth, host_share, reaches):
-    """Replay of the mix through buddy models of the allocators and the host table, in the capacity
-    test's order.
+def test_dc_prefix_mix_fill(node_depth, host_share, long_share, reaches):
+    """Replay of the mix through buddy models of the allocators, the host table and the anchor
+    table, in the capacity test's order.
 
-    The last case, the mix without /128 routes and bank 11 at 1,024 words, must run out in bank 11
-    as the capacity test on the build with those depths did."""
+    The last case, the mix without /128 routes and long prefixes and bank 11 at 1,024 words, must
+    run out in bank 11 as the capacity test on the build with those depths did."""
+    build = model.BUILDS["scale16"]
     geometry = trie.BUILDS["scale16"]
     geometry = trie.Geometry(geometry.vrf_count, tuple(node_depth), geometry.result_depth)
-    fill = route_fill.TrieFill(geometry, model.BUILDS["scale16"].host_buckets)
-    inserted, refused = fill.replay(dc_prefix_mix.generate(geometry.vrf_count, host_share=host_share))
+    fill = route_fill.TrieFill(geometry, build.host_buckets, build.ext_depth, build.anchor_buckets)
+    mix = dc_prefix_mix.generate(geometry.vrf_count, host_share=host_share, long_share=long_share)
+    inserted, refused = fill.replay(mix)
     print(f"dc mix fill: {inserted[IPV4]} IPv4 and {inserted[IPV6]} IPv6 in, refused {refused}")
-    for allocator, depth in list(enumerate(node_depth, 1)) + [(route_fill.RESULTS, geometry.result_depth)]:
+    depths = list(enumerate(node_depth, 1)) + [(route_fill.RESULTS, geometry.result_depth)]
+    depths += [(route_fill.extension_allocator(bank), build.ext_depth) for bank in range(2, 17)]
+    for allocator, depth in depths:
         used = fill.words_in_use(allocator)
         print(f"dc mix fill: allocator {allocator}: {used} of {depth} words in use")
+    anchors = sum(1 for _ in fill.anchors.entries())
+    print(f"dc mix fill: {anchors} anchors, {fill.anchors.stash_count()} in the stash")
     if reaches:
         assert refused is None and inserted[IPV4] == CAPACITY_TARGET[IPV4]
         assert inserted[IPV6] == CAPACITY_TARGET[IPV6]
