@@ -432,7 +432,8 @@ class AnchorMoveTest(LongTest):
         chains = len([moves for moves in placement.moves if moves])
         extra = []
         while len([moves for moves in placement.moves if moves]) < chains + 6 and len(extra) < 80:
-            batch = [long.long_route(vrf, upper, rng.getrandbits(64), 126) for upper in self.fresh_uppers(self.window, vrf)]
+            uppers = self.fresh_uppers(self.window, vrf)
+            batch = [long.long_route(vrf, upper, rng.getrandbits(64), 126) for upper in uppers]
             if not all(placement.plan(vrf, long.upper_of(route)).fits for route in batch):
                 break
             self.traffic.heat(batch + rng.sample(routes, 8))
@@ -546,7 +547,8 @@ class LongDeleteAllTest(LongTest):
             counts = await self.fence_and_counts(f"with round {round_number}'s routes in")
             for line in commands.usage_lines(self.build, counts)[-15:]:
                 self.logger.info(f"delete all: {line}")
-            self.logger.info(f"delete all: {len(placed)} of {len(routes)} routes in, {long.anchor_text(self.model, self.build)}")
+            anchors = long.anchor_text(self.model, self.build)
+            self.logger.info(f"delete all: {len(placed)} of {len(routes)} routes in, {anchors}")
 
             # Delete long prefixes from the longest, or everything at random, then fence
             present = list(self.model.present())
@@ -570,7 +572,8 @@ class LongDeleteAllTest(LongTest):
             for upper in self.fresh_uppers(4, vrf):
                 low = rng.getrandbits(64)
                 for _ in range(rng.randint(2, 4)):
-                    routes.append(long.long_route(vrf, upper, low ^ rng.getrandbits(rng.randint(1, 63)), rng.randint(65, 127)))
+                    near = low ^ rng.getrandbits(rng.randint(1, 63))
+                    routes.append(long.long_route(vrf, upper, near, rng.randint(65, 127)))
         upper = self.fresh_uppers(1, 0)[0]
         routes += [long.long_route(0, upper, 4 * number, rng.choice((126, 127))) for number in range(40)]
         return sorted(set(routes), key=lambda route: rng.random())
@@ -621,7 +624,8 @@ class StashErrorTest(LongTest):
             key = upper << 64
             nodes = {node[0]: node for node in await self.walker.path(victim_vrf, key)}
             if stage not in nodes:
-                runner.fail(f"extension path of vrf {victim_vrf} /64 {upper:#x}", f"a node in bank {stage}", f"{sorted(nodes)}")
+                text = f"extension path of vrf {victim_vrf} /64 {upper:#x}"
+                runner.fail(text, f"a node in bank {stage}", f"{sorted(nodes)}")
                 return
             _, table, address, word = nodes[stage]
             targets.append((table, address, 0, long.extension_word(victim_vrf, key, stage), word))
@@ -648,7 +652,8 @@ class StashErrorTest(LongTest):
         logged = sorted({entry[0] for entry in entries})
         self.logger.info(f"stash errors: {len(targets)} words broken, tables logged {logged}")
         if TABLE_STASH in logged:
-            runner.fail("double-bit errors in every anchor and extension table but the stash", "no stash entry in the log", f"{logged}")
+            text = "double-bit errors in every anchor and extension table but the stash"
+            runner.fail(text, "no stash entry in the log", f"{logged}")
         await long.audit_anchors(self, "with every other anchor and extension table broken", (TABLE_STASH,))
 
         # Repair the extension nodes with their words, and the way buckets, which drops their anchors
@@ -688,7 +693,8 @@ class AnchorWordErrorTest(LongTest):
         # Fill the bucket with two inline and two trie anchors, and put two more /64s that read it elsewhere
         uppers = self.fresh_uppers(6, 0, (bucket, None))
         routes = [long.long_route(0, upper, rng.getrandbits(64), 127) for upper in uppers]
-        routes += [long.long_route(0, upper, low, length) for upper in uppers[2:4] for low, length in ((0, 126), (1 << 40, 96))]
+        extra = ((0, 126), (1 << 40, 96))
+        routes += [long.long_route(0, upper, low, length) for upper in uppers[2:4] for low, length in extra]
         walks = [(0, IPV6, upper << 64, 64) for upper in uppers[::2]]
         await self.insert_hosts(routes + walks)
         clear = [upper for upper in self.fresh_uppers(12, 0) if placement.homes(0, upper)[0] != bucket]
@@ -798,12 +804,15 @@ class LongLatencyTest(LongTest):
             if lookup.family == IPV6 and (lookup.vrf, key) in tables.hosts:
                 length = model.HOST_LENGTH
             else:
-                match = tables.longest_match(lookup.vrf, lookup.family, key) if lookup.vrf < self.build.vrf_count else None
+                match = None
+                if lookup.vrf < self.build.vrf_count:
+                    match = tables.longest_match(lookup.vrf, lookup.family, key)
                 length = None if match is None else match[0]
             kind = ("IPv4" if lookup.family == IPV4 else "IPv6", length)
             latencies.setdefault(kind, set()).add(result.first_valid - request.cycle)
         register = await self.env.registers.read("BUILD_LATENCY")
-        text = ", ".join(f"{family} /{length}: {sorted(values)}" for (family, length), values in sorted(latencies.items(), key=str))
+        measured = sorted(latencies.items(), key=str)
+        text = ", ".join(f"{family} /{length}: {sorted(values)}" for (family, length), values in measured)
         self.logger.info(f"latency: BUILD_LATENCY {register}, measured {text}")
         wanted = [("IPv4", 24), ("IPv6", 64), ("IPv6", 65), ("IPv6", 96), ("IPv6", 127), ("IPv6", model.HOST_LENGTH)]
         seen = set().union(*(latencies.get(kind, set()) for kind in wanted))
@@ -818,7 +827,7 @@ class LongLatencyTest(LongTest):
 
 @pyuvm.test()
 class NoExtensionTest(LongTest):
-    """A build with extension depth 0 refuses every long prefix, every anchor and extension table, and keeps latency 41"""
+    """A build with extension depth 0 refuses every long prefix and every anchor and extension table, at latency 41"""
 
     seed_offset = 420
     window = 8
@@ -842,14 +851,17 @@ class NoExtensionTest(LongTest):
         # Audits and injections of the anchor and extension tables that the build does not contain
         bad = (model.STATUS_BAD_COMMAND,)
         audits = [host.audit(model.OP_AUDIT_READ, table, 0, expect=bad) for table in (44, 45, 46, 47, 54, 61)]
-        audits += [host.audit(model.OP_AUDIT_WRITE, 44, 0, 0, 0, expect=bad), host.audit(model.OP_AUDIT_REPAIR, 47, 0, 0, 0, expect=bad)]
+        audits.append(host.audit(model.OP_AUDIT_WRITE, 44, 0, 0, 0, expect=bad))
+        audits.append(host.audit(model.OP_AUDIT_REPAIR, 47, 0, 0, 0, expect=bad))
         await runner.run_all(audits)
         for table in (44, 45, 47, 61):
             await registers.write("ECC_INJECT_ADDR", 0)
-            await registers.write("ECC_INJECT", host.INJECT_GO | 2 << host.INJECT_BITS_SHIFT | table << host.INJECT_TARGET_SHIFT)
+            value = host.INJECT_GO | 2 << host.INJECT_BITS_SHIFT | table << host.INJECT_TARGET_SHIFT
+            await registers.write("ECC_INJECT", value)
             state = await registers.read("ECC_INJECT")
             if state & host.INJECT_GO or not state & host.INJECT_SKIPPED:
-                runner.fail(f"ECC_INJECT into table {table}, absent from the build", "GO 0 and SKIPPED 1 at once", f"{state:#x}")
+                text = f"ECC_INJECT into table {table}, absent from the build"
+                runner.fail(text, "GO 0 and SKIPPED 1 at once", f"{state:#x}")
         probes = [cover] + [long.long_route(0, upper, rng.getrandbits(64), 127) for _ in range(4)]
         await self.host_lookups(probes, each=4)
         latency = self.scoreboard.figures.idle_latency.get(IPV6)
@@ -1007,7 +1019,8 @@ def test_long_model_on_model():
     other = long.uppers_with_homes(rng, 0, 16, 4, None)[0]
     assert reference.lookup(model.Request(vrf=0, family=IPV6, dst_addr=other << 64)).reason != model.REASON_ECC
     assert reference.lookup(model.Request(vrf=0, family=IPV4, dst_addr=uppers[5] & 0xFFFFFFFF)).reason != model.REASON_ECC
-    assert decide_all(reference, [delete(*long.long_route(0, uppers[1], 0, 127))], model.STATUS_ECC_ERROR) == [STATUS_ECC_ERROR]
+    blocked = delete(*long.long_route(0, uppers[1], 0, 127))
+    assert decide_all(reference, [blocked], STATUS_ECC_ERROR) == [STATUS_ECC_ERROR]
 
     # Clearing the bucket removes its /64s' prefixes and counts the trie's blocks as lost
     held = [entry.key for entry in reference.anchors.ways[0][bucket] if entry is not None]
@@ -1094,8 +1107,9 @@ def test_long_churn_on_model():
             forms = Counter(reference.form(*key) for key in placed)
             peak = Counter({form: max(peak[form], forms[form]) for form in ("inline", "trie")})
     print(f"long churn: long-prefix statuses {sorted(statuses.items())}, peak anchors {dict(peak)}")
-    for name, least in ((("insert", "OK"), 50), (("replace", "OK"), 30), (("delete", "OK"), 50), (("delete", "NOT_FOUND"), 5)):
-        assert statuses[name] >= least, name
+    least = {("insert", "OK"): 50, ("replace", "OK"): 30, ("delete", "OK"): 50, ("delete", "NOT_FOUND"): 5}
+    for name, count in least.items():
+        assert statuses[name] >= count, name
     assert peak["inline"] >= 3 and peak["trie"] >= 3, peak
 
 
@@ -1108,7 +1122,9 @@ def test_long_fills_on_model():
     cases = {
         "hundreds": [long.long_route(0, upper, 2 * number, 127) for number in range(HUNDREDS)],
         "stash victims": [
-            long.long_route(1, upper + number, low, 127) for number in range(len(model.EXTENSION_STAGES) + 4) for low in (0, 2)
+            long.long_route(1, upper + number, low, 127)
+            for number in range(len(model.EXTENSION_STAGES) + 4)
+            for low in (0, 2)
         ],
     }
     for name, routes in cases.items():
