@@ -40,7 +40,11 @@ bind apl_host_stash apl_handshake_chk #(
     .data ({maint.req_op, maint.req_addr, maint.req_data})
 );
 
-bind apl_host_update apl_host_update_chk u_host_update_chk (
+bind apl_host_update apl_host_update_chk #(
+    .TABLE_WAY0 (TABLE_WAY0),
+    .TABLE_WAY1 (TABLE_WAY1),
+    .TABLE_STASH(TABLE_STASH)
+) u_host_update_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .start            (start),

@@ -2,7 +2,11 @@
 
 module apl_host_update_chk
   import apl_pkg::*;
-(
+#(
+    parameter apl_table_t TABLE_WAY0  = TableHostWay0,
+    parameter apl_table_t TABLE_WAY1  = TableHostWay1,
+    parameter apl_table_t TABLE_STASH = TableHostStash
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,13 +55,13 @@ module apl_host_update_chk
   else $error("host update: done while idle");
 
   // Request a commit only over a staged word of the named table
-  assert property (finish_valid && finish_table == TableHostStash |-> stash_staged)
+  assert property (finish_valid && finish_table == TABLE_STASH |-> stash_staged)
   else $error("host update: stash commit requested with no staged entry");
 
-  assert property (finish_valid && finish_table == TableHostWay0 |-> way_staged[0])
+  assert property (finish_valid && finish_table == TABLE_WAY0 |-> way_staged[0])
   else $error("host update: way 0 commit requested with no staged word");
 
-  assert property (finish_valid && finish_table == TableHostWay1 |-> way_staged[1])
+  assert property (finish_valid && finish_table == TABLE_WAY1 |-> way_staged[1])
   else $error("host update: way 1 commit requested with no staged word");
 
   assert property (finish_fire && finish_table != TableNone |=> busy)

@@ -67,7 +67,8 @@ module apl_mover_chk
   else $error("mover: request issued before the last write was acknowledged");
 
   // Fill a free slot first, then overwrite only the old copy of the entry just moved
-  assert property (write_fire && !copy_valid |-> !old_entry.valid)
+  // Every entry type keeps its valid bit on top.
+  assert property (write_fire && !copy_valid |-> !old_entry[$bits(ENTRY_T)-1])
   else $error("mover: first write overwrites a valid entry");
 
   assert property (write_fire && copy_valid |-> old_entry == copy)

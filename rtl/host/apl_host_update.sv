@@ -1,17 +1,31 @@
-// IPv6 host table update
+// Host and anchor table update
 
 module apl_host_update
   import apl_pkg::*;
   import apl_route_pkg::*;
 #(
+    // Entry layout: valid bit on top, then the key (VRF and ADDR_W address bits) from KEY_LSB up
+    parameter int unsigned ENTRY_W = $bits(apl_host_entry_t),
+    parameter int unsigned KEY_LSB = $bits(apl_route_word_t),
+    parameter int unsigned ADDR_W = AddrWidth,
+    parameter int unsigned BUCKETS = HostBuckets,
+    parameter apl_table_t TABLE_WAY0 = TableHostWay0,
+    parameter apl_table_t TABLE_WAY1 = TableHostWay1,
+    parameter apl_table_t TABLE_STASH = TableHostStash,
+    // Leave each route step to the client: report the lookup, then place, rewrite or release on
+    // its request, and stage without asking for the commit, which the client requests.
+    parameter bit HOLD = 1'b0,
+    // Commit an audit write or repair of a way word with every entry invalid
+    parameter bit CLEAR_VALID = 1'b0,
     localparam int unsigned Ways = 2,
+    localparam int unsigned Slots = HostSlots,
+    localparam int unsigned StashEntries = HostStashEntries,
     localparam int unsigned MaxMoves = 8,
-    localparam int unsigned IndexWidth = width_of(HostBuckets),
-    localparam int unsigned StashIndexWidth = width_of(HostStashEntries),
-    localparam int unsigned SlotWidth = $clog2(HostSlots),
+    localparam int unsigned IndexWidth = width_of(BUCKETS),
+    localparam int unsigned StashIndexWidth = width_of(StashEntries),
+    localparam int unsigned SlotWidth = $clog2(Slots),
     localparam int unsigned MoveWidth = $clog2(MaxMoves + 1),
-    localparam int unsigned BucketWordWidth = $bits(apl_host_bucket_word_t),
-    localparam int unsigned EntryWidth = $bits(apl_host_entry_t)
+    localparam int unsigned BucketWordWidth = Slots * ENTRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,12 +43,27 @@ module apl_host_update
     output apl_ecc_e                   finish_ecc,
     output logic        [LaneBits-1:0] finish_data,
 
+    // Client steps, with HOLD
+    output logic                           held,
+    output apl_status_e                    held_status,
+    output logic                           found,
+    output logic             [ENTRY_W-1:0] found_entry,
+    input  logic                           action_valid,
+    input  apl_host_action_e               action,
+    input  logic             [ENTRY_W-1:0] action_entry,
+    output logic                           staged_valid,
+    output apl_table_t                     staged_table,
+
     apl_maint_if.engine way_maint  [Ways],
     apl_maint_if.engine stash_maint
 );
 
+  localparam int unsigned KeyWidth = VrfFieldWidth + ADDR_W;
   localparam int unsigned StashCountWidth = StashIndexWidth + 1;
-  localparam int unsigned StashLaneWidth = (EntryWidth + 1) / 2;
+  localparam int unsigned StashLaneWidth = (ENTRY_W + 1) / 2;
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef entry_t [Slots-1:0] bucket_t;
 
   // Requests are tagged by step, and stash lookups also by entry
   localparam int unsigned TagKindWidth = 3;
@@ -52,6 +81,7 @@ module apl_host_update
     StateIdle,
     StateLookup,
     StateDecide,
+    StateHold,
     StatePlan,
     StateMove,
     StateStage,
@@ -64,131 +94,154 @@ module apl_host_update
     StateAuditDecide
   } state_e;
 
-  state_e                                                          state;
-  apl_host_command_t                                               held;
-  apl_host_entry_t                                                 item;
-  logic                                                            audit_stash;
-  logic                                                            audit_way;
-  logic                  [            Ways-1:0][   IndexWidth-1:0] item_home;
-  logic                  [            Ways-1:0][   IndexWidth-1:0] home;
+  state_e                                                     state;
+  apl_host_command_t                                          held_command;
+  logic                                                       client;
+  entry_t                                                     item;
+  entry_t                                                     client_entry;
+  logic              [       KeyWidth-1:0]                    item_key;
+  logic                                                       audit_stash;
+  logic                                                       audit_way;
+  logic              [           Ways-1:0][   IndexWidth-1:0] item_home;
+  logic              [           Ways-1:0][   IndexWidth-1:0] home;
 
   // Lookup of both homes and the stash
-  logic                  [            Ways-1:0]                    way_sent;
-  logic                  [            Ways-1:0]                    way_answered;
-  logic                  [ StashCountWidth-1:0]                    stash_sent;
-  logic                  [ StashCountWidth-1:0]                    stash_answered;
-  apl_host_bucket_word_t [            Ways-1:0]                    home_word;
-  logic                  [            Ways-1:0]                    home_lost;
-  logic                  [            Ways-1:0][    HostSlots-1:0] home_match;
-  logic                  [HostStashEntries-1:0]                    stash_used;
-  logic                  [HostStashEntries-1:0]                    stash_match;
-  logic                                                            stash_rsp_valid;
-  logic                  [   VrfFieldWidth-1:0]                    stash_rsp_vrf;
-  logic                  [       AddrWidth-1:0]                    stash_rsp_addr;
-  logic                  [   EntryTagWidth-1:0]                    stash_rsp_index;
-  logic                                                            lookup_done;
-  logic                                                            found;
-  logic                                                            found_stash;
-  logic                                                            found_way;
-  logic                  [       SlotWidth-1:0]                    found_slot;
-  logic                  [ StashIndexWidth-1:0]                    found_entry;
-  logic                                                            stash_free;
-  logic                  [ StashIndexWidth-1:0]                    free_entry;
-  apl_host_entry_t                                                 new_entry;
-  apl_host_bucket_word_t                                           found_word;
+  logic              [           Ways-1:0]                    way_sent;
+  logic              [           Ways-1:0]                    way_answered;
+  logic              [StashCountWidth-1:0]                    stash_sent;
+  logic              [StashCountWidth-1:0]                    stash_answered;
+  bucket_t           [           Ways-1:0]                    home_word;
+  logic              [           Ways-1:0]                    home_lost;
+  logic              [           Ways-1:0][        Slots-1:0] home_match;
+  logic              [   StashEntries-1:0]                    stash_used;
+  logic              [   StashEntries-1:0]                    stash_match;
+  entry_t                                                     stash_entry;
+  entry_t                                                     stash_found_entry;
+  logic                                                       stash_rsp_valid;
+  logic              [       KeyWidth-1:0]                    stash_rsp_key;
+  logic              [  EntryTagWidth-1:0]                    stash_rsp_index;
+  logic                                                       lookup_done;
+  logic                                                       found_stash;
+  logic                                                       found_way;
+  logic              [      SlotWidth-1:0]                    found_slot;
+  logic              [StashIndexWidth-1:0]                    found_index;
+  logic                                                       stash_free;
+  logic              [StashIndexWidth-1:0]                    free_entry;
+  entry_t                                                     new_entry;
+  bucket_t                                                    found_word;
 
   // Planner and mover
-  logic                                                            plan_start;
-  logic                                                            plan_read_valid;
-  logic                                                            plan_read_ready;
-  logic                                                            plan_read_table;
-  logic                  [      IndexWidth-1:0]                    plan_read_bucket;
-  logic                                                            probe_valid;
-  logic                                                            probe_way;
-  apl_ecc_e                                                        probe_ecc;
-  apl_host_bucket_word_t                                           probe_word;
-  logic                  [       HostSlots-1:0]                    probe_used;
-  logic                  [       HostSlots-1:0][   IndexWidth-1:0] probe_home;
-  logic                  [       HostSlots-1:0][   IndexWidth-1:0] slot_home0;
-  logic                  [       HostSlots-1:0][   IndexWidth-1:0] slot_home1;
-  logic                                                            plan_done;
-  logic                                                            plan_found;
-  logic                                                            plan_error;
-  logic                  [       MoveWidth-1:0]                    plan_moves;
-  logic                  [          MaxMoves:0]                    plan_table;
-  logic                  [          MaxMoves:0][   IndexWidth-1:0] plan_bucket;
-  logic                  [          MaxMoves:0][    SlotWidth-1:0] plan_slot;
-  apl_host_bucket_word_t                                           placed_word;
-  logic                                                            mover_start;
-  logic                                                            mover_busy;
-  logic                                                            mover_error;
-  logic                                                            mover_valid;
-  logic                                                            mover_way;
-  apl_maint_op_e                                                   mover_op;
-  logic                  [      IndexWidth-1:0]                    mover_bucket;
-  apl_host_bucket_word_t                                           mover_data;
+  logic                                                       plan_start;
+  logic                                                       plan_read_valid;
+  logic                                                       plan_read_ready;
+  logic                                                       plan_read_table;
+  logic              [     IndexWidth-1:0]                    plan_read_bucket;
+  logic                                                       probe_valid;
+  logic                                                       probe_way;
+  apl_ecc_e                                                   probe_ecc;
+  bucket_t                                                    probe_word;
+  logic              [          Slots-1:0]                    probe_used;
+  logic              [          Slots-1:0][   IndexWidth-1:0] probe_home;
+  logic              [          Slots-1:0][   IndexWidth-1:0] slot_home0;
+  logic              [          Slots-1:0][   IndexWidth-1:0] slot_home1;
+  logic                                                       plan_done;
+  logic                                                       plan_found;
+  logic                                                       plan_error;
+  logic              [      MoveWidth-1:0]                    plan_moves;
+  logic              [         MaxMoves:0]                    plan_table;
+  logic              [         MaxMoves:0][   IndexWidth-1:0] plan_bucket;
+  logic              [         MaxMoves:0][    SlotWidth-1:0] plan_slot;
+  bucket_t                                                    placed_word;
+  logic                                                       mover_start;
+  logic                                                       mover_busy;
+  logic                                                       mover_error;
+  logic                                                       mover_valid;
+  logic                                                       mover_way;
+  apl_maint_op_e                                              mover_op;
+  logic              [     IndexWidth-1:0]                    mover_bucket;
+  bucket_t                                                    mover_data;
 
   // Way responses merged, for the one-at-a-time reads of the planner and mover
-  logic                  [            Ways-1:0]                    way_ready;
-  logic                  [            Ways-1:0]                    way_staged;
-  logic                  [            Ways-1:0]                    way_commit_done;
-  logic                  [            Ways-1:0]                    way_rsp_valid;
-  apl_host_bucket_word_t [            Ways-1:0]                    way_rsp_data;
-  apl_ecc_e              [            Ways-1:0]                    way_rsp_ecc;
-  apl_ecc_e              [            Ways-1:0][   MaintLanes-1:0] way_rsp_lane_ecc;
-  logic                  [            Ways-1:0][MaintTagWidth-1:0] way_rsp_tag;
-  logic                  [            Ways-1:0]                    way_rsp_stage;
-  tag_e                                                            stash_rsp_kind;
-  logic                                                            any_rsp_valid;
-  logic                  [   MaintTagWidth-1:0]                    any_rsp_tag;
-  apl_host_bucket_word_t                                           any_rsp_data;
-  apl_ecc_e                                                        any_rsp_ecc;
+  logic              [           Ways-1:0]                    way_ready;
+  logic              [           Ways-1:0]                    way_staged;
+  logic              [           Ways-1:0]                    way_commit_done;
+  logic              [           Ways-1:0]                    way_rsp_valid;
+  bucket_t           [           Ways-1:0]                    way_rsp_data;
+  apl_ecc_e          [           Ways-1:0]                    way_rsp_ecc;
+  apl_ecc_e          [           Ways-1:0][   MaintLanes-1:0] way_rsp_lane_ecc;
+  logic              [           Ways-1:0][MaintTagWidth-1:0] way_rsp_tag;
+  logic              [           Ways-1:0]                    way_rsp_stage;
+  tag_e                                                       stash_rsp_kind;
+  logic                                                       any_rsp_valid;
+  logic              [  MaintTagWidth-1:0]                    any_rsp_tag;
+  bucket_t                                                    any_rsp_data;
+  apl_ecc_e                                                   any_rsp_ecc;
 
   // Staged commit word and audit word
-  logic                                                            target_stash;
-  logic                                                            target_way;
-  logic                  [      IndexWidth-1:0]                    target_bucket;
-  logic                  [ StashIndexWidth-1:0]                    target_entry;
-  apl_host_bucket_word_t                                           stage_word;
-  apl_ecc_e                                                        word_ecc;
-  apl_ecc_e              [      MaintLanes-1:0]                    lane_ecc;
-  apl_ecc_e                                                        lane_status;
-  logic                                                            other_lane_lost;
-  logic                  [        LaneBits-1:0]                    bucket_lane;
-  logic                  [        LaneBits-1:0]                    stash_lane;
-  apl_host_bucket_word_t                                           merged_word;
-  logic                                                            stage_valid;
-  logic                                                            stage_ready;
-  logic                                                            target_staged;
-  logic                                                            target_read;
-  logic                                                            target_commit_done;
-  apl_status_e                                                     status;
-  apl_ecc_e                                                        reply_ecc;
-  logic                  [        LaneBits-1:0]                    reply_data;
+  logic                                                       target_stash;
+  logic                                                       target_way;
+  logic              [     IndexWidth-1:0]                    target_bucket;
+  logic              [StashIndexWidth-1:0]                    target_entry;
+  bucket_t                                                    stage_word;
+  apl_ecc_e                                                   word_ecc;
+  apl_ecc_e          [     MaintLanes-1:0]                    lane_ecc;
+  apl_ecc_e                                                   lane_status;
+  logic                                                       other_lane_lost;
+  logic              [       LaneBits-1:0]                    bucket_lane;
+  logic              [       LaneBits-1:0]                    stash_lane;
+  bucket_t                                                    merged_word;
+  bucket_t                                                    audit_word;
+  logic                                                       stage_valid;
+  logic                                                       stage_ready;
+  logic                                                       target_staged;
+  logic                                                       target_read;
+  logic                                                       target_commit_done;
+  apl_table_t                                                 target_table;
+  apl_status_e                                                status;
+  apl_ecc_e                                                   reply_ecc;
+  logic              [       LaneBits-1:0]                    reply_data;
 
   // Name the command
-  assign audit_stash = held.table_id == TableHostStash;
-  assign audit_way   = held.table_id == TableHostWay1;
+  assign audit_stash = held_command.table_id == TABLE_STASH;
+  assign audit_way   = held_command.table_id == TABLE_WAY1;
+  assign item_key    = {VrfFieldWidth'(held_command.vrf), held_command.addr[AddrWidth-1-:ADDR_W]};
 
+  // Build the host entry from the command, or take the client's entry
   always_comb begin
-    item       = '0;
-    item.valid = 1'b1;
-    item.vrf   = VrfFieldWidth'(held.vrf);
-    item.addr  = held.addr;
-    item.route = held.route;
+    item = '0;
+    if (HOLD) begin
+      item = client_entry;
+    end else begin
+      item[ENTRY_W-1] = 1'b1;
+      item[KEY_LSB+:KeyWidth] = item_key;
+      item[KEY_LSB-1:0] = KEY_LSB'(held_command.route);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
-      held <= command;
+      held_command <= command;
       home <= item_home;
+    end
+    if (state == StateHold && action_valid) client_entry <= action_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      client <= 1'b0;
+    end else if (start) begin
+      client <= HOLD && (command.op == RouteInsert || command.op == RouteReplace ||
+          command.op == RouteDelete);
     end
   end
 
-  // Hash the new route into both ways
-  apl_host_hash u_item_home (
+  // Hash the new key into both ways
+  apl_host_hash #(
+      .ADDR_W (ADDR_W),
+      .BUCKETS(BUCKETS)
+  ) u_item_home (
       .vrf  (VrfFieldWidth'(command.vrf)),
-      .addr (command.addr),
+      .addr (command.addr[AddrWidth-1-:ADDR_W]),
       .home0(item_home[0]),
       .home1(item_home[1])
   );
@@ -230,7 +283,7 @@ module apl_host_update
         way_maint[way].req_tag   = MaintTagWidth'(KindStage);
       end else if (state == StateAuditRead && !audit_stash && audit_way == 1'(way)) begin
         way_maint[way].req_valid = 1'b1;
-        way_maint[way].req_addr  = IndexWidth'(held.index);
+        way_maint[way].req_addr  = IndexWidth'(held_command.index);
         way_maint[way].req_tag   = MaintTagWidth'(KindAudit);
       end
     end
@@ -258,7 +311,7 @@ module apl_host_update
     stash_maint.req_addr = StashIndexWidth'(stash_sent);
     stash_maint.req_data = stage_word[0];
     stash_maint.req_tag = {EntryTagWidth'(stash_sent), KindLookup};
-    if (state == StateLookup && stash_sent != StashCountWidth'(HostStashEntries)) begin
+    if (state == StateLookup && stash_sent != StashCountWidth'(StashEntries)) begin
       stash_maint.req_valid = 1'b1;
     end else if (stage_valid && target_stash) begin
       stash_maint.req_valid = 1'b1;
@@ -267,7 +320,7 @@ module apl_host_update
       stash_maint.req_tag   = MaintTagWidth'(KindStage);
     end else if (state == StateAuditRead && audit_stash) begin
       stash_maint.req_valid = 1'b1;
-      stash_maint.req_addr  = StashIndexWidth'(held.index);
+      stash_maint.req_addr  = StashIndexWidth'(held_command.index);
       stash_maint.req_tag   = MaintTagWidth'(KindAudit);
     end
   end
@@ -297,12 +350,12 @@ module apl_host_update
     end
   end
 
-  assign lookup_done = &way_answered && stash_answered == StashCountWidth'(HostStashEntries);
+  assign lookup_done = &way_answered && stash_answered == StashCountWidth'(StashEntries);
 
-  // Note where the route already sits
-  assign {stash_rsp_valid, stash_rsp_vrf, stash_rsp_addr} = stash_maint.rsp_data[EntryWidth-1:$bits(
-      apl_route_word_t
-  )];
+  // Note where the key already sits
+  assign stash_entry = entry_t'(stash_maint.rsp_data);
+  assign stash_rsp_valid = stash_entry[ENTRY_W-1];
+  assign stash_rsp_key = stash_entry[KEY_LSB+:KeyWidth];
   assign stash_rsp_kind = tag_e'(stash_maint.rsp_tag[TagKindWidth-1:0]);
   assign stash_rsp_index = stash_maint.rsp_tag[MaintTagWidth-1:TagKindWidth];
 
@@ -311,20 +364,26 @@ module apl_host_update
       if (way_rsp_valid[way] && way_rsp_tag[way] == MaintTagWidth'(KindLookup)) begin
         home_word[way] <= way_rsp_data[way];
         home_lost[way] <= way_rsp_ecc[way] == EccUncorrectable;
-        for (int slot = 0; slot < HostSlots; slot++) begin
-          home_match[way][slot] <= way_rsp_data[way][slot].valid &&
-              way_rsp_data[way][slot].vrf == item.vrf && way_rsp_data[way][slot].addr == item.addr;
+        for (int slot = 0; slot < Slots; slot++) begin
+          home_match[way][slot] <= way_rsp_data[way][slot][ENTRY_W-1] &&
+              way_rsp_data[way][slot][KEY_LSB+:KeyWidth] == item_key;
         end
       end
     end
+
+    // Keep the committed word of a way, so that a second rewrite merges into it
+    if (state == StateFinish && target_commit_done && !target_stash) begin
+      home_word[target_way] <= stage_word;
+    end
+
     if (stash_maint.rsp_valid && stash_rsp_kind == KindLookup) begin
-      for (int entry = 0; entry < HostStashEntries; entry++) begin
+      for (int entry = 0; entry < StashEntries; entry++) begin
         if (stash_rsp_index == EntryTagWidth'(entry)) begin
-          stash_used[entry] <= stash_rsp_valid;
-          stash_match[entry] <= stash_rsp_valid && stash_rsp_vrf == item.vrf &&
-              stash_rsp_addr == item.addr;
+          stash_used[entry]  <= stash_rsp_valid;
+          stash_match[entry] <= stash_rsp_valid && stash_rsp_key == item_key;
         end
       end
+      if (stash_rsp_valid && stash_rsp_key == item_key) stash_found_entry <= stash_entry;
     end
   end
 
@@ -334,16 +393,16 @@ module apl_host_update
     found_stash = 1'b0;
     found_way = 1'b0;
     found_slot = '0;
-    found_entry = '0;
-    for (int entry = HostStashEntries - 1; entry >= 0; entry--) begin
+    found_index = '0;
+    for (int entry = StashEntries - 1; entry >= 0; entry--) begin
       if (stash_match[entry]) begin
         found = 1'b1;
         found_stash = 1'b1;
-        found_entry = StashIndexWidth'(entry);
+        found_index = StashIndexWidth'(entry);
       end
     end
     for (int way = Ways - 1; way >= 0; way--) begin
-      for (int slot = HostSlots - 1; slot >= 0; slot--) begin
+      for (int slot = Slots - 1; slot >= 0; slot--) begin
         if (home_match[way][slot]) begin
           found = 1'b1;
           found_stash = 1'b0;
@@ -354,11 +413,13 @@ module apl_host_update
     end
   end
 
+  assign found_entry = found_stash ? stash_found_entry : home_word[found_way][found_slot];
+
   // Find the lowest free stash entry
   always_comb begin
     stash_free = 1'b0;
     free_entry = '0;
-    for (int entry = HostStashEntries - 1; entry >= 0; entry--) begin
+    for (int entry = StashEntries - 1; entry >= 0; entry--) begin
       if (!stash_used[entry]) begin
         stash_free = 1'b1;
         free_entry = StashIndexWidth'(entry);
@@ -366,8 +427,12 @@ module apl_host_update
     end
   end
 
-  // Replace keeps the slot with the new route, and delete clears it
-  assign new_entry = held.op == RouteDelete ? '0 : item;
+  // Replace keeps the slot with the new route, delete clears it, and a client names the entry
+  always_comb begin
+    if (HOLD) new_entry = action_entry;
+    else if (held_command.op == RouteDelete) new_entry = '0;
+    else new_entry = item;
+  end
 
   always_comb begin
     found_word = home_word[found_way];
@@ -380,12 +445,13 @@ module apl_host_update
   end
 
   // Search for a place with the shared planner
-  assign plan_start = state == StateDecide && held.op == RouteInsert && !(|home_lost) && !found;
+  assign plan_start = HOLD ? state == StateHold && action_valid && action == HostPlace :
+      state == StateDecide && held_command.op == RouteInsert && !(|home_lost) && !found;
   assign plan_read_ready = way_ready[plan_read_table];
 
   apl_cuckoo_plan #(
       .BUCKET_W (IndexWidth),
-      .SLOTS    (HostSlots),
+      .SLOTS    (Slots),
       .MAX_MOVES(MaxMoves)
   ) u_plan (
       .clk           (clk),
@@ -432,15 +498,18 @@ module apl_host_update
     end
   end
 
-  for (genvar slot = 0; slot < HostSlots; slot++) begin : gen_probe
-    apl_host_hash u_home (
-        .vrf  (probe_word[slot].vrf),
-        .addr (probe_word[slot].addr),
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_probe
+    apl_host_hash #(
+        .ADDR_W (ADDR_W),
+        .BUCKETS(BUCKETS)
+    ) u_home (
+        .vrf  (probe_word[slot][KEY_LSB+ADDR_W+:VrfFieldWidth]),
+        .addr (probe_word[slot][KEY_LSB+:ADDR_W]),
         .home0(slot_home0[slot]),
         .home1(slot_home1[slot])
     );
 
-    assign probe_used[slot] = probe_word[slot].valid;
+    assign probe_used[slot] = probe_word[slot][ENTRY_W-1];
     assign probe_home[slot] = probe_way ? slot_home0[slot] : slot_home1[slot];
   end
 
@@ -449,8 +518,8 @@ module apl_host_update
       plan_moves != '0;
 
   apl_mover #(
-      .ENTRY_T  (apl_host_entry_t),
-      .SLOTS    (HostSlots),
+      .ENTRY_T  (entry_t),
+      .SLOTS    (Slots),
       .BUCKET_W (IndexWidth),
       .MAX_MOVES(MaxMoves)
   ) u_mover (
@@ -472,7 +541,7 @@ module apl_host_update
       .req_op          (mover_op),
       .req_bucket      (mover_bucket),
       // verilator lint_off PINCONNECTEMPTY
-      // The host ways are written a whole bucket at a time.
+      // The ways are written a whole bucket at a time.
       .req_slot        (),
       // verilator lint_on PINCONNECTEMPTY
       .req_data        (mover_data),
@@ -480,7 +549,7 @@ module apl_host_update
       .rsp_data        (any_rsp_data),
       .rsp_ecc         (any_rsp_ecc),
       // verilator lint_off PINCONNECTEMPTY
-      // The host table keeps no location per entry, so moved entries need no second update.
+      // The table keeps no location per entry, so moved entries need no second update.
       .moved_valid     (),
       .moved_entry     (),
       .moved_table     (),
@@ -494,21 +563,31 @@ module apl_host_update
       .WIDTH(BucketWordWidth)
   ) u_lane (
       .word       (stage_word),
-      .lane       (5'(held.lane)),
-      .new_data   (held.data),
-      .zero_others(held.zero_lanes),
+      .lane       (5'(held_command.lane)),
+      .new_data   (held_command.data),
+      .zero_others(held_command.zero_lanes),
       .lane_data  (bucket_lane),
       .merged     (merged_word)
   );
 
-  assign stash_lane = held.lane[0] ? LaneBits'(stage_word[0][EntryWidth-1:StashLaneWidth]) :
+  // Clear every valid bit of a rewritten anchor word, whose entries hold pointers that only a
+  // route command can rebuild.
+  always_comb begin
+    audit_word = merged_word;
+    if (CLEAR_VALID) begin
+      for (int slot = 0; slot < Slots; slot++) audit_word[slot][ENTRY_W-1] = 1'b0;
+    end
+  end
+
+  assign stash_lane = held_command.lane[0] ?
+      LaneBits'(stage_word[0][ENTRY_W-1:StashLaneWidth]) :
       LaneBits'(stage_word[0][StashLaneWidth-1:0]);
 
   always_comb begin
     lane_status = EccClean;
     other_lane_lost = 1'b0;
     for (int lane = 0; lane < MaintLanes; lane++) begin
-      if (32'(held.lane) == lane) begin
+      if (32'(held_command.lane) == lane) begin
         lane_status = lane_ecc[lane];
       end else if (lane_ecc[lane] == EccUncorrectable) begin
         other_lane_lost = 1'b1;
@@ -525,6 +604,7 @@ module apl_host_update
   assign target_read = target_stash ? stash_maint.rsp_valid && stash_rsp_kind == KindAudit :
       way_rsp_valid[target_way] && way_rsp_tag[target_way] == MaintTagWidth'(KindAudit);
   assign target_commit_done = target_stash ? stash_maint.commit_done : way_commit_done[target_way];
+  assign target_table = target_stash ? TABLE_STASH : (target_way ? TABLE_WAY1 : TABLE_WAY0);
 
   // Sequence the command
   always_ff @(posedge clk) begin
@@ -546,28 +626,42 @@ module apl_host_update
         StateLookup: if (lookup_done) state <= StateDecide;
 
         StateDecide: begin
-          if (|home_lost) state <= StateReport;
-          else if (held.op == RouteInsert) state <= found ? StateReport : StatePlan;
+          if (client) state <= StateHold;
+          else if (|home_lost) state <= StateReport;
+          else if (held_command.op == RouteInsert) state <= found ? StateReport : StatePlan;
           else state <= found ? StateStage : StateReport;
+        end
+
+        StateHold: begin
+          if (action_valid) begin
+            case (action)
+              HostPlace: state <= StatePlan;
+              HostRewrite: state <= StateStage;
+              default: state <= StateIdle;
+            endcase
+          end
         end
 
         StatePlan: begin
           if (plan_done) begin
-            if (plan_error) state <= StateReport;
+            if (plan_error) state <= client ? StateHold : StateReport;
             else if (plan_found && plan_moves != '0) state <= StateMove;
             else if (plan_found || stash_free) state <= StateStage;
-            else state <= StateReport;
+            else state <= client ? StateHold : StateReport;
           end
         end
 
         StateMove: begin
-          if (!mover_busy) state <= mover_error ? StateReport : StateCommit;
+          if (!mover_busy) begin
+            if (mover_error) state <= client ? StateHold : StateReport;
+            else state <= client ? StateFinish : StateCommit;
+          end
         end
 
         StateStage:  if (stage_valid && stage_ready) state <= StateSettle;
-        StateSettle: if (target_staged) state <= StateCommit;
+        StateSettle: if (target_staged) state <= client ? StateFinish : StateCommit;
         StateCommit: if (finish_ready) state <= StateFinish;
-        StateFinish: if (target_commit_done) state <= StateIdle;
+        StateFinish: if (target_commit_done) state <= client ? StateHold : StateIdle;
         StateReport: if (finish_ready) state <= StateIdle;
 
         StateAuditRead: begin
@@ -577,10 +671,10 @@ module apl_host_update
         StateAuditWait: if (target_read) state <= StateAuditDecide;
 
         StateAuditDecide: begin
-          if (held.op == RouteAuditRead || audit_stash) state <= StateReport;
-          else if (held.op == RouteAuditRepair && word_ecc != EccUncorrectable)
+          if (held_command.op == RouteAuditRead || audit_stash) state <= StateReport;
+          else if (held_command.op == RouteAuditRepair && word_ecc != EccUncorrectable)
             state <= StateReport;
-          else if (!held.zero_lanes && other_lane_lost) state <= StateReport;
+          else if (!held_command.zero_lanes && other_lane_lost) state <= StateReport;
           else state <= StateStage;
         end
 
@@ -594,20 +688,22 @@ module apl_host_update
     case (state)
       StateIdle: begin
         if (start) begin
-          target_stash  <= command.table_id == TableHostStash;
-          target_way    <= command.table_id == TableHostWay1;
+          target_stash  <= command.table_id == TABLE_STASH;
+          target_way    <= command.table_id == TABLE_WAY1;
           target_bucket <= IndexWidth'(command.index);
           target_entry  <= StashIndexWidth'(command.index);
         end
       end
 
-      StateDecide: begin
-        target_stash  <= found_stash;
-        target_way    <= found_way;
-        target_bucket <= home[found_way];
-        target_entry  <= found_entry;
-        if (found_stash) stage_word[0] <= new_entry;
-        else stage_word <= found_word;
+      StateDecide, StateHold: begin
+        if (state == StateDecide || (action_valid && action == HostRewrite)) begin
+          target_stash  <= found_stash;
+          target_way    <= found_way;
+          target_bucket <= home[found_way];
+          target_entry  <= found_index;
+          if (found_stash) stage_word[0] <= new_entry;
+          else stage_word <= found_word;
+        end
       end
 
       StatePlan: begin
@@ -630,7 +726,7 @@ module apl_host_update
         end
       end
 
-      StateAuditDecide: stage_word <= merged_word;
+      StateAuditDecide: stage_word <= audit_word;
 
       default: ;
     endcase
@@ -647,22 +743,25 @@ module apl_host_update
 
       StateDecide: begin
         if (|home_lost) status <= StatusEccError;
-        else if (held.op == RouteInsert) status <= StatusExists;
+        else if (client) status <= StatusOk;
+        else if (held_command.op == RouteInsert) status <= StatusExists;
         else status <= StatusNotFound;
       end
 
-      StatePlan: status <= plan_error ? StatusEccError : StatusTableFull;
-      StateMove: status <= StatusEccError;
+      StateHold:   if (action_valid) status <= StatusOk;
+      StatePlan:   status <= plan_error ? StatusEccError : StatusTableFull;
+      StateMove:   status <= StatusEccError;
+      StateFinish: status <= StatusOk;
 
       StateAuditDecide: begin
-        if (held.op == RouteAuditRead) begin
+        if (held_command.op == RouteAuditRead) begin
           reply_ecc  <= audit_stash ? EccClean : lane_status;
           reply_data <= audit_stash ? stash_lane : bucket_lane;
         end else if (audit_stash) begin
           status <= StatusBadCommand;
-        end else if (held.op == RouteAuditRepair && word_ecc != EccUncorrectable) begin
+        end else if (held_command.op == RouteAuditRepair && word_ecc != EccUncorrectable) begin
           status <= StatusNotRepaired;
-        end else if (!held.zero_lanes && other_lane_lost) begin
+        end else if (!held_command.zero_lanes && other_lane_lost) begin
           status <= StatusEccError;
         end
       end
@@ -673,12 +772,18 @@ module apl_host_update
 
   // Hand the request to the route control
   assign finish_valid = state == StateCommit || state == StateReport;
-  assign finish_table = state == StateReport ? TableNone :
-      target_stash ? TableHostStash : (target_way ? TableHostWay1 : TableHostWay0);
+  assign finish_table = state == StateReport ? TableNone : target_table;
   assign finish_status = state == StateCommit ? StatusOk : status;
   assign finish_ecc = reply_ecc;
   assign finish_data = reply_data;
 
-  assign done = (state == StateReport && finish_ready) || (state == StateFinish && target_commit_done);
+  assign done = (state == StateReport && finish_ready) ||
+      (state == StateFinish && target_commit_done && !client);
+
+  // Show the client the outcome of each step and the word waiting for its commit
+  assign held = state == StateHold;
+  assign held_status = status;
+  assign staged_valid = state == StateFinish && client;
+  assign staged_table = target_table;
 
 endmodule
