@@ -21,6 +21,7 @@ module apl_command_check
   localparam int unsigned HostLanes = 5;
   localparam int unsigned OverflowLanes = MaintLanes / AclSlots;
   localparam int unsigned StashLanes = 2;
+  localparam int unsigned AnchorLanes = ($bits(apl_anchor_bucket_word_t) + LaneBits - 1) / LaneBits;
   localparam int unsigned AclActions = 4;
   localparam int unsigned NextHopActions = 3;
   localparam logic [7:0] AclRedirectValue = 8'd2;
@@ -34,6 +35,9 @@ module apl_command_check
     if (table_id >= 8'(TableAclBucket0) && table_id < 8'(TableAclBucket0) + 8'(AclBucketTables)) begin
       return 1'b1;
     end
+    if (ExtensionPresent && table_id >= 8'(TableAnchorWay0) && table_id <= 8'(TableExt16)) begin
+      return 1'b1;
+    end
     return table_id >= 8'(TableSrcRange) && table_id <= 8'(TableHostStash);
   endfunction
 
@@ -44,6 +48,7 @@ module apl_command_check
     if (table_id >= 8'(TableAclBucket0) && table_id <= 8'(TableAclBucket15)) begin
       return field_t'(AclBuckets);
     end
+    if (table_id >= 8'(TableExt2) && table_id <= 8'(TableExt16)) return field_t'(ExtDepth);
     case (table_id)
       8'(TableRoot): return field_t'(RootDepth);
       8'(TableShortA): return field_t'(ShortADepth);
@@ -57,6 +62,8 @@ module apl_command_check
       8'(TableSrcRange), 8'(TableDstRange): return field_t'(RangeEntries);
       8'(TableOverflow): return field_t'(AclOverflow);
       8'(TableHostStash): return field_t'(HostStashDepth);
+      8'(TableAnchorWay0), 8'(TableAnchorWay1): return field_t'(AnchorBuckets);
+      8'(TableAnchorStash): return field_t'(AnchorStashEntries);
       default: return '0;
     endcase
   endfunction
@@ -68,7 +75,8 @@ module apl_command_check
     case (table_id)
       8'(TableHostWay0), 8'(TableHostWay1): return 8'(HostLanes);
       8'(TableOverflow): return 8'(OverflowLanes);
-      8'(TableHostStash): return 8'(StashLanes);
+      8'(TableHostStash), 8'(TableAnchorStash): return 8'(StashLanes);
+      8'(TableAnchorWay0), 8'(TableAnchorWay1): return 8'(AnchorLanes);
       default: return 8'd1;
     endcase
   endfunction
@@ -80,7 +88,8 @@ module apl_command_check
   endfunction
 
   function automatic logic flop_table(input logic [7:0] table_id);
-    return table_id >= 8'(TableSrcRange) && table_id <= 8'(TableHostStash);
+    return (table_id >= 8'(TableSrcRange) && table_id <= 8'(TableHostStash)) ||
+        table_id == 8'(TableAnchorStash);
   endfunction
 
   // Read descriptor fields by byte offset

@@ -4,7 +4,7 @@ module apl_control
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 4,
-    localparam int BlockAllocators = RuleAllocator,
+    localparam int BlockAllocators = Allocators,
     localparam int SizeClasses = 6,
     localparam int FreeCountWidth = 20,
     localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1),

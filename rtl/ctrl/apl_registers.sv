@@ -4,7 +4,7 @@ module apl_registers
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 4,
-    localparam int BlockAllocators = RuleAllocator,
+    localparam int BlockAllocators = Allocators,
     localparam int SizeClasses = 6,
     localparam int FreeCountWidth = 20,
     localparam int CommandCountWidth = $clog2(CommandQueueDepth + 1),
@@ -133,7 +133,7 @@ module apl_registers
   localparam logic [WordWidth-1:0] AddrEccInject = WordWidth'(12'h0F0 >> 2);
   localparam logic [WordWidth-1:0] AddrEccInjectAddr = WordWidth'(12'h0F4 >> 2);
   localparam logic [WordWidth-1:0] AddrFreeCount = WordWidth'(12'h400 >> 2);
-  localparam logic [WordWidth-1:0] AddrFreeCountEnd = WordWidth'(12'h600 >> 2);
+  localparam logic [WordWidth-1:0] AddrFreeCountEnd = AddrFreeCount + WordWidth'(8 * BlockAllocators);
 
   // Interrupt bits
   localparam int IrqCompletion = 0;
@@ -167,7 +167,8 @@ module apl_registers
   function automatic logic [BlockAllocators-1:0][7:0] class_masks();
     logic [BlockAllocators-1:0][7:0] masks;
     for (int allocator = 0; allocator < BlockAllocators; allocator++) begin
-      if (allocator == BucketAllocator) masks[allocator] = 8'b0011_1000;
+      if (allocator == RuleAllocator) masks[allocator] = 8'b0000_0000;
+      else if (allocator == BucketAllocator) masks[allocator] = 8'b0011_1000;
       else if (allocator == ResultAllocator) masks[allocator] = 8'b0011_1111;
       else masks[allocator] = 8'b0001_1111;
     end
@@ -205,6 +206,7 @@ module apl_registers
   logic r_valid;
   logic [31:0] read_data;
   logic [BlockAllocators-1:0][7:0][FreeCountWidth-1:0] free_words;
+  logic [AllocatorIdWidth-1:0] free_allocator;
 
   logic init_seen;
   logic [ProgressWidth-1:0] init_progress;
@@ -408,7 +410,8 @@ module apl_registers
 
   always_comb begin
     if (inject_merged[24]) begin
-      inject_target_ok = int'(inject_merged[21:16]) < BlockAllocators;
+      inject_target_ok = int'(inject_merged[21:16]) < BlockAllocators
+          && int'(inject_merged[21:16]) != RuleAllocator;
     end else begin
       inject_target_ok = inject_merged[21:16] <= TableRule
           || (inject_merged[21:16] >= TableAclBucket0
@@ -500,6 +503,9 @@ module apl_registers
     end
   end
 
+  // Name the allocator of a free count word
+  assign free_allocator = ar_word[7:3];
+
   // Select the read data
   always_comb begin
     read_data = '0;
@@ -559,9 +565,9 @@ module apl_registers
     if (ar_word >= AddrNodeDepth && ar_word < AddrNodeDepth + WordWidth'(Stages)) begin
       read_data = NodeDepthWords[ar_word[3:0]];
     end
-    if (ar_word >= AddrFreeCount && ar_word < AddrFreeCountEnd && ClassMask[ar_word[6:3]][ar_word[2:0]])
-    begin
-      read_data = 32'(free_words[ar_word[6:3]][ar_word[2:0]]);
+    if (ar_word >= AddrFreeCount && ar_word < AddrFreeCountEnd &&
+        ClassMask[free_allocator][ar_word[2:0]]) begin
+      read_data = 32'(free_words[free_allocator][ar_word[2:0]]);
     end
   end
 

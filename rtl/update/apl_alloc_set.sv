@@ -3,7 +3,7 @@
 module apl_alloc_set
   import apl_pkg::*;
 #(
-    localparam int unsigned BlockAllocators = RuleAllocator,
+    localparam int unsigned BlockAllocators = Allocators,
     localparam int unsigned SizeClasses = 6,
     localparam int unsigned FreeCountWidth = 20,
     localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1)
@@ -15,6 +15,7 @@ module apl_alloc_set
     apl_alloc_if.allocator node_alloc  [1:Stages],
     apl_alloc_if.allocator result_alloc,
     apl_alloc_if.allocator bucket_alloc,
+    apl_alloc_if.allocator ext_alloc   [ExtFirstStage:ExtLastStage],
 
     // Epoch state and frees filed by the commit sequencer
            apl_epoch_if.observer                          epoch,
@@ -26,6 +27,7 @@ module apl_alloc_set
     output logic                                          frees_pending,
     output logic                 [     ResultAllocator:0] route_frees_pending,
     output logic                                          pool_frees_pending,
+    output logic                 [         ExtStages-1:0] ext_frees_pending,
     output logic                 [DeferredCountWidth-1:0] deferred_level,
 
     // Released rule IDs
@@ -85,11 +87,32 @@ module apl_alloc_set
 
   assign pool_frees_pending = allocator_pending[BucketAllocator] || release_busy[BucketAllocator];
 
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext_pending
+    if (ExtensionPresent) begin : gen_present
+      assign ext_frees_pending[stage-ExtFirstStage] = allocator_pending[ext_allocator(
+          stage
+      )] || release_busy[ext_allocator(
+          stage
+      )];
+    end else begin : gen_absent
+      assign ext_frees_pending[stage-ExtFirstStage] = 1'b0;
+    end
+  end
+
   // Pass released rule IDs to the ACL engine
   assign rule_release_valid = release_valid[RuleAllocator];
   assign release_ready[RuleAllocator] = rule_release_ready;
   assign release_busy[RuleAllocator] = 1'b0;
   assign rule_release_id = RuleIdWidth'(release_addr);
+
+  // Rule IDs have no bitmap, so their allocator slot counts nothing and never fails
+  assign free_count[RuleAllocator] = '0;
+  assign alloc_lost[RuleAllocator] = 1'b0;
+  assign error[RuleAllocator] = '0;
+  assign allocator_init_done[RuleAllocator] = 1'b1;
+  assign allocator_inject[RuleAllocator].owned = 1'b0;
+  assign allocator_inject[RuleAllocator].done = 1'b0;
+  assign allocator_inject[RuleAllocator].skipped = 1'b0;
 
   // Offer an injection to every allocator, and let the one it names claim it
   apl_inject_if allocator_inject[BlockAllocators] ();
@@ -176,6 +199,43 @@ module apl_alloc_set
       .word_lost    (alloc_lost[BucketAllocator]),
       .error        (error[BucketAllocator])
   );
+
+  // Extension bank allocators
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext
+    if (ExtensionPresent) begin : gen_present
+      localparam int unsigned Id = ext_allocator(stage);
+
+      apl_buddy_allocator #(
+          .ALLOCATOR_ID(Id),
+          .UNITS       (ExtDepth),
+          .MIN_CLASS   (0),
+          .MAX_ORDER   (NodeMaxOrder),
+          .ADDR_W      (NodePtrWidth)
+      ) u_allocator (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .alloc        (ext_alloc[stage]),
+          .frees_pending(allocator_pending[Id]),
+          .release_valid(release_valid[Id]),
+          .release_ready(release_ready[Id]),
+          .release_addr (release_addr),
+          .release_size (release_size),
+          .release_busy (release_busy[Id]),
+          .inject       (allocator_inject[Id]),
+          .init_done    (allocator_init_done[Id]),
+          .free_count   (free_count[Id]),
+          .word_lost    (alloc_lost[Id]),
+          .error        (error[Id])
+      );
+    end else begin : gen_absent
+      assign ext_alloc[stage].alloc_ready = 1'b0;
+      assign ext_alloc[stage].grant_valid = 1'b0;
+      assign ext_alloc[stage].grant_status = GrantFull;
+      assign ext_alloc[stage].grant_addr = '0;
+      assign ext_alloc[stage].grant_reserve = 1'b0;
+      assign ext_alloc[stage].free_ready = 1'b0;
+    end
+  end
 
   assign init_done = &allocator_init_done;
 
