@@ -20,14 +20,13 @@ module apl_route_engine_chk
     input logic            commit_req_last,
     input apl_completion_t commit_req_completion,
 
-    input logic          [    RouteBanks-1:0]                   bank_req_valid,
-    input logic          [    RouteBanks-1:0]                   bank_req_ready,
-    input apl_maint_op_e [    RouteBanks-1:0]                   bank_req_op,
-    input logic          [    RouteBanks-1:0]                   bank_rsp_valid,
-    input apl_maint_op_e [    RouteBanks-1:0]                   bank_rsp_op,
-    input logic          [    RouteBanks-1:0]                   bank_commit_done,
-    input logic          [        Stages-1:0][NodePtrWidth-1:0] node_req_addr,
-    input logic          [ResultPtrWidth-1:0]                   result_req_addr,
+    input logic          [RouteBanks-1:0]                     bank_req_valid,
+    input logic          [RouteBanks-1:0]                     bank_req_ready,
+    input apl_maint_op_e [RouteBanks-1:0]                     bank_req_op,
+    input logic          [RouteBanks-1:0]                     bank_rsp_valid,
+    input apl_maint_op_e [RouteBanks-1:0]                     bank_rsp_op,
+    input logic          [RouteBanks-1:0]                     bank_commit_done,
+    input logic          [RouteBanks-1:0][RouteAddrWidth-1:0] bank_req_addr,
 
     input logic       [RouteAllocators-1:0]                     alloc_valid,
     input logic       [RouteAllocators-1:0]                     alloc_ready,
@@ -83,11 +82,13 @@ module apl_route_engine_chk
   default disable iff (!rst_n || $time == 0);
 
   assign command_accept = command_valid && command_ready;
-  assign request_fire   = commit_req_valid && commit_req_ready;
-  assign table_commit   = commit_req_table != TableNone;
+  assign request_fire = commit_req_valid && commit_req_ready;
+  assign table_commit = commit_req_table != TableNone;
 
-  // Host commits stage their word on the host ports, which the host update checker follows
-  assign route_commit   = table_commit && 32'(commit_req_table) < RouteBanks;
+  // Host and anchor commits stage their word on their own ports, which the host update checker
+  // follows
+  assign route_commit = table_commit && (commit_req_table <= TableResult ||
+      (ExtensionPresent && commit_req_table >= TableExt2 && commit_req_table <= TableExt16));
 
   // Classify the bank traffic
   always_comb begin
@@ -130,7 +131,7 @@ module apl_route_engine_chk
       if (request_fire && commit_req_last) committed <= 1'b1;
       if (request_fire && route_commit) begin
         awaiting <= 1'b1;
-        awaiting_bank <= commit_req_table[BankIdWidth-1:0];
+        awaiting_bank <= table_bank(commit_req_table);
       end else if (awaiting && bank_commit_done[awaiting_bank]) begin
         awaiting <= 1'b0;
       end
@@ -171,7 +172,9 @@ module apl_route_engine_chk
   else $error("route engine: second commit word staged in one command");
 
   assert property (request_fire && route_commit |-> stages == CountWidth'(1) &&
-      commit_req_table == apl_table_t'(stage_bank))
+      commit_req_table == bank_table(
+      stage_bank
+  ))
   else $error("route engine: commit request without its staged word");
 
   assert property (request_fire && !table_commit |-> stages == '0 && writes == '0 &&
@@ -227,10 +230,9 @@ module apl_route_engine_chk
   // The staged commit word and an in-place replace are stages, not writes, so they may land
   // on any live word.
   always_comb begin
-    for (int stage = 1; stage <= Stages; stage++) begin
-      write_addr[stage-1] = from_node(node_req_addr[stage-1]);
+    for (int index = 0; index < RouteAllocators; index++) begin
+      write_addr[index] = bank_req_addr[BankNode1+index];
     end
-    write_addr[ResultAllocator] = from_result(result_req_addr);
     for (int index = 0; index < RouteAllocators; index++) begin
       piece_addr[index] = held_base[index] + (RouteAddrWidth'(1) << (held_class[index] - 1'b1));
     end

@@ -81,7 +81,8 @@ module apl_top
   localparam int unsigned RangeIndexWidth = $clog2(RangeEntries);
   localparam int unsigned HostWays = 2;
   localparam int unsigned BankEvents = WalkTables + HostWays + 4 + apl_acl_pkg::AclBanks;
-  localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
+  // Every allocator but the rule IDs logs bitmap errors
+  localparam int unsigned ErrorEvents = BankEvents + Allocators - 1;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
   localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1);
@@ -106,6 +107,7 @@ module apl_top
   apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
   apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
   apl_alloc_if #(.ADDR_W(PoolPtrWidth)) bucket_alloc ();
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) ext_alloc[ExtFirstStage:ExtLastStage] ();
 
   // Engine interfaces
   apl_command_if route_command ();
@@ -180,6 +182,22 @@ module apl_top
       .DATA_W($bits(apl_host_entry_t))
   ) host_stash_maint ();
 
+  // Anchor table and extension bank maintenance ports
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorBuckets)),
+      .DATA_W($bits(apl_anchor_bucket_word_t))
+  ) anchor_way_maint[2] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorStashEntries)),
+      .DATA_W($bits(apl_anchor_entry_t))
+  ) anchor_stash_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(ExtDepth)),
+      .DATA_W($bits(apl_node_word_t))
+  ) ext_maint[ExtFirstStage:ExtLastStage] ();
+
   logic range_write_valid;
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
@@ -224,10 +242,12 @@ module apl_top
   apl_acl_action_t acl_default_action;
   apl_bank_error_t [ErrorEvents-1:0] error_event;
   apl_table_t [ErrorEvents-1:0] error_table;
-  logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
-  logic [RuleAllocator-1:0] alloc_lost;
+  logic [Allocators-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
+  logic [Allocators-1:0] alloc_lost;
   logic [ResultAllocator:0] route_frees_pending;
   logic pool_frees_pending;
+  logic [ExtStages-1:0] ext_frees_pending;
+  logic [apl_route_pkg::RouteAllocators-1:0] engine_frees_pending;
   logic ecc_inject_valid;
   logic [1:0] ecc_inject_bits;
   logic [4:0] ecc_inject_lane;
@@ -237,7 +257,10 @@ module apl_top
   logic ecc_inject_done;
   logic ecc_inject_skipped;
   logic alloc_init_done;
-  apl_bank_error_t [RuleAllocator-1:0] alloc_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // The rule IDs have no bitmap, so their error slot is never logged.
+  apl_bank_error_t [Allocators-1:0] alloc_error;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [ScrubIntervalWidth-1:0] scrub_interval;
   apl_action_e miss_action;
@@ -501,9 +524,13 @@ module apl_top
   end
 
   // Allocator errors come last and name the allocator
-  for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
-    assign error_event[BankEvents+allocator] = alloc_error[allocator];
-    assign error_table[BankEvents+allocator] = apl_table_t'(allocator);
+  for (genvar allocator = 0; allocator < Allocators; allocator++) begin : gen_alloc_error
+    if (allocator != RuleAllocator) begin : gen_logged
+      localparam int unsigned Event = BankEvents + allocator - (allocator > RuleAllocator ? 1 : 0);
+
+      assign error_event[Event] = alloc_error[allocator];
+      assign error_table[Event] = apl_table_t'(allocator);
+    end
   end
 
   // Allocators and epoch reclamation
@@ -513,6 +540,7 @@ module apl_top
       .node_alloc         (node_alloc),
       .result_alloc       (result_alloc),
       .bucket_alloc       (bucket_alloc),
+      .ext_alloc          (ext_alloc),
       .epoch              (epoch),
       .free_valid         (free_valid),
       .free_ready         (free_ready),
@@ -522,6 +550,7 @@ module apl_top
       .frees_pending      (frees_pending),
       .route_frees_pending(route_frees_pending),
       .pool_frees_pending (pool_frees_pending),
+      .ext_frees_pending  (ext_frees_pending),
       .deferred_level     (deferred_level),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),
@@ -534,22 +563,111 @@ module apl_top
   );
 
   // Route update engine
+  // The route engine's allocators are the walk's, then the extension banks'.
+  assign engine_frees_pending = apl_route_pkg::RouteAllocators'({
+    ext_frees_pending, route_frees_pending
+  });
+
   apl_route_engine u_route_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .command         (route_command),
-      .commit          (route_commit),
-      .root_maint      (root_maint),
-      .short_a_maint   (short_a_maint),
-      .short_b_maint   (short_b_maint),
-      .node_maint      (node_maint),
-      .result_maint    (result_maint),
-      .host_way_maint  (host_way_maint),
-      .host_stash_maint(host_stash_maint),
-      .node_alloc      (node_alloc),
-      .result_alloc    (result_alloc),
-      .frees_pending   (route_frees_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .command           (route_command),
+      .commit            (route_commit),
+      .root_maint        (root_maint),
+      .short_a_maint     (short_a_maint),
+      .short_b_maint     (short_b_maint),
+      .node_maint        (node_maint),
+      .result_maint      (result_maint),
+      .host_way_maint    (host_way_maint),
+      .host_stash_maint  (host_stash_maint),
+      .anchor_way_maint  (anchor_way_maint),
+      .anchor_stash_maint(anchor_stash_maint),
+      .ext_maint         (ext_maint),
+      .node_alloc        (node_alloc),
+      .result_alloc      (result_alloc),
+      .ext_alloc         (ext_alloc),
+      .frees_pending     (engine_frees_pending)
   );
+
+  // Anchor and extension bank stand-ins
+  // The anchor table and the extension stages answer these ports once the lookup side is
+  // connected. Until then the ports grant nothing, so a long-prefix route command waits.
+  // verilator lint_off UNUSEDSIGNAL
+  logic stand_in_requests;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign stand_in_requests = ^{
+    anchor_way_maint[0].req_valid,
+    anchor_way_maint[0].req_op,
+    anchor_way_maint[0].req_addr,
+    anchor_way_maint[0].req_data,
+    anchor_way_maint[0].req_tag,
+    anchor_way_maint[1].req_valid,
+    anchor_way_maint[1].req_op,
+    anchor_way_maint[1].req_addr,
+    anchor_way_maint[1].req_data,
+    anchor_way_maint[1].req_tag,
+    anchor_stash_maint.req_valid,
+    anchor_stash_maint.req_op,
+    anchor_stash_maint.req_addr,
+    anchor_stash_maint.req_data,
+    anchor_stash_maint.req_tag,
+    gen_ext_stand_in[ExtFirstStage].requests
+  };
+  for (genvar way = 0; way < 2; way++) begin : gen_anchor_way_stand_in
+    assign anchor_way_maint[way].req_ready = 1'b0;
+    assign anchor_way_maint[way].rsp_valid = 1'b0;
+    assign anchor_way_maint[way].rsp_op = MaintRead;
+    assign anchor_way_maint[way].rsp_tag = '0;
+    assign anchor_way_maint[way].rsp_data = '0;
+    assign anchor_way_maint[way].rsp_ecc = EccClean;
+    assign anchor_way_maint[way].rsp_lane_ecc = '0;
+    assign anchor_way_maint[way].staged = 1'b0;
+    assign anchor_way_maint[way].commit_done = 1'b0;
+  end
+
+  assign anchor_stash_maint.req_ready = 1'b0;
+  assign anchor_stash_maint.rsp_valid = 1'b0;
+  assign anchor_stash_maint.rsp_op = MaintRead;
+  assign anchor_stash_maint.rsp_tag = '0;
+  assign anchor_stash_maint.rsp_data = '0;
+  assign anchor_stash_maint.rsp_ecc = EccClean;
+  assign anchor_stash_maint.rsp_lane_ecc = '0;
+  assign anchor_stash_maint.staged = 1'b0;
+  assign anchor_stash_maint.commit_done = 1'b0;
+
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext_stand_in
+    logic requests;
+
+    if (stage == ExtLastStage) begin : gen_last
+      assign requests = ^{
+        ext_maint[stage].req_valid,
+        ext_maint[stage].req_op,
+        ext_maint[stage].req_addr,
+        ext_maint[stage].req_data,
+        ext_maint[stage].req_tag
+      };
+    end else begin : gen_chain
+      assign requests = ^{
+        ext_maint[stage].req_valid,
+        ext_maint[stage].req_op,
+        ext_maint[stage].req_addr,
+        ext_maint[stage].req_data,
+        ext_maint[stage].req_tag,
+        gen_ext_stand_in[stage+1].requests
+      };
+    end
+
+    assign ext_maint[stage].req_ready = 1'b0;
+    assign ext_maint[stage].rsp_valid = 1'b0;
+    assign ext_maint[stage].rsp_op = MaintRead;
+    assign ext_maint[stage].rsp_tag = '0;
+    assign ext_maint[stage].rsp_data = '0;
+    assign ext_maint[stage].rsp_ecc = EccClean;
+    assign ext_maint[stage].rsp_lane_ecc = '0;
+    assign ext_maint[stage].staged = 1'b0;
+    assign ext_maint[stage].commit_done = 1'b0;
+  end
 
   // ECMP group manager
   apl_ecmp_manager u_ecmp_manager (

@@ -32,6 +32,7 @@ module apl_route_control
     input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] unlink_addr,
     input  logic [RouteAllocators-1:0][SizeClassWidth-1:0] unlink_class,
     input  logic [    BankIdWidth-1:0]                     commit_bank,
+    input  logic [RouteAllocators-1:0]                     single_second,
 
     // Array copier
     output logic read_start,
@@ -54,6 +55,7 @@ module apl_route_control
     // Single-word writes and the commit word
     output logic [RouteAllocators-1:0] single_valid,
     input  logic [RouteAllocators-1:0] single_taken,
+    output logic [RouteAllocators-1:0] single_upper,
     output logic                       stage_valid,
     input  logic                       stage_taken,
     input  logic [     RouteBanks-1:0] staged,
@@ -69,12 +71,40 @@ module apl_route_control
     input  apl_table_t                       host_finish_table,
     input  apl_status_e                      host_finish_status,
     input  apl_ecc_e                         host_finish_ecc,
-    input  logic              [LaneBits-1:0] host_finish_data
+    input  logic              [LaneBits-1:0] host_finish_data,
+
+    // Anchor table commands and steps
+    output logic                             anchor_start,
+    input  logic                             anchor_done,
+    input  logic                             anchor_finish_valid,
+    output logic                             anchor_finish_ready,
+    input  apl_table_t                       anchor_finish_table,
+    input  apl_status_e                      anchor_finish_status,
+    input  apl_ecc_e                         anchor_finish_ecc,
+    input  logic              [LaneBits-1:0] anchor_finish_data,
+    input  logic                             anchor_held,
+    input  apl_status_e                      anchor_status,
+    input  apl_anchor_step_e                 anchor_step,
+    input  apl_status_e                      anchor_step_status,
+    input  apl_anchor_entry_t                anchor_step_entry,
+    input  apl_anchor_entry_t                anchor_commit_entry,
+    output logic                             anchor_action_valid,
+    output apl_host_action_e                 anchor_action,
+    output apl_anchor_entry_t                anchor_action_entry,
+    input  logic                             anchor_staged,
+    input  apl_table_t                       anchor_staged_table,
+    input  logic                             anchor_committed,
+
+    // Trie built from an inline anchor and the new prefix
+    output logic pair_start,
+    input  logic pair_done,
+    output logic pairing
 );
 
   localparam int unsigned Ipv4Length = 32;
   localparam int unsigned Ipv6TrieLength = 64;
   localparam int unsigned HostLength = 128;
+  localparam int unsigned ExtBias = Ipv6TrieLength / Stride - 1;
   localparam int unsigned VrfFieldBits = 16;
   localparam int unsigned IndexFieldBits = 16;
   localparam int unsigned AddressFieldBits = 32;
@@ -86,7 +116,7 @@ module apl_route_control
   localparam int unsigned DrainCycles = LastReadCycle;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CtlIdle,
     CtlDecode,
     CtlTarget,
@@ -101,7 +131,10 @@ module apl_route_control
     CtlRebuild,
     CtlReclaim,
     CtlReport,
-    CtlHost
+    CtlHost,
+    CtlAnchor,
+    CtlStep,
+    CtlPair
   } control_state_e;
 
   control_state_e                               state;
@@ -121,7 +154,8 @@ module apl_route_control
   logic           [        DescriptorWidth-1:0] descriptor;
   // verilator lint_on UNUSEDSIGNAL
   logic           [         IndexFieldBits-1:0] index_field;
-  logic           [          RouteKeyWidth-1:0] prefix_high;
+  logic           [         Ipv6TrieLength-1:0] prefix_high;
+  logic           [         Ipv6TrieLength-1:0] prefix_low64;
   logic           [             Ipv4Length-1:0] prefix_low;
   logic           [                        7:0] audit_table;
   logic           [                        7:0] audit_lane;
@@ -130,11 +164,16 @@ module apl_route_control
   logic                                         audit;
   logic                                         host_table;
   logic                                         host;
+  logic                                         anchor_table;
+  logic                                         ext_bank_table;
+  logic                                         anchor_side;
+  logic                                         long_prefix;
   apl_route_op_e                                route_op;
   logic                                         index_bad;
   logic                                         bad_command;
   logic                                         unsupported;
   logic           [          RouteKeyWidth-1:0] key_mask;
+  logic           [         Ipv6TrieLength-1:0] low_mask;
   logic           [          RouteKeyWidth-1:0] key;
   logic                                         full;
   logic           [             LevelWidth-1:0] last;
@@ -144,6 +183,17 @@ module apl_route_control
   logic           [          PositionWidth-1:0] position;
 
   logic                                         path_ends;
+  logic                                         anchor_step_active;
+  logic                                         anchor_commit;
+  logic                                         anchor_stage_fire;
+  logic                                         commit_landed;
+  logic           [        RouteAllocators-1:0] upper_pending;
+  logic                                         side_done;
+  logic                                         side_finish_valid;
+  apl_table_t                                   side_finish_table;
+  apl_status_e                                  side_finish_status;
+  apl_ecc_e                                     side_finish_ecc;
+  logic           [               LaneBits-1:0] side_finish_data;
   logic                                         audit_read;
   apl_status_e                                  status;
   logic                                         copy_written;
@@ -163,8 +213,8 @@ module apl_route_control
   logic                                         rebuilt;
   logic           [             DrainWidth-1:0] drain;
 
-  // Take a command only between commands
-  assign command.ready = rst_n && state == CtlIdle;
+  // Take a command only between commands, once the anchor table update is released
+  assign command.ready = rst_n && state == CtlIdle && !anchor_held;
 
   assign descriptor = command.descriptor;
 
@@ -183,11 +233,12 @@ module apl_route_control
   end
 
   // Name the fields of either command layout
-  assign index_field = address_field[IndexFieldBits-1:0];
-  assign prefix_high = payload[PayloadBits-1-:RouteKeyWidth];
-  assign prefix_low  = payload[Ipv4Length-1:0];
-  assign audit_table = vrf_field[7:0];
-  assign audit_lane  = vrf_field[15:8];
+  assign index_field  = address_field[IndexFieldBits-1:0];
+  assign prefix_high  = payload[PayloadBits-1-:Ipv6TrieLength];
+  assign prefix_low64 = payload[Ipv6TrieLength-1:0];
+  assign prefix_low   = payload[Ipv4Length-1:0];
+  assign audit_table  = vrf_field[7:0];
+  assign audit_lane   = vrf_field[15:8];
 
   // Check the fields
   // The dispatcher has already checked an audit's address and lane against the table.
@@ -211,11 +262,18 @@ module apl_route_control
     host_table = audit_table == 8'(TableHostWay0) || audit_table == 8'(TableHostWay1) ||
         audit_table == 8'(TableHostStash);
     host = audit ? host_table : family_field && length == LengthWidth'(HostLength);
+    anchor_table = ExtensionPresent && (audit_table == 8'(TableAnchorWay0) ||
+        audit_table == 8'(TableAnchorWay1) || audit_table == 8'(TableAnchorStash));
+    ext_bank_table = ExtensionPresent && audit_table >= 8'(TableExt2) && audit_table <= 8'(TableExt16);
+    long_prefix = family_field && length > LengthWidth'(Ipv6TrieLength) &&
+        length < LengthWidth'(HostLength);
 
     if (audit && host_table) begin
       bad_command = audit_table == 8'(TableHostStash) && route_op != RouteAuditRead;
+    end else if (audit && anchor_table) begin
+      bad_command = audit_table == 8'(TableAnchorStash) && route_op != RouteAuditRead;
     end else if (audit) begin
-      bad_command = audit_table > 8'(TableResult) || audit_lane != '0 ||
+      bad_command = (audit_table > 8'(TableResult) && !ext_bank_table) || audit_lane != '0 ||
           address_field[AddressFieldBits-1:RouteAddrWidth] != '0;
     end else begin
       bad_command = !route_opcode || 32'(vrf_field) >= VrfCount ||
@@ -226,26 +284,37 @@ module apl_route_control
         bad_command |= length > LengthWidth'(Ipv4Length);
       end
     end
-    unsupported = !audit && family_field && length > LengthWidth'(Ipv6TrieLength) &&
-        length < LengthWidth'(HostLength);
+    unsupported = !audit && long_prefix && !ExtensionPresent;
   end
 
-  // Place the prefix in the walk key
+  // Place the prefix in the walk key, or below the /64 in the extension key
   assign key_mask = ~({RouteKeyWidth{1'b1}} >> length);
-  assign key = key_mask & (family_field ? prefix_high :
-      {prefix_low, {(RouteKeyWidth - Ipv4Length) {1'b0}}});
+  assign low_mask = ~({Ipv6TrieLength{1'b1}} >> (length - LengthWidth'(Ipv6TrieLength)));
+
+  always_comb begin
+    if (long_prefix) begin
+      key = RouteKeyWidth'(prefix_low64 & low_mask);
+    end else if (family_field) begin
+      key = key_mask & {prefix_high, {(RouteKeyWidth - Ipv6TrieLength) {1'b0}}};
+    end else begin
+      key = key_mask & {prefix_low, {(RouteKeyWidth - Ipv4Length) {1'b0}}};
+    end
+  end
   assign last = family_field ? LevelWidth'(Ipv6LastStage) : LevelWidth'(Ipv4LastStage);
   assign full = length == (family_field ? LengthWidth'(Ipv6TrieLength) : LengthWidth'(Ipv4Length));
 
   always_ff @(posedge clk) begin
     if (state == CtlDecode) begin
       decoded.op <= route_op;
+      decoded.trie <= long_prefix ? TrieExt : TrieWalk;
+      decoded.upper <= prefix_high;
+      decoded.length <= length;
       decoded.vrf <= vrf_field[VrfWidth-1:0];
       decoded.family <= apl_family_e'(family_field);
       decoded.key <= key;
       decoded.full <= full;
       decoded.route <= '{kind: apl_route_kind_e'(kind_field), index: index_field};
-      decoded.audit_bank <= audit_table[BankIdWidth-1:0];
+      decoded.audit_bank <= table_bank(apl_table_t'(audit_table));
       decoded.audit_addr <= address_field[RouteAddrWidth-1:0];
       decoded.audit_data <= payload[WordWidth-1:0];
       if (audit) begin
@@ -257,6 +326,9 @@ module apl_route_control
       end else if (length < LengthWidth'(2 * Stride)) begin
         decoded.target <= TargetShortB;
         decoded.stage  <= '0;
+      end else if (long_prefix) begin
+        decoded.target <= TargetTrie;
+        decoded.stage  <= LevelWidth'(length[LengthWidth-1:2] - LengthWidth'(ExtBias));
       end else begin
         decoded.target <= TargetTrie;
         decoded.stage  <= full ? last : LevelWidth'(length[LengthWidth-1:2]) - 1'b1;
@@ -290,12 +362,7 @@ module apl_route_control
     endcase
     value = route_nibble(decoded.key, target_nibble);
     relative = length[1:0];
-    case (relative)
-      2'd0: position = PositionWidth'(0);
-      2'd1: position = PositionWidth'(1) + PositionWidth'(value[3]);
-      2'd2: position = PositionWidth'(3) + PositionWidth'(value[3:2]);
-      default: position = PositionWidth'(7) + PositionWidth'(value[3:1]);
-    endcase
+    position = internal_position(relative, value);
   end
 
   // End after the path read for an audit read, a repair of a sound word or an ECC error
@@ -322,9 +389,25 @@ module apl_route_control
         CtlIdle: if (command.valid) state <= CtlDecode;
         CtlDecode: begin
           if (bad_command || unsupported) state <= CtlReport;
-          else state <= host ? CtlHost : CtlTarget;
+          else if (host || (audit && anchor_table)) state <= CtlHost;
+          else state <= CtlTarget;
         end
-        CtlTarget: state <= CtlPath;
+        CtlTarget: state <= (decoded.trie == TrieExt) ? CtlAnchor : CtlPath;
+        CtlAnchor: begin
+          if (anchor_held) begin
+            case (anchor_step)
+              StepPlace, StepRewrite: state <= CtlStep;
+              StepPair: state <= CtlPair;
+              StepTrie: state <= CtlPath;
+              default: state <= CtlReport;
+            endcase
+          end
+        end
+        CtlStep: begin
+          if (anchor_staged) state <= CtlCommit;
+          else if (anchor_held) state <= CtlReport;
+        end
+        CtlPair: if (pair_done) state <= CtlAlloc;
         CtlPath: if (path_done) state <= path_ends ? CtlReport : CtlPlan;
         CtlPlan: begin
           if (plan_done) begin
@@ -343,7 +426,7 @@ module apl_route_control
         CtlWrite: if (write_finished) state <= CtlCommit;
         CtlCommit: if (commit.req_ready) state <= CtlFinish;
         CtlFinish: begin
-          if (|(commit_done & commit_select)) begin
+          if (commit_landed) begin
             if (!restoring) state <= CtlIdle;
             else state <= rebuilt ? CtlReclaim : CtlDrain;
           end
@@ -352,7 +435,7 @@ module apl_route_control
         CtlRebuild: state <= CtlWrite;
         CtlReclaim: if (frees_pending == '0) state <= CtlIdle;
         CtlReport: if (commit.req_ready) state <= CtlIdle;
-        CtlHost: if (host_done) state <= CtlIdle;
+        CtlHost: if (side_done) state <= CtlIdle;
         default: state <= CtlIdle;
       endcase
     end
@@ -368,25 +451,86 @@ module apl_route_control
         else status <= StatusEccError;
       end
       CtlPlan:   status <= exists ? StatusExists : StatusNotFound;
+      CtlAnchor: status <= anchor_step_status;
+      CtlStep:   status <= anchor_status;
       CtlRead:   status <= StatusEccError;
       CtlAlloc:  status <= StatusTableFull;
       default:   ;
     endcase
   end
 
-  // Hand a host command over once its fields are registered
+  // Hand a host or anchor command over once its fields are registered
   always_ff @(posedge clk) begin
-    if (!rst_n) host_start <= 1'b0;
-    else host_start <= state == CtlDecode && host && !bad_command && !unsupported;
+    if (!rst_n) begin
+      host_start   <= 1'b0;
+      anchor_start <= 1'b0;
+      anchor_side  <= 1'b0;
+    end else begin
+      host_start <= state == CtlDecode && host && !bad_command && !unsupported;
+      anchor_start <= (state == CtlDecode && audit && anchor_table && !bad_command) ||
+          (state == CtlTarget && decoded.trie == TrieExt);
+      if (state == CtlDecode) anchor_side <= audit && anchor_table;
+    end
   end
 
-  assign host_finish_ready = state == CtlHost && commit.req_ready;
+  assign host_finish_ready = state == CtlHost && !anchor_side && commit.req_ready;
+  assign anchor_finish_ready = state == CtlHost && anchor_side && commit.req_ready;
 
-  assign path_start = state == CtlTarget;
+  assign side_done = anchor_side ? anchor_done : host_done;
+  assign side_finish_valid = anchor_side ? anchor_finish_valid : host_finish_valid;
+  assign side_finish_table = anchor_side ? anchor_finish_table : host_finish_table;
+  assign side_finish_status = anchor_side ? anchor_finish_status : host_finish_status;
+  assign side_finish_ecc = anchor_side ? anchor_finish_ecc : host_finish_ecc;
+  assign side_finish_data = anchor_side ? anchor_finish_data : host_finish_data;
+
+  // Step the anchor entry: place or rewrite it alone, stage the commit entry of a trie change,
+  // and release the anchor table update between commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      anchor_step_active <= 1'b0;
+    end else if (state == CtlDecode) begin
+      anchor_step_active <= 1'b0;
+    end else if (state == CtlAnchor && anchor_held) begin
+      anchor_step_active <= anchor_step == StepPlace || anchor_step == StepRewrite;
+    end
+  end
+
+  assign anchor_commit = anchor_step_active || commit_bank == BankIdWidth'(BankAnchor);
+  assign anchor_stage_fire = state == CtlWrite && stage_pending && anchor_commit && anchor_held;
+
+  always_comb begin
+    anchor_action_valid = 1'b0;
+    anchor_action = HostRelease;
+    anchor_action_entry = anchor_commit_entry;
+    if (state == CtlAnchor && anchor_held &&
+        (anchor_step == StepPlace || anchor_step == StepRewrite)) begin
+      anchor_action_valid = 1'b1;
+      anchor_action = (anchor_step == StepPlace) ? HostPlace : HostRewrite;
+      anchor_action_entry = anchor_step_entry;
+    end else if (anchor_stage_fire) begin
+      anchor_action_valid = 1'b1;
+      anchor_action = HostRewrite;
+    end else if (state == CtlIdle && anchor_held) begin
+      anchor_action_valid = 1'b1;
+    end
+  end
+
+  assign pair_start = state == CtlAnchor && anchor_held && anchor_step == StepPair;
+
+  // Keep the pair build's plan selected to the end of the command, because the anchor step
+  // reads the trie form once the first commit lands.
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == CtlDecode) pairing <= 1'b0;
+    else if (pair_start) pairing <= 1'b1;
+  end
+
+  assign path_start = (state == CtlTarget && decoded.trie == TrieWalk) ||
+      (state == CtlAnchor && anchor_held && anchor_step == StepTrie);
   assign plan_start = state == CtlPath && path_done && !path_ends;
   assign read_start = state == CtlPlan && plan_done && !exists && !not_found && !stage_only &&
       copy_need;
-  assign alloc_start = state == CtlRead && (!copy_need || (read_done && !copy_ecc));
+  assign alloc_start = (state == CtlRead && (!copy_need || (read_done && !copy_ecc))) ||
+      (state == CtlPair && pair_done);
   assign write_start = copy_need &&
       ((state == CtlAlloc && alloc_done && !alloc_failed) || state == CtlRebuild);
 
@@ -421,42 +565,50 @@ module apl_route_control
 
   // Name the bank of the commit word
   assign commit_select = RouteBanks'(1) << commit_bank;
+  assign commit_landed = anchor_commit ? anchor_committed : |(commit_done & commit_select);
 
   // Issue the writes, the commit word and the frees together
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_written   <= 1'b0;
       single_pending <= '0;
+      upper_pending  <= '0;
       stage_pending  <= 1'b0;
       unlink_pending <= '0;
     end else begin
       if (state == CtlAlloc && alloc_done && !alloc_failed) begin
         copy_written   <= !copy_need;
         single_pending <= single_need;
+        upper_pending  <= single_second;
         stage_pending  <= 1'b1;
         unlink_pending <= (reserve_used && decoded.op == RouteDelete) ? '0 : unlink_need;
       end else if (state == CtlRebuild) begin
         copy_written   <= !copy_need;
         single_pending <= '0;
+        upper_pending  <= '0;
         stage_pending  <= 1'b1;
         unlink_pending <= unlink_need;
       end else if (state == CtlPlan && plan_done && stage_only) begin
         copy_written   <= 1'b1;
         single_pending <= '0;
+        upper_pending  <= '0;
         stage_pending  <= 1'b1;
         unlink_pending <= '0;
       end else begin
         if (write_done) copy_written <= 1'b1;
         single_pending <= single_pending & ~single_taken;
-        if (stage_taken) stage_pending <= 1'b0;
+        upper_pending  <= upper_pending & ~(single_taken & ~single_pending);
+        if (stage_taken || anchor_stage_fire) stage_pending <= 1'b0;
         if (free_load && unlink_found) unlink_pending[unlink_index] <= 1'b0;
       end
     end
   end
 
-  assign single_valid = (state == CtlWrite) ? single_pending : '0;
+  assign single_valid = (state == CtlWrite) ? single_pending | upper_pending : '0;
+  assign single_upper = ~single_pending;
   // Wait until the bank's last staged word has been written, because it holds only one.
-  assign stage_valid  = state == CtlWrite && stage_pending && !(|(staged & commit_select));
+  assign stage_valid  = state == CtlWrite && stage_pending && !anchor_commit &&
+      !(|(staged & commit_select));
 
   // File the unlinked blocks ahead of the request
   apl_prio_enc #(
@@ -492,7 +644,7 @@ module apl_route_control
   always_ff @(posedge clk) begin
     if (free_load && unlink_found) begin
       free_word <= '{
-          allocator: AllocatorIdWidth'(unlink_index),
+          allocator: allocator_id(int'(unlink_index)),
           addr: BlockAddrWidth'(unlink_pick_addr),
           size_class: unlink_pick_class
       };
@@ -503,21 +655,22 @@ module apl_route_control
   assign commit.free = free_word;
 
   // Request the commit once every write is acknowledged
-  assign write_finished = copy_written && single_pending == '0 && !stage_pending &&
-      unlink_pending == '0 && !free_valid && quiet && !trimming;
+  assign write_finished = copy_written && single_pending == '0 && upper_pending == '0 &&
+      !stage_pending && unlink_pending == '0 && !free_valid && quiet && !trimming &&
+      (!anchor_commit || anchor_staged);
 
   assign commit.req_valid = state == CtlCommit || state == CtlReport ||
-      (state == CtlHost && host_finish_valid);
+      (state == CtlHost && side_finish_valid);
 
   always_comb begin
     case (state)
-      CtlCommit: commit.req_table = apl_table_t'(commit_bank);
-      CtlHost:   commit.req_table = host_finish_table;
+      CtlCommit: commit.req_table = anchor_commit ? anchor_staged_table : bank_table(commit_bank);
+      CtlHost:   commit.req_table = side_finish_table;
       default:   commit.req_table = TableNone;
     endcase
   end
 
-  assign commit.req_unlinks = state == CtlCommit && unlink_need != '0;
+  assign commit.req_unlinks = state == CtlCommit && !anchor_step_active && unlink_need != '0;
 
   // A restore ends with its second commit, and its first commit advances the epoch with no frees
   assign commit.req_last = !restoring || rebuilt;
@@ -531,9 +684,9 @@ module apl_route_control
         seq: seq
     };
     if (state == CtlHost) begin
-      commit.req_completion.data = host_finish_data;
-      commit.req_completion.ecc = host_finish_ecc;
-      commit.req_completion.status = host_finish_status;
+      commit.req_completion.data = side_finish_data;
+      commit.req_completion.ecc = side_finish_ecc;
+      commit.req_completion.status = side_finish_status;
     end
   end
 

@@ -18,9 +18,13 @@ module apl_route_engine
     apl_maint_if.engine result_maint,
     apl_maint_if.engine host_way_maint  [2],
     apl_maint_if.engine host_stash_maint,
+    apl_maint_if.engine anchor_way_maint  [2],
+    apl_maint_if.engine anchor_stash_maint,
+    apl_maint_if.engine ext_maint  [ExtFirstStage:ExtLastStage],
 
-    apl_alloc_if.client node_alloc  [1:Stages],
+    apl_alloc_if.client node_alloc[1:Stages],
     apl_alloc_if.client result_alloc,
+    apl_alloc_if.client ext_alloc[ExtFirstStage:ExtLastStage],
 
     // Frees of the route allocators not yet back in their allocator
     input logic [RouteAllocators-1:0] frees_pending
@@ -43,6 +47,13 @@ module apl_route_engine
   logic               [     RouteBanks-1:0]                     port_idle;
   logic               [     RouteBanks-1:0]                     staged;
   logic               [     RouteBanks-1:0]                     commit_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // The bank requests are gathered for the engine's checker.
+  logic               [     RouteBanks-1:0]                     bank_req_valid;
+  logic               [     RouteBanks-1:0]                     bank_req_ready;
+  apl_maint_op_e      [     RouteBanks-1:0]                     bank_req_op;
+  logic               [     RouteBanks-1:0][RouteAddrWidth-1:0] bank_req_addr;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                                                         read_valid;
   logic               [  MaintTagWidth-1:0]                     read_tag;
@@ -63,15 +74,34 @@ module apl_route_engine
   logic               [     LevelWidth-1:0]                     depth;
   apl_root_word_t                                               root_word;
   apl_short_word_t                                              short_word;
-  apl_node_word_t                                               node_word          [1:Stages];
-  logic               [   NodePtrWidth-1:0]                     node_addr          [1:Stages];
+  apl_node_word_t                                               node_word            [1:TrieLevels];
+  logic               [   NodePtrWidth-1:0]                     node_addr            [1:TrieLevels];
 
-  // Planner
+  // Planner, or the pair build of a new trie, whose outputs take the planner's place
   logic                                                         plan_start;
   logic                                                         plan_done;
   logic                                                         exists;
   logic                                                         not_found;
   logic                                                         stage_only;
+  logic               [RouteAllocators-1:0]                     plan_alloc_need;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] plan_alloc_class;
+  logic               [RouteAllocators-1:0]                     plan_unlink_need;
+  logic                                                         plan_copy_need;
+  logic               [RouteAllocators-1:0]                     plan_single_need;
+  logic               [RouteAllocators-1:0][     WordWidth-1:0] plan_single_data;
+  logic               [    BankIdWidth-1:0]                     plan_commit_bank;
+  logic               [      WordWidth-1:0]                     plan_commit_word;
+  logic                                                         plan_commit_clear;
+  logic                                                         pair_start;
+  logic                                                         pair_done;
+  logic                                                         pairing;
+  logic               [RouteAllocators-1:0]                     pair_alloc_need;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] pair_alloc_class;
+  logic               [RouteAllocators-1:0]                     pair_single_need;
+  logic               [RouteAllocators-1:0]                     pair_single_second;
+  logic               [RouteAllocators-1:0][     WordWidth-1:0] pair_single_data;
+  logic               [RouteAllocators-1:0][     WordWidth-1:0] pair_upper_data;
+  logic               [      WordWidth-1:0]                     pair_commit_word;
   logic               [RouteAllocators-1:0]                     alloc_need;
   logic               [RouteAllocators-1:0][SizeClassWidth-1:0] alloc_class;
   logic               [RouteAllocators-1:0]                     unlink_need;
@@ -86,10 +116,13 @@ module apl_route_engine
   logic               [ RouteAddrWidth-1:0]                     copy_new_base;
   logic               [      WordWidth-1:0]                     copy_value;
   logic               [RouteAllocators-1:0]                     single_need;
+  logic               [RouteAllocators-1:0]                     single_second;
   logic               [RouteAllocators-1:0][     WordWidth-1:0] single_data;
+  logic               [RouteAllocators-1:0][     WordWidth-1:0] single_upper_data;
   logic               [    BankIdWidth-1:0]                     commit_bank;
   logic               [ RouteAddrWidth-1:0]                     commit_addr;
   logic               [      WordWidth-1:0]                     commit_word;
+  logic                                                         commit_clear;
 
   // Copier
   logic                                                         read_start;
@@ -119,6 +152,7 @@ module apl_route_engine
   logic               [RouteAllocators-1:0][SizeClassWidth-1:0] file_class;
   logic               [RouteAllocators-1:0]                     single_valid;
   logic               [RouteAllocators-1:0]                     single_taken;
+  logic               [RouteAllocators-1:0]                     single_upper;
   logic                                                         stage_valid;
   logic                                                         stage_taken;
 
@@ -146,57 +180,106 @@ module apl_route_engine
   apl_ecc_e                                                     host_finish_ecc;
   logic               [       LaneBits-1:0]                     host_finish_data;
 
+  // Anchor table commands and steps
+  logic                                                         anchor_start;
+  logic                                                         anchor_done;
+  logic                                                         anchor_finish_valid;
+  logic                                                         anchor_finish_ready;
+  apl_table_t                                                   anchor_finish_table;
+  apl_status_e                                                  anchor_finish_status;
+  apl_ecc_e                                                     anchor_finish_ecc;
+  logic               [       LaneBits-1:0]                     anchor_finish_data;
+  logic                                                         anchor_held;
+  apl_status_e                                                  anchor_status;
+  logic                                                         anchor_found;
+  apl_anchor_entry_t                                            anchor_found_entry;
+  apl_anchor_step_e                                             anchor_step;
+  apl_status_e                                                  anchor_step_status;
+  apl_anchor_entry_t                                            anchor_step_entry;
+  apl_anchor_entry_t                                            anchor_commit_entry;
+  logic                                                         anchor_action_valid;
+  apl_host_action_e                                             anchor_action;
+  apl_anchor_entry_t                                            anchor_action_entry;
+  logic                                                         anchor_staged;
+  apl_table_t                                                   anchor_staged_table;
+  logic                                                         anchor_committed;
+
   // Command control
   apl_route_control u_control (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .command           (command),
-      .commit            (commit),
-      .decoded           (decoded),
-      .path_start        (path_start),
-      .path_done         (path_done),
-      .path_ecc          (path_ecc),
-      .path_word         (path_word),
-      .path_word_ecc     (path_word_ecc),
-      .plan_start        (plan_start),
-      .plan_done         (plan_done),
-      .exists            (exists),
-      .not_found         (not_found),
-      .stage_only        (stage_only),
-      .copy_need         (copy_need),
-      .single_need       (single_need),
-      .unlink_need       (unlink_need),
-      .unlink_addr       (file_addr),
-      .unlink_class      (file_class),
-      .commit_bank       (commit_bank),
-      .read_start        (read_start),
-      .read_done         (read_done),
-      .copy_ecc          (copy_ecc),
-      .write_start       (write_start),
-      .write_done        (write_done),
-      .alloc_start       (alloc_start),
-      .alloc_done        (alloc_done),
-      .alloc_failed      (alloc_failed),
-      .reserve_used      (reserve_used),
-      .restore           (restore),
-      .trimming          (trimming),
-      .frees_pending     (frees_pending),
-      .single_valid      (single_valid),
-      .single_taken      (single_taken),
-      .stage_valid       (stage_valid),
-      .stage_taken       (stage_taken),
-      .staged            (staged),
-      .commit_done       (commit_done),
-      .quiet             (quiet),
-      .host_start        (host_start),
-      .host_command      (host_command),
-      .host_done         (host_done),
-      .host_finish_valid (host_finish_valid),
-      .host_finish_ready (host_finish_ready),
-      .host_finish_table (host_finish_table),
-      .host_finish_status(host_finish_status),
-      .host_finish_ecc   (host_finish_ecc),
-      .host_finish_data  (host_finish_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .command             (command),
+      .commit              (commit),
+      .decoded             (decoded),
+      .path_start          (path_start),
+      .path_done           (path_done),
+      .path_ecc            (path_ecc),
+      .path_word           (path_word),
+      .path_word_ecc       (path_word_ecc),
+      .plan_start          (plan_start),
+      .plan_done           (plan_done),
+      .exists              (exists),
+      .not_found           (not_found),
+      .stage_only          (stage_only),
+      .copy_need           (copy_need),
+      .single_need         (single_need),
+      .unlink_need         (unlink_need),
+      .unlink_addr         (file_addr),
+      .unlink_class        (file_class),
+      .commit_bank         (commit_bank),
+      .single_second       (single_second),
+      .read_start          (read_start),
+      .read_done           (read_done),
+      .copy_ecc            (copy_ecc),
+      .write_start         (write_start),
+      .write_done          (write_done),
+      .alloc_start         (alloc_start),
+      .alloc_done          (alloc_done),
+      .alloc_failed        (alloc_failed),
+      .reserve_used        (reserve_used),
+      .restore             (restore),
+      .trimming            (trimming),
+      .frees_pending       (frees_pending),
+      .single_valid        (single_valid),
+      .single_taken        (single_taken),
+      .single_upper        (single_upper),
+      .stage_valid         (stage_valid),
+      .stage_taken         (stage_taken),
+      .staged              (staged),
+      .commit_done         (commit_done),
+      .quiet               (quiet),
+      .host_start          (host_start),
+      .host_command        (host_command),
+      .host_done           (host_done),
+      .host_finish_valid   (host_finish_valid),
+      .host_finish_ready   (host_finish_ready),
+      .host_finish_table   (host_finish_table),
+      .host_finish_status  (host_finish_status),
+      .host_finish_ecc     (host_finish_ecc),
+      .host_finish_data    (host_finish_data),
+      .anchor_start        (anchor_start),
+      .anchor_done         (anchor_done),
+      .anchor_finish_valid (anchor_finish_valid),
+      .anchor_finish_ready (anchor_finish_ready),
+      .anchor_finish_table (anchor_finish_table),
+      .anchor_finish_status(anchor_finish_status),
+      .anchor_finish_ecc   (anchor_finish_ecc),
+      .anchor_finish_data  (anchor_finish_data),
+      .anchor_held         (anchor_held),
+      .anchor_status       (anchor_status),
+      .anchor_step         (anchor_step),
+      .anchor_step_status  (anchor_step_status),
+      .anchor_step_entry   (anchor_step_entry),
+      .anchor_commit_entry (anchor_commit_entry),
+      .anchor_action_valid (anchor_action_valid),
+      .anchor_action       (anchor_action),
+      .anchor_action_entry (anchor_action_entry),
+      .anchor_staged       (anchor_staged),
+      .anchor_staged_table (anchor_staged_table),
+      .anchor_committed    (anchor_committed),
+      .pair_start          (pair_start),
+      .pair_done           (pair_done),
+      .pairing             (pairing)
   );
 
   // Update the host table
@@ -212,15 +295,149 @@ module apl_route_engine
       .finish_status(host_finish_status),
       .finish_ecc   (host_finish_ecc),
       .finish_data  (host_finish_data),
+      // verilator lint_off PINCONNECTEMPTY
+      // The host table decides each step itself.
+      .held         (),
+      .held_status  (),
+      .found        (),
+      .found_entry  (),
+      .staged_valid (),
+      .staged_table (),
+      // verilator lint_on PINCONNECTEMPTY
+      .action_valid (1'b0),
+      .action       (HostRelease),
+      .action_entry ('0),
       .way_maint    (host_way_maint),
       .stash_maint  (host_stash_maint)
   );
+
+  // Update the anchor table, a step at a time
+  if (ExtensionPresent) begin : gen_anchor
+    logic [$bits(apl_anchor_entry_t)-1:0] found_entry;
+    logic                                 finish_leaving;
+
+    apl_host_update #(
+        .ENTRY_W    ($bits(apl_anchor_entry_t)),
+        .KEY_LSB    (AnchorPayloadWidth),
+        .ADDR_W     (AnchorKeyWidth),
+        .BUCKETS    (AnchorBuckets),
+        .TABLE_WAY0 (TableAnchorWay0),
+        .TABLE_WAY1 (TableAnchorWay1),
+        .TABLE_STASH(TableAnchorStash),
+        .HOLD       (1'b1),
+        .CLEAR_VALID(1'b1)
+    ) u_anchor (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        (anchor_start),
+        .command      (host_command),
+        .done         (anchor_done),
+        .finish_valid (anchor_finish_valid),
+        .finish_ready (anchor_finish_ready),
+        .finish_table (anchor_finish_table),
+        .finish_status(anchor_finish_status),
+        .finish_ecc   (anchor_finish_ecc),
+        .finish_data  (anchor_finish_data),
+        .held         (anchor_held),
+        .held_status  (anchor_status),
+        .found        (anchor_found),
+        .found_entry  (found_entry),
+        .action_valid (anchor_action_valid),
+        .action       (anchor_action),
+        .action_entry (anchor_action_entry),
+        .staged_valid (anchor_staged),
+        .staged_table (anchor_staged_table),
+        .way_maint    (anchor_way_maint),
+        .stash_maint  (anchor_stash_maint)
+    );
+
+    assign anchor_found_entry = apl_anchor_entry_t'(found_entry);
+
+    // Note the commit token reaching the staged anchor word, which ends the staged state
+    assign finish_leaving = anchor_staged && (anchor_staged_table == TableAnchorStash ?
+        anchor_stash_maint.commit_done : anchor_staged_table == TableAnchorWay1 ?
+        anchor_way_maint[1].commit_done : anchor_way_maint[0].commit_done);
+    assign anchor_committed = finish_leaving;
+
+    // Choose the anchor step and build its entries
+    apl_route_anchor u_anchor_step (
+        .command      (decoded),
+        .found        (anchor_found),
+        .found_entry  (anchor_found_entry),
+        .lookup_status(anchor_status),
+        .commit_word  (commit_word),
+        .commit_clear (commit_clear),
+        .step         (anchor_step),
+        .status       (anchor_step_status),
+        .step_entry   (anchor_step_entry),
+        .commit_entry (anchor_commit_entry)
+    );
+
+    // Build a trie from an inline anchor and a second prefix
+    apl_route_pair u_pair (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .start            (pair_start),
+        .command          (decoded),
+        .inline_entry     (anchor_found_entry),
+        .done             (pair_done),
+        .alloc_addr       (alloc_addr),
+        .alloc_need       (pair_alloc_need),
+        .alloc_class      (pair_alloc_class),
+        .single_need      (pair_single_need),
+        .single_second    (pair_single_second),
+        .single_data      (pair_single_data),
+        .single_upper_data(pair_upper_data),
+        .commit_word      (pair_commit_word)
+    );
+  end else begin : gen_no_anchor
+    for (genvar way = 0; way < 2; way++) begin : gen_way
+      assign anchor_way_maint[way].req_valid = 1'b0;
+      assign anchor_way_maint[way].req_op = MaintRead;
+      assign anchor_way_maint[way].req_addr = '0;
+      assign anchor_way_maint[way].req_data = '0;
+      assign anchor_way_maint[way].req_tag = '0;
+    end
+
+    assign anchor_stash_maint.req_valid = 1'b0;
+    assign anchor_stash_maint.req_op = MaintRead;
+    assign anchor_stash_maint.req_addr = '0;
+    assign anchor_stash_maint.req_data = '0;
+    assign anchor_stash_maint.req_tag = '0;
+
+    assign anchor_done = 1'b0;
+    assign anchor_finish_valid = 1'b0;
+    assign anchor_finish_table = TableNone;
+    assign anchor_finish_status = StatusOk;
+    assign anchor_finish_ecc = EccClean;
+    assign anchor_finish_data = '0;
+    assign anchor_held = 1'b0;
+    assign anchor_status = StatusOk;
+    assign anchor_found = 1'b0;
+    assign anchor_found_entry = '0;
+    assign anchor_staged = 1'b0;
+    assign anchor_staged_table = TableNone;
+    assign anchor_committed = 1'b0;
+    assign anchor_step = StepReport;
+    assign anchor_step_status = StatusUnsupportedLength;
+    assign anchor_step_entry = '0;
+    assign anchor_commit_entry = '0;
+    assign pair_done = 1'b0;
+    assign pair_alloc_need = '0;
+    assign pair_alloc_class = '0;
+    assign pair_single_need = '0;
+    assign pair_single_second = '0;
+    assign pair_single_data = '0;
+    assign pair_upper_data = '0;
+    assign pair_commit_word = '0;
+  end
 
   // Read the path
   apl_route_path u_path (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (path_start),
+      .first_node(anchor_node(anchor_found_entry.payload)),
       .command   (decoded),
       .path_valid(path_valid),
       .path_taken(path_taken),
@@ -257,12 +474,12 @@ module apl_route_engine
       .exists       (exists),
       .not_found    (not_found),
       .stage_only   (stage_only),
-      .alloc_need   (alloc_need),
-      .alloc_class  (alloc_class),
-      .unlink_need  (unlink_need),
+      .alloc_need   (plan_alloc_need),
+      .alloc_class  (plan_alloc_class),
+      .unlink_need  (plan_unlink_need),
       .unlink_addr  (unlink_addr),
       .unlink_class (unlink_class),
-      .copy_need    (copy_need),
+      .copy_need    (plan_copy_need),
       .copy_bank    (copy_bank),
       .copy_base    (copy_base),
       .copy_count   (copy_count),
@@ -270,12 +487,42 @@ module apl_route_engine
       .copy_insert  (copy_insert),
       .copy_new_base(copy_new_base),
       .copy_value   (copy_value),
-      .single_need  (single_need),
-      .single_data  (single_data),
-      .commit_bank  (commit_bank),
+      .single_need  (plan_single_need),
+      .single_data  (plan_single_data),
+      .commit_bank  (plan_commit_bank),
       .commit_addr  (commit_addr),
-      .commit_word  (commit_word)
+      .commit_word  (plan_commit_word),
+      .commit_clear (plan_commit_clear)
   );
+
+  // Take the pair build's plan in place of the planner's
+  always_comb begin
+    if (pairing) begin
+      alloc_need = pair_alloc_need;
+      alloc_class = pair_alloc_class;
+      unlink_need = '0;
+      copy_need = 1'b0;
+      single_need = pair_single_need;
+      single_second = pair_single_second;
+      single_data = pair_single_data;
+      single_upper_data = pair_upper_data;
+      commit_bank = BankIdWidth'(BankAnchor);
+      commit_word = pair_commit_word;
+      commit_clear = 1'b0;
+    end else begin
+      alloc_need = plan_alloc_need;
+      alloc_class = plan_alloc_class;
+      unlink_need = plan_unlink_need;
+      copy_need = plan_copy_need;
+      single_need = plan_single_need;
+      single_second = '0;
+      single_data = plan_single_data;
+      single_upper_data = '0;
+      commit_bank = plan_commit_bank;
+      commit_word = plan_commit_word;
+      commit_clear = plan_commit_clear;
+    end
+  end
 
   // Copy the array that changes
   apl_route_copy u_copy (
@@ -348,45 +595,47 @@ module apl_route_engine
 
   // Put every operation on its bank
   apl_route_issue u_issue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .path_valid  (path_valid),
-      .path_taken  (path_taken),
-      .path_bank   (path_bank),
-      .path_addr   (path_addr),
-      .copy_valid  (copy_valid),
-      .copy_taken  (copy_taken),
-      .copy_bank   (copy_port),
-      .copy_op     (copy_op),
-      .copy_addr   (copy_addr),
-      .copy_data   (copy_data),
-      .copy_tag    (copy_tag),
-      .single_valid(single_valid),
-      .single_taken(single_taken),
-      .single_addr (alloc_addr),
-      .single_data (single_data),
-      .stage_valid (stage_valid),
-      .stage_taken (stage_taken),
-      .stage_bank  (commit_bank),
-      .stage_addr  (commit_addr),
-      .stage_data  (commit_word),
-      .next_valid  (next_valid),
-      .next_ready  (next_ready),
-      .next_op     (next_op),
-      .next_addr   (next_addr),
-      .next_data   (next_data),
-      .next_tag    (next_tag),
-      .rsp_valid   (rsp_valid),
-      .rsp_op      (rsp_op),
-      .rsp_tag     (rsp_tag),
-      .rsp_data    (rsp_data),
-      .rsp_ecc     (rsp_ecc),
-      .port_idle   (port_idle),
-      .read_valid  (read_valid),
-      .read_tag    (read_tag),
-      .read_data   (read_data),
-      .read_ecc    (read_ecc),
-      .quiet       (quiet)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .path_valid       (path_valid),
+      .path_taken       (path_taken),
+      .path_bank        (path_bank),
+      .path_addr        (path_addr),
+      .copy_valid       (copy_valid),
+      .copy_taken       (copy_taken),
+      .copy_bank        (copy_port),
+      .copy_op          (copy_op),
+      .copy_addr        (copy_addr),
+      .copy_data        (copy_data),
+      .copy_tag         (copy_tag),
+      .single_valid     (single_valid),
+      .single_taken     (single_taken),
+      .single_addr      (alloc_addr),
+      .single_data      (single_data),
+      .single_upper     (single_upper),
+      .single_upper_data(single_upper_data),
+      .stage_valid      (stage_valid),
+      .stage_taken      (stage_taken),
+      .stage_bank       (commit_bank),
+      .stage_addr       (commit_addr),
+      .stage_data       (commit_word),
+      .next_valid       (next_valid),
+      .next_ready       (next_ready),
+      .next_op          (next_op),
+      .next_addr        (next_addr),
+      .next_data        (next_data),
+      .next_tag         (next_tag),
+      .rsp_valid        (rsp_valid),
+      .rsp_op           (rsp_op),
+      .rsp_tag          (rsp_tag),
+      .rsp_data         (rsp_data),
+      .rsp_ecc          (rsp_ecc),
+      .port_idle        (port_idle),
+      .read_valid       (read_valid),
+      .read_tag         (read_tag),
+      .read_data        (read_data),
+      .read_ecc         (read_ecc),
+      .quiet            (quiet)
   );
 
   // Bank ports at each bank's own widths
@@ -412,7 +661,11 @@ module apl_route_engine
         .idle       (port_idle[bank]), \
         .staged     (staged[bank]), \
         .commit_done(commit_done[bank]) \
-    );
+    ); \
+    assign bank_req_valid[bank] = port.req_valid; \
+    assign bank_req_ready[bank] = port.req_ready; \
+    assign bank_req_op[bank] = port.req_op; \
+    assign bank_req_addr[bank] = RouteAddrWidth'(port.req_addr);
 
   `APL_ROUTE_PORT(u_root_port, root_maint, BankRoot, RootAddrWidth, RootWordWidth)
   `APL_ROUTE_PORT(u_short_a_port, short_a_maint, BankShortA, ShortAAddrWidth, ShortWordWidth)
@@ -421,6 +674,19 @@ module apl_route_engine
 
   for (genvar stage = 1; stage <= Stages; stage++) begin : gen_node
     `APL_ROUTE_PORT(u_port, node_maint[stage], BankNode1 + stage - 1, NodePtrWidth, NodeWordWidth)
+  end
+
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext
+    if (ExtensionPresent) begin : gen_present
+      `APL_ROUTE_PORT(u_port, ext_maint[stage], BankExt2 + stage - ExtFirstStage, width_of(ExtDepth
+                      ), NodeWordWidth)
+    end else begin : gen_absent
+      assign ext_maint[stage].req_valid = 1'b0;
+      assign ext_maint[stage].req_op = MaintRead;
+      assign ext_maint[stage].req_addr = '0;
+      assign ext_maint[stage].req_data = '0;
+      assign ext_maint[stage].req_tag = '0;
+    end
   end
 
   `undef APL_ROUTE_PORT
@@ -445,6 +711,20 @@ module apl_route_engine
   end
 
   `APL_ROUTE_ALLOC(result_alloc, ResultAllocator, ResultPtrWidth, from_result)
+
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext_alloc
+    if (ExtensionPresent) begin : gen_present
+      `APL_ROUTE_ALLOC(ext_alloc[stage], ExtAllocatorFirst + stage - ExtFirstStage, NodePtrWidth,
+                       from_node)
+    end else begin : gen_absent
+      assign ext_alloc[stage].alloc_valid = 1'b0;
+      assign ext_alloc[stage].alloc_size = '0;
+      assign ext_alloc[stage].alloc_reserve = 1'b0;
+      assign ext_alloc[stage].free_valid = 1'b0;
+      assign ext_alloc[stage].free_addr = '0;
+      assign ext_alloc[stage].free_size = '0;
+    end
+  end
 
   `undef APL_ROUTE_ALLOC
 

@@ -22,11 +22,13 @@ module apl_route_issue
     input  logic          [     WordWidth-1:0] copy_data,
     input  logic          [ MaintTagWidth-1:0] copy_tag,
 
-    // Single-word writes, by allocator
+    // Single-word writes, by allocator, and a second word at the next address
     input  logic [RouteAllocators-1:0]                     single_valid,
     output logic [RouteAllocators-1:0]                     single_taken,
     input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] single_addr,
     input  logic [RouteAllocators-1:0][     WordWidth-1:0] single_data,
+    input  logic [RouteAllocators-1:0]                     single_upper,
+    input  logic [RouteAllocators-1:0][     WordWidth-1:0] single_upper_data,
 
     // Commit word
     input  logic                      stage_valid,
@@ -77,8 +79,10 @@ module apl_route_issue
 
     if (bank >= BankNode1) begin : gen_single
       assign single_here[bank] = single_valid[bank-BankNode1];
-      assign write_addr = single_addr[bank-BankNode1];
-      assign write_data = single_data[bank-BankNode1];
+      assign write_addr = single_addr[bank-BankNode1] +
+          RouteAddrWidth'(single_upper[bank-BankNode1]);
+      assign write_data = single_upper[bank-BankNode1] ? single_upper_data[bank-BankNode1] :
+          single_data[bank-BankNode1];
       assign single_taken[bank-BankNode1] = single_here[bank] && next_ready[bank] &&
           !path_here[bank] && !copy_here[bank];
     end else begin : gen_no_single

@@ -9,6 +9,8 @@ module apl_route_path
     input logic rst_n,
 
     input logic               start,
+    // First node of an extension trie, held in its anchor entry
+    input apl_node_word_t     first_node,
     // verilator lint_off UNUSEDSIGNAL
     // The reader needs only the fields that address the path or the audited word.
     input apl_route_command_t command,
@@ -31,8 +33,8 @@ module apl_route_path
     output logic            [  LevelWidth-1:0] depth,
     output apl_root_word_t                     root_word,
     output apl_short_word_t                    short_word,
-    output apl_node_word_t                     node_word [1:Stages],
-    output logic            [NodePtrWidth-1:0] node_addr [1:Stages]
+    output apl_node_word_t                     node_word [1:TrieLevels],
+    output logic            [NodePtrWidth-1:0] node_addr [1:TrieLevels]
 );
 
   typedef enum logic [1:0] {
@@ -54,6 +56,7 @@ module apl_route_path
   logic                                    at_target;
   logic                                    descend;
   logic                                    path_response;
+  logic                                    from_anchor;
 
   // Name the word in hand
   assign word_bad = word_ecc == EccUncorrectable;
@@ -80,6 +83,9 @@ module apl_route_path
   assign descend = !at_target && word_node.external[nibble];
   assign path_response = read_valid && read_tag == route_tag(TagPath, '0);
 
+  // Start an extension walk at its first node, which needs no read
+  assign from_anchor = command.trie == TrieExt && command.target == TargetTrie;
+
   // Step down the path one word at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,7 +94,7 @@ module apl_route_path
     end else begin
       done <= 1'b0;
       case (state)
-        PathIdle:  if (start) state <= PathIssue;
+        PathIdle:  if (start) state <= from_anchor ? PathStep : PathIssue;
         PathIssue: if (path_taken) state <= PathWait;
         PathWait:  if (path_response) state <= PathStep;
         PathStep: begin
@@ -117,7 +123,7 @@ module apl_route_path
   // Form each read address
   always_ff @(posedge clk) begin
     if (state == PathIdle && start) begin
-      level <= '0;
+      level <= from_anchor ? LevelWidth'(1) : '0;
       depth <= '0;
       ecc_error <= 1'b0;
       path_addr <= '0;
@@ -145,6 +151,12 @@ module apl_route_path
       endcase
     end
 
+    if (state == PathIdle && start && from_anchor) begin
+      word <= WordWidth'(first_node);
+      word_ecc <= EccClean;
+      node_addr[1] <= '0;
+    end
+
     if (state == PathWait && path_response) begin
       word <= read_data;
       word_ecc <= read_ecc;
@@ -156,7 +168,7 @@ module apl_route_path
         root_word <= word_root;
         short_word <= apl_short_word_t'(word[ShortWordWidth-1:0]);
         node_addr[1] <= word_root.child;
-        path_bank <= node_bank(LevelWidth'(1));
+        path_bank <= node_bank(TrieWalk, LevelWidth'(1));
         path_addr <= '0;
         path_addr[NodePtrWidth-1:0] <= word_root.child;
         level <= LevelWidth'(1);
@@ -165,7 +177,7 @@ module apl_route_path
         if (!word_bad) depth <= level;
         if (descend) begin
           node_addr[level+1'b1] <= child_addr;
-          path_bank <= node_bank(level + 1'b1);
+          path_bank <= node_bank(command.trie, level + 1'b1);
           path_addr <= '0;
           path_addr[NodePtrWidth-1:0] <= child_addr;
           level <= level + 1'b1;

@@ -5,18 +5,31 @@ package apl_route_pkg;
   import apl_pkg::*;
   import apl_walk_pkg::*;
 
-  // Banks are numbered by table id, from the root block to the result table
-  localparam int unsigned RouteBanks = int'(TableResult) + 1;
-  localparam int unsigned BankIdWidth = $clog2(RouteBanks);
+  // Banks are numbered by table id from the root block to the result table, then come the
+  // extension banks, and one number past them stands for the anchor entry
+  localparam int unsigned WalkBanks = int'(TableResult) + 1;
+  localparam int unsigned ExtBanks = ExtensionPresent ? ExtStages : 0;
+  localparam int unsigned RouteBanks = WalkBanks + ExtBanks;
+  localparam int unsigned BankIdWidth = $clog2(RouteBanks + 1);
   localparam int unsigned BankRoot = int'(TableRoot);
   localparam int unsigned BankShortA = int'(TableShortA);
   localparam int unsigned BankShortB = int'(TableShortB);
   localparam int unsigned BankNode1 = int'(TableNode1);
   localparam int unsigned BankResult = int'(TableResult);
+  localparam int unsigned BankExt2 = WalkBanks;
+  localparam int unsigned BankAnchor = RouteBanks;
 
-  // Allocators 0 to 13 serve node banks 1 to 14, allocator 14 the result table
-  localparam int unsigned RouteAllocators = ResultAllocator + 1;
-  localparam int unsigned LevelWidth = $clog2(Stages + 1);
+  // Allocators 0 to 13 serve node banks 1 to 14, allocator 14 the result table and the ones
+  // after it the extension banks, so that allocator a serves bank a + BankNode1
+  localparam int unsigned RouteAllocators = ResultAllocator + 1 + ExtBanks;
+  localparam int unsigned ExtAllocatorFirst = ResultAllocator + 1;
+  // Last extension level with a bank of its own, so that loops over the banks are empty without
+  // the extension
+  localparam int unsigned ExtLevelLast = ExtFirstStage + ExtBanks - 1;
+
+  // Levels of a trie: walk stages 1 to 14, or the anchor node and extension stages 2 to 16
+  localparam int unsigned TrieLevels = ExtensionPresent ? ExtLastStage : Stages;
+  localparam int unsigned LevelWidth = $clog2(TrieLevels + 1);
 
   localparam int unsigned ResultEntryWidth = $bits(apl_route_word_t);
   localparam int unsigned WordWidth = NodeWordWidth;
@@ -36,9 +49,11 @@ package apl_route_pkg;
   localparam int unsigned CopyIndexWidth = $clog2(CopyDepth);
   localparam int unsigned CopyCountWidth = CopyIndexWidth + 1;
 
-  // Walk key: the top 64 bits of the lookup key
-  localparam int unsigned RouteKeyWidth = WalkKeyWidth;
-  localparam int unsigned NibbleIndexWidth = $clog2(WalkNibbles);
+  // Trie key: the walk key (address bits 127:64) in the top nibbles, or the extension key
+  // (address bits 63:0) below two zero nibbles, so that level s reads nibble s + 1 in both
+  localparam int unsigned RouteNibbles = TrieLevels + 2;
+  localparam int unsigned RouteKeyWidth = RouteNibbles * Stride;
+  localparam int unsigned NibbleIndexWidth = $clog2(RouteNibbles);
   localparam int unsigned LengthWidth = 8;
   localparam int unsigned PositionWidth = $clog2(InternalBits);
 
@@ -61,6 +76,11 @@ package apl_route_pkg;
     RouteAuditRepair = 3'd5
   } apl_route_op_e;
 
+  typedef enum logic {
+    TrieWalk = 1'b0,
+    TrieExt  = 1'b1
+  } apl_trie_e;
+
   typedef enum logic [1:0] {
     TargetShortA = 2'd0,
     TargetShortB = 2'd1,
@@ -72,9 +92,12 @@ package apl_route_pkg;
   typedef struct packed {
     apl_route_op_e             op;
     apl_target_e               target;
+    apl_trie_e                 trie;
     logic [VrfWidth-1:0]       vrf;
     apl_family_e               family;
     logic [RouteKeyWidth-1:0]  key;
+    logic [AnchorKeyWidth-1:0] upper;
+    logic [LengthWidth-1:0]    length;
     logic [LevelWidth-1:0]     stage;
     logic                      full;
     logic [PositionWidth-1:0]  position;
@@ -103,6 +126,36 @@ package apl_route_pkg;
     logic                      zero_lanes;
   } apl_host_command_t;
 
+  // Steps a client asks of the anchor table update
+  typedef enum logic [1:0] {
+    HostPlace   = 2'd0,
+    HostRewrite = 2'd1,
+    HostRelease = 2'd2
+  } apl_host_action_e;
+
+  // Next step of a long-prefix command once its anchor is found
+  typedef enum logic [2:0] {
+    StepReport  = 3'd0,
+    StepPlace   = 3'd1,
+    StepRewrite = 3'd2,
+    StepPair    = 3'd3,
+    StepTrie    = 3'd4
+  } apl_anchor_step_e;
+
+  // Position of a prefix in the internal bitmap of its node
+  // verilator lint_off UNUSEDSIGNAL
+  // The last bit of the nibble is below every internal position.
+  function automatic logic [PositionWidth-1:0] internal_position(input logic [1:0] relative,
+                                                                 input logic [Stride-1:0] value);
+    case (relative)
+      2'd0: return PositionWidth'(0);
+      2'd1: return PositionWidth'(1) + PositionWidth'(value[3]);
+      2'd2: return PositionWidth'(3) + PositionWidth'(value[3:2]);
+      default: return PositionWidth'(7) + PositionWidth'(value[3:1]);
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Size class of an array of count words
   function automatic logic [SizeClassWidth-1:0] class_of(input logic [CopyCountWidth-1:0] count);
     if (count <= 1) return 3'd0;
@@ -127,14 +180,34 @@ package apl_route_pkg;
     return wide;
   endfunction
 
-  function automatic logic [BankIdWidth-1:0] node_bank(input logic [LevelWidth-1:0] stage);
-    return BankIdWidth'(BankNode1) + BankIdWidth'(stage) - 1'b1;
+  // Bank and allocator of the node at a trie level
+  function automatic logic [BankIdWidth-1:0] node_bank(input apl_trie_e trie,
+                                                       input logic [LevelWidth-1:0] level);
+    if (trie == TrieExt) return BankIdWidth'(BankExt2) + BankIdWidth'(level) - BankIdWidth'(2);
+    return BankIdWidth'(BankNode1) + BankIdWidth'(level) - 1'b1;
+  endfunction
+
+  // Table id of a bank, and the allocator id the deferred-free queue knows
+  function automatic apl_table_t bank_table(input logic [BankIdWidth-1:0] bank);
+    if (32'(bank) >= BankExt2) return TableExt2 + apl_table_t'(32'(bank) - BankExt2);
+    return apl_table_t'(bank);
+  endfunction
+
+  function automatic logic [BankIdWidth-1:0] table_bank(input apl_table_t table_id);
+    if (table_id >= TableExt2) return BankIdWidth'(BankExt2) + BankIdWidth'(table_id - TableExt2);
+    return BankIdWidth'(table_id);
+  endfunction
+
+  function automatic logic [AllocatorIdWidth-1:0] allocator_id(input int unsigned index);
+    if (index >= ExtAllocatorFirst)
+      return AllocatorIdWidth'(ExtAllocatorBase + index - ExtAllocatorFirst);
+    return AllocatorIdWidth'(index);
   endfunction
 
   function automatic logic [Stride-1:0] route_nibble(input logic [RouteKeyWidth-1:0] key,
                                                      input logic [NibbleIndexWidth-1:0] index);
     logic [Stride-1:0] nibble = '0;
-    for (int position = 0; position < WalkNibbles; position++) begin
+    for (int position = 0; position < RouteNibbles; position++) begin
       if (index == NibbleIndexWidth'(position)) begin
         nibble = key[RouteKeyWidth-1-Stride*position-:Stride];
       end

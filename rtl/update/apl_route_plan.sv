@@ -9,14 +9,17 @@ module apl_route_plan
     input logic rst_n,
 
     input logic               start,
+    // verilator lint_off UNUSEDSIGNAL
+    // The anchor key and the length are read by the anchor step.
     input apl_route_command_t command,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Path read from the root
     input logic            [  LevelWidth-1:0] depth,
     input apl_root_word_t                     root_word,
     input apl_short_word_t                    short_word,
-    input apl_node_word_t                     node_word [1:Stages],
-    input logic            [NodePtrWidth-1:0] node_addr [1:Stages],
+    input apl_node_word_t                     node_word [1:TrieLevels],
+    input logic            [NodePtrWidth-1:0] node_addr [1:TrieLevels],
 
     // Blocks granted for the command
     input logic [RouteAllocators-1:0][RouteAddrWidth-1:0] alloc_addr,
@@ -47,7 +50,9 @@ module apl_route_plan
 
     output logic [   BankIdWidth-1:0] commit_bank,
     output logic [RouteAddrWidth-1:0] commit_addr,
-    output logic [     WordWidth-1:0] commit_word
+    output logic [     WordWidth-1:0] commit_word,
+    // An extension delete of its last prefix clears the anchor entry
+    output logic                      commit_clear
 );
 
   localparam int unsigned Result = ResultAllocator;
@@ -71,7 +76,7 @@ module apl_route_plan
   logic           [InternalCountWidth-1:0] internal_offset;
   logic           [ExternalCountWidth-1:0] external_total;
   logic           [ExternalCountWidth-1:0] external_offset;
-  logic                                    keep_pick         [1:Stages];
+  logic                                    keep_pick         [1:TrieLevels];
 
   apl_node_word_t                          target;
   logic                                    target_exists;
@@ -79,7 +84,7 @@ module apl_route_plan
   logic           [    CopyCountWidth-1:0] result_count;
   logic           [    CopyIndexWidth-1:0] result_offset;
   logic                                    target_children;
-  logic                                    keep_above        [1:Stages];
+  logic                                    keep_above        [1:TrieLevels];
   logic                                    step_a;
 
   // Step B: the commit level
@@ -91,9 +96,9 @@ module apl_route_plan
   } mode_e;
 
   logic                                     keep_target;
-  logic            [            Stages-1:0] keep_vector;
+  logic            [        TrieLevels-1:0] keep_vector;
   logic                                     keep_found;
-  logic            [    $clog2(Stages)-1:0] keep_index;
+  logic            [$clog2(TrieLevels)-1:0] keep_index;
   mode_e                                    mode;
   logic            [        LevelWidth-1:0] level;
   logic                                     step_b;
@@ -113,7 +118,10 @@ module apl_route_plan
   logic            [    CopyCountWidth-1:0] new_results;
   logic                                     insert;
 
-  apl_node_word_t                           fresh          [1:Stages];
+  apl_node_word_t                           fresh          [1:TrieLevels];
+  logic                                     ext;
+  logic                                     child_array;
+  logic            [   RouteAllocators-1:0] child_select;
   apl_node_word_t                           commit_node;
   apl_short_word_t                          commit_short;
   apl_root_word_t                           commit_root;
@@ -125,7 +133,7 @@ module apl_route_plan
     level_stage_word  = '0;
     level_stage_addr  = '0;
     level_fresh       = '0;
-    for (int stage = 1; stage <= Stages; stage++) begin
+    for (int stage = 1; stage <= TrieLevels; stage++) begin
       if (command.stage == LevelWidth'(stage)) begin
         target_stage_word = node_word[stage];
         target_stage_addr = node_addr[stage];
@@ -138,13 +146,30 @@ module apl_route_plan
     end
     level_alloc = '0;
     for (int index = 0; index < RouteAllocators; index++) begin
-      if (level == LevelWidth'(index)) level_alloc = alloc_addr[index];
+      if (child_select[index]) level_alloc = alloc_addr[index];
+    end
+  end
+
+  // Name the allocator of the child array at the commit level
+  // The first extension node sits in the anchor entry, which no allocator serves.
+  assign ext = command.trie == TrieExt;
+  assign child_array = !(ext && level == '0);
+
+  always_comb begin
+    child_select = '0;
+    for (int stage = 1; stage <= Stages; stage++) begin
+      child_select[stage-1] = !ext && level == LevelWidth'(stage - 1);
+    end
+    for (int stage = ExtFirstStage; stage <= ExtLevelLast; stage++) begin
+      child_select[ExtAllocatorFirst+stage-ExtFirstStage] = ext && level == LevelWidth'(stage - 1);
     end
   end
 
   // Name the target word
   assign short_target = command.target != TargetTrie;
-  assign last_pick = !short_target && int'(command.stage) == last_stage(command.family);
+  assign last_pick = !short_target && command.trie == TrieWalk && int'(command.stage) == last_stage(
+      command.family
+  );
 
   always_comb begin
     if (short_target) begin
@@ -204,7 +229,7 @@ module apl_route_plan
 
   // Mark the path nodes that stay after their child on the path is removed
   always_comb begin
-    for (int stage = 1; stage <= Stages; stage++) begin
+    for (int stage = 1; stage <= TrieLevels; stage++) begin
       keep_pick[stage] = stage < int'(command.stage) && (node_word[stage].internal != '0 ||
           (node_word[stage].external & (node_word[stage].external - 1'b1)) != '0);
     end
@@ -233,11 +258,11 @@ module apl_route_plan
   assign keep_target = result_count > CopyCountWidth'(1) || target_children;
 
   always_comb begin
-    for (int stage = 1; stage <= Stages; stage++) keep_vector[stage-1] = keep_above[stage];
+    for (int stage = 1; stage <= TrieLevels; stage++) keep_vector[stage-1] = keep_above[stage];
   end
 
   apl_prio_enc #(
-      .WIDTH       (Stages),
+      .WIDTH       (TrieLevels),
       .LOWEST_FIRST(1'b0)
   ) u_keep (
       .request(keep_vector),
@@ -356,26 +381,41 @@ module apl_route_plan
           copy_position <= result_offset;
         end
         ModeChild: begin
-          alloc_need[level] <= children_after != '0;
-          alloc_class[level] <= class_of(children_after);
-          unlink_need[level] <= children_pick != '0;
-          unlink_addr[level] <= from_node(level_pick.child_base);
-          unlink_class[level] <= class_of(children_pick);
-          copy_need <= children_after != '0;
-          copy_bank <= node_bank(level + 1'b1);
+          for (int index = 0; index < RouteAllocators; index++) begin
+            if (child_select[index] && child_array) begin
+              alloc_need[index]   <= children_after != '0;
+              alloc_class[index]  <= class_of(children_after);
+              unlink_need[index]  <= children_pick != '0;
+              unlink_addr[index]  <= from_node(level_pick.child_base);
+              unlink_class[index] <= class_of(children_pick);
+            end
+          end
+          copy_need <= child_array && children_after != '0;
+          copy_bank <= node_bank(command.trie, level + 1'b1);
           copy_base <= from_node(level_pick.child_base);
           copy_count <= children_pick;
           copy_position <= level_offset;
 
           // An insert builds a chain of single nodes down to the target, a delete unlinks one
           for (int stage = 2; stage <= Stages; stage++) begin
-            if (stage > int'(level) + 1 && stage <= int'(command.stage)) begin
+            if (!ext && stage > int'(level) + 1 && stage <= int'(command.stage)) begin
               if (command.op == RouteInsert) begin
                 alloc_need[stage-1]  <= 1'b1;
                 single_need[stage-1] <= 1'b1;
               end else begin
                 unlink_need[stage-1] <= 1'b1;
                 unlink_addr[stage-1] <= from_node(node_addr[stage]);
+              end
+            end
+          end
+          for (int stage = ExtFirstStage; stage <= ExtLevelLast; stage++) begin
+            if (ext && stage > int'(level) + 1 && stage <= int'(command.stage)) begin
+              if (command.op == RouteInsert) begin
+                alloc_need[ExtAllocatorFirst+stage-ExtFirstStage]  <= 1'b1;
+                single_need[ExtAllocatorFirst+stage-ExtFirstStage] <= 1'b1;
+              end else begin
+                unlink_need[ExtAllocatorFirst+stage-ExtFirstStage] <= 1'b1;
+                unlink_addr[ExtAllocatorFirst+stage-ExtFirstStage] <= from_node(node_addr[stage]);
               end
             end
           end
@@ -401,7 +441,10 @@ module apl_route_plan
           end
         end
         ModeChild: begin
-          if (level == '0) begin
+          if (ext && level <= LevelWidth'(1)) begin
+            commit_bank <= BankIdWidth'(BankAnchor);
+            commit_addr <= '0;
+          end else if (level == '0) begin
             commit_bank <= BankIdWidth'(BankRoot);
             commit_addr <= '0;
             commit_addr[RootAddrWidth-1:0] <= RootAddrWidth'({
@@ -411,7 +454,7 @@ module apl_route_plan
               route_nibble(command.key, 1)
             });
           end else begin
-            commit_bank <= node_bank(level);
+            commit_bank <= node_bank(command.trie, level);
             commit_addr <= from_node(level_stage_addr);
           end
         end
@@ -430,8 +473,13 @@ module apl_route_plan
               });
             end
             default: begin
-              commit_bank <= node_bank(command.stage);
-              commit_addr <= from_node(target_stage_addr);
+              if (ext && command.stage == LevelWidth'(1)) begin
+                commit_bank <= BankIdWidth'(BankAnchor);
+                commit_addr <= '0;
+              end else begin
+                commit_bank <= node_bank(command.trie, command.stage);
+                commit_addr <= from_node(target_stage_addr);
+              end
             end
           endcase
         end
@@ -453,7 +501,22 @@ module apl_route_plan
   end
 
   // Build the new nodes from the granted blocks
-  for (genvar stage = 1; stage <= Stages; stage++) begin : gen_fresh
+  for (genvar stage = 1; stage <= TrieLevels; stage++) begin : gen_fresh
+    logic [NodePtrWidth-1:0] walk_child;
+    logic [NodePtrWidth-1:0] ext_child;
+
+    if (stage < Stages) begin : gen_walk_child
+      assign walk_child = alloc_addr[stage][NodePtrWidth-1:0];
+    end else begin : gen_walk_last
+      assign walk_child = '0;
+    end
+
+    if (stage < ExtLevelLast) begin : gen_ext_child
+      assign ext_child = alloc_addr[ExtAllocatorFirst+stage+1-ExtFirstStage][NodePtrWidth-1:0];
+    end else begin : gen_ext_last
+      assign ext_child = '0;
+    end
+
     always_comb begin
       fresh[stage] = '0;
       if (stage == int'(command.stage)) begin
@@ -465,14 +528,18 @@ module apl_route_plan
         end
       end else begin
         fresh[stage].external[route_nibble(command.key, NibbleIndexWidth'(stage+1))] = 1'b1;
-        if (stage < Stages) fresh[stage].child_base = alloc_addr[stage][NodePtrWidth-1:0];
+        fresh[stage].child_base = ext ? ext_child : walk_child;
       end
     end
   end
 
   always_comb begin
+    single_data = '0;
     for (int stage = 1; stage <= Stages; stage++) begin
       single_data[stage-1] = WordWidth'(fresh[stage]);
+    end
+    for (int stage = ExtFirstStage; stage <= ExtLevelLast; stage++) begin
+      single_data[ExtAllocatorFirst+stage-ExtFirstStage] = WordWidth'(fresh[stage]);
     end
     single_data[Result] = WordWidth'(command.route);
   end
@@ -496,6 +563,8 @@ module apl_route_plan
     end
     commit_short = '{result_base: commit_node.result_base, internal: commit_node.internal};
     commit_root  = '{valid: insert, child: insert ? alloc_addr[0][NodePtrWidth-1:0] : '0};
+
+    commit_clear = ext && mode == ModeChild && level == '0;
 
     if (stage_only && command.target == TargetWord) begin
       commit_word = command.audit_data;

@@ -4,8 +4,10 @@ module apl_route_engine_tb
   import apl_pkg::*;
   import apl_walk_pkg::*;
 #(
-    localparam int unsigned Banks = int'(TableResult) + 1,
-    localparam int unsigned RouteAllocators = ResultAllocator + 1
+    localparam int unsigned Banks = ExtensionPresent ? int'(TableExt16) + 1 : int'(TableResult) + 1,
+    localparam int unsigned RouteAllocators = apl_route_pkg::RouteAllocators,
+    localparam int unsigned AnchorPorts = 3,
+    localparam int unsigned AnchorWordWidth = $bits(apl_anchor_bucket_word_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +40,22 @@ module apl_route_engine_tb
     input  apl_ecc_e      [Banks-1:0]                     maint_rsp_ecc,
     input  logic          [Banks-1:0]                     maint_staged,
     input  logic          [Banks-1:0]                     maint_commit_done,
+
+    // Anchor ways 0 and 1, then the stash
+    output logic          [AnchorPorts-1:0]                      anchor_req_valid,
+    input  logic          [AnchorPorts-1:0]                      anchor_req_ready,
+    output apl_maint_op_e [AnchorPorts-1:0]                      anchor_req_op,
+    output logic          [AnchorPorts-1:0][ TableAddrWidth-1:0] anchor_req_addr,
+    output logic          [AnchorPorts-1:0][AnchorWordWidth-1:0] anchor_req_data,
+    output logic          [AnchorPorts-1:0][  MaintTagWidth-1:0] anchor_req_tag,
+    input  logic          [AnchorPorts-1:0]                      anchor_rsp_valid,
+    input  apl_maint_op_e [AnchorPorts-1:0]                      anchor_rsp_op,
+    input  logic          [AnchorPorts-1:0][  MaintTagWidth-1:0] anchor_rsp_tag,
+    input  logic          [AnchorPorts-1:0][AnchorWordWidth-1:0] anchor_rsp_data,
+    input  apl_ecc_e      [AnchorPorts-1:0]                      anchor_rsp_ecc,
+    input  apl_ecc_e      [AnchorPorts-1:0][     MaintLanes-1:0] anchor_rsp_lane_ecc,
+    input  logic          [AnchorPorts-1:0]                      anchor_staged,
+    input  logic          [AnchorPorts-1:0]                      anchor_commit_done,
 
     output logic       [RouteAllocators-1:0]                     alloc_valid,
     input  logic       [RouteAllocators-1:0]                     alloc_ready,
@@ -92,24 +110,44 @@ module apl_route_engine_tb
       .DATA_W($bits(apl_host_entry_t))
   ) host_stash_maint ();
 
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorBuckets)),
+      .DATA_W(AnchorWordWidth)
+  ) anchor_way_maint[2] ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(AnchorStashEntries)),
+      .DATA_W($bits(apl_anchor_entry_t))
+  ) anchor_stash_maint ();
+
+  apl_maint_if #(
+      .ADDR_W(width_of(ExtDepth)),
+      .DATA_W(NodeWordWidth)
+  ) ext_maint[ExtFirstStage:ExtLastStage] ();
+
   apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
   apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) ext_alloc[ExtFirstStage:ExtLastStage] ();
 
   apl_route_engine u_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .command         (command),
-      .commit          (commit),
-      .root_maint      (root_maint),
-      .short_a_maint   (short_a_maint),
-      .short_b_maint   (short_b_maint),
-      .node_maint      (node_maint),
-      .result_maint    (result_maint),
-      .host_way_maint  (host_way_maint),
-      .host_stash_maint(host_stash_maint),
-      .node_alloc      (node_alloc),
-      .result_alloc    (result_alloc),
-      .frees_pending   (frees_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .command           (command),
+      .commit            (commit),
+      .root_maint        (root_maint),
+      .short_a_maint     (short_a_maint),
+      .short_b_maint     (short_b_maint),
+      .node_maint        (node_maint),
+      .result_maint      (result_maint),
+      .host_way_maint    (host_way_maint),
+      .host_stash_maint  (host_stash_maint),
+      .anchor_way_maint  (anchor_way_maint),
+      .anchor_stash_maint(anchor_stash_maint),
+      .ext_maint         (ext_maint),
+      .node_alloc        (node_alloc),
+      .result_alloc      (result_alloc),
+      .ext_alloc         (ext_alloc),
+      .frees_pending     (frees_pending)
   );
 
   // Connect the command and commit ports
@@ -156,7 +194,59 @@ module apl_route_engine_tb
     `APL_ROUTE_TB_MAINT(node_maint[stage], int'(node_table(stage)), NodePtrWidth, NodeWordWidth)
   end
 
+  // Give the table ids between the result table and the extension banks idle ports
+  for (genvar id = int'(TableResult) + 1; id < Banks; id++) begin : gen_ext_maint
+    if (id >= int'(TableExt2)) begin : gen_bank
+      localparam int unsigned Stage = id - int'(TableExt2) + ExtFirstStage;
+
+      `APL_ROUTE_TB_MAINT(ext_maint[Stage], id, width_of(ExtDepth), NodeWordWidth)
+    end else begin : gen_gap
+      assign maint_req_valid[id] = 1'b0;
+      assign maint_req_op[id] = MaintRead;
+      assign maint_req_addr[id] = '0;
+      assign maint_req_data[id] = '0;
+      assign maint_req_tag[id] = '0;
+    end
+  end
+
+  // Close the extension ports of a build without them
+  if (!ExtensionPresent) begin : gen_no_ext
+    for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_stage
+      assign ext_maint[stage].req_ready = 1'b0;
+      assign ext_maint[stage].rsp_valid = 1'b0;
+      assign ext_maint[stage].rsp_op = MaintRead;
+      assign ext_maint[stage].rsp_tag = '0;
+      assign ext_maint[stage].rsp_data = '0;
+      assign ext_maint[stage].rsp_ecc = EccClean;
+      assign ext_maint[stage].staged = 1'b0;
+      assign ext_maint[stage].commit_done = 1'b0;
+    end
+  end
+
   `undef APL_ROUTE_TB_MAINT
+
+  // Flatten the anchor ports, the stash word zero-extended
+  `define APL_ROUTE_TB_ANCHOR(port, index, data_w) \
+    assign anchor_req_valid[index] = port.req_valid; \
+    assign anchor_req_op[index] = port.req_op; \
+    assign anchor_req_addr[index] = TableAddrWidth'(port.req_addr); \
+    assign anchor_req_data[index] = AnchorWordWidth'(port.req_data); \
+    assign anchor_req_tag[index] = port.req_tag; \
+    assign port.req_ready = anchor_req_ready[index]; \
+    assign port.rsp_valid = anchor_rsp_valid[index]; \
+    assign port.rsp_op = anchor_rsp_op[index]; \
+    assign port.rsp_tag = anchor_rsp_tag[index]; \
+    assign port.rsp_data = anchor_rsp_data[index][data_w-1:0]; \
+    assign port.rsp_ecc = anchor_rsp_ecc[index]; \
+    assign port.rsp_lane_ecc = anchor_rsp_lane_ecc[index]; \
+    assign port.staged = anchor_staged[index]; \
+    assign port.commit_done = anchor_commit_done[index];
+
+  `APL_ROUTE_TB_ANCHOR(anchor_way_maint[0], 0, AnchorWordWidth)
+  `APL_ROUTE_TB_ANCHOR(anchor_way_maint[1], 1, AnchorWordWidth)
+  `APL_ROUTE_TB_ANCHOR(anchor_stash_maint, 2, $bits(apl_anchor_entry_t))
+
+  `undef APL_ROUTE_TB_ANCHOR
 
   // Keep the host table's ports closed, because its commands are tested on their own bench
   for (genvar way = 0; way < 2; way++) begin : gen_host_way
@@ -201,6 +291,20 @@ module apl_route_engine_tb
   end
 
   `APL_ROUTE_TB_ALLOC(result_alloc, ResultAllocator, ResultPtrWidth)
+
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext_alloc
+    if (ExtensionPresent) begin : gen_present
+      `APL_ROUTE_TB_ALLOC(ext_alloc[stage], ResultAllocator + 1 + stage - ExtFirstStage,
+                          NodePtrWidth)
+    end else begin : gen_absent
+      assign ext_alloc[stage].alloc_ready = 1'b0;
+      assign ext_alloc[stage].grant_valid = 1'b0;
+      assign ext_alloc[stage].grant_status = GrantFull;
+      assign ext_alloc[stage].grant_addr = '0;
+      assign ext_alloc[stage].grant_reserve = 1'b0;
+      assign ext_alloc[stage].free_ready = 1'b0;
+    end
+  end
 
   `undef APL_ROUTE_TB_ALLOC
 

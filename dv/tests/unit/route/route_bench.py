@@ -1,5 +1,6 @@
 """Route engine bench: bank, allocator and sequencer models, and the checks of the table image"""
 
+import os
 import random
 from collections import Counter, deque
 from dataclasses import dataclass, field
@@ -11,9 +12,31 @@ from cocotb.triggers import FallingEdge
 import trie_image as trie
 
 CLOCK_NS = 2.778
-BANKS = trie.TABLE_RESULT + 1
-ALLOCATORS = trie.STAGES + 1
+BUILD = os.environ.get("APL_BUILD", "small")
+
+# Long prefixes: anchor ways and stash, and extension banks 2 to 16 after the walk's tables
+EXT_DEPTHS = {"small": 64, "min": 32, "max": 64, "scale16": 256, "default": 4096}
+ANCHOR_BUCKET_COUNTS = {"small": 16, "min": 16, "max": 16, "scale16": 32, "default": 512}
+EXT_DEPTH = int(os.environ.get("APL_EXT_DEPTH", EXT_DEPTHS[BUILD]))
+EXTENSION = EXT_DEPTH != 0
+ANCHOR_BUCKETS = ANCHOR_BUCKET_COUNTS[BUILD]
+TABLE_ANCHOR_WAYS = (44, 45)
+TABLE_ANCHOR_STASH = 46
+ANCHOR_TABLES = TABLE_ANCHOR_WAYS + (TABLE_ANCHOR_STASH,)
+TABLE_EXT2 = 47
+EXT_FIRST, EXT_LAST = 2, 16
+EXT_TABLES = tuple(range(TABLE_EXT2, TABLE_EXT2 + EXT_LAST - EXT_FIRST + 1)) if EXTENSION else ()
+ANCHOR_SLOTS = 4
+ANCHOR_STASH_ENTRIES = 8
+ANCHOR_MOVE_LIMIT = 8
+
+BANKS = (max(EXT_TABLES) if EXTENSION else trie.TABLE_RESULT) + 1
+ROUTE_TABLES = tuple(range(trie.TABLE_RESULT + 1)) + EXT_TABLES
 RESULT_ALLOCATOR = trie.STAGES
+EXT_ALLOCATOR = RESULT_ALLOCATOR + 1
+ALLOCATORS = EXT_ALLOCATOR + len(EXT_TABLES)
+# The deferred-free queue names the extension allocators 17 to 31
+EXT_ALLOCATOR_ID = 17
 TABLE_NONE = 63
 TABLE_ADDR_WIDTH = 20
 BLOCK_ADDR_WIDTH = 20
@@ -22,6 +45,7 @@ SIZE_CLASS_WIDTH = 3
 BANK_READ_LATENCY = 2
 LAST_READ_CYCLE = 36
 NODE_TOP_CLASS = 4
+ANCHOR_MAINT_LANES = 24
 RESULT_TOP_CLASS = 5
 
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
@@ -75,14 +99,20 @@ def popcount(value):
 
 def read_cycle(table):
     """Pipeline cycle in which a commit token reaches the bank"""
-    if table < trie.TABLE_NODE1:
+    if table in EXT_TABLES:
+        return 3 + 2 * (table - TABLE_EXT2)
+    if table == TABLE_ANCHOR_STASH:
+        return 2
+    if table < trie.TABLE_NODE1 or table in TABLE_ANCHOR_WAYS:
         return 0
     if table == trie.TABLE_RESULT:
-        return 30
+        return 33 if EXTENSION else 30
     return 2 * (table - trie.TABLE_NODE1 + 1)
 
 
 def bank_of_allocator(allocator):
+    if allocator >= EXT_ALLOCATOR:
+        return TABLE_EXT2 + allocator - EXT_ALLOCATOR
     return trie.TABLE_RESULT if allocator == RESULT_ALLOCATOR else trie.TABLE_NODE1 + allocator
 
 
@@ -91,7 +121,14 @@ def allocator_of_bank(table):
         return RESULT_ALLOCATOR
     if trie.TABLE_NODE1 <= table < trie.TABLE_NODE1 + trie.STAGES:
         return table - trie.TABLE_NODE1
+    if table in EXT_TABLES:
+        return EXT_ALLOCATOR + table - TABLE_EXT2
     return None
+
+
+def local_allocator(identifier):
+    """Bench allocator index of an allocator id in a free word"""
+    return identifier - EXT_ALLOCATOR_ID + EXT_ALLOCATOR if identifier >= EXT_ALLOCATOR_ID else identifier
 
 
 def host_prefix(family, prefix, length):
@@ -180,6 +217,74 @@ class Buddy:
         self.release(base, level)
 
 
+def anchor_home(way, vrf, upper, buckets=ANCHOR_BUCKETS):
+    """Anchor bucket of a /64 in one way: the host table's CRCs over {vrf, address bits 127:64}"""
+    data = ((vrf & mask(10)) << 64 | upper).to_bytes(10, "big")
+    return (crc32c(data) if way else crc32(data)) & (buckets - 1)
+
+
+def _crc(data, polynomial):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte << 24
+        for _ in range(8):
+            crc = ((crc << 1) ^ polynomial) if crc & 0x80000000 else crc << 1
+            crc &= 0xFFFFFFFF
+    return crc
+
+
+def crc32(data):
+    return _crc(data, 0x04C11DB7)
+
+
+def crc32c(data):
+    return _crc(data, 0x1EDC6F41)
+
+
+class AnchorLayout:
+    """Anchor entry fields, most significant first: valid, form, vrf, upper 64 bits, payload"""
+
+    LENGTH_BITS = 7
+    LOW_BITS = 63
+    ROUTE_BITS = 17
+
+    def __init__(self, node_bits):
+        self.inline_bits = self.LENGTH_BITS + self.LOW_BITS + self.ROUTE_BITS
+        self.payload_bits = max(self.inline_bits, node_bits)
+        self.entry_bits = 1 + 1 + 10 + 64 + self.payload_bits
+        self.bucket_bits = ANCHOR_SLOTS * self.entry_bits
+
+    def entry(self, vrf, upper, payload, trie_form):
+        word = payload
+        word |= upper << self.payload_bits
+        word |= vrf << (self.payload_bits + 64)
+        word |= int(trie_form) << (self.payload_bits + 74)
+        return word | 1 << (self.payload_bits + 75)
+
+    def inline(self, vrf, upper, length, low_address, route):
+        """Inline entry of one long prefix; low_address holds address bits 63:0"""
+        payload = length << (self.LOW_BITS + self.ROUTE_BITS)
+        payload |= (low_address >> 1) << self.ROUTE_BITS
+        return self.entry(vrf, upper, payload | route, False)
+
+    def fields(self, word):
+        payload = word & mask(self.payload_bits)
+        upper = (word >> self.payload_bits) & mask(64)
+        vrf = (word >> (self.payload_bits + 64)) & mask(10)
+        trie_form = (word >> (self.payload_bits + 74)) & 1
+        valid = (word >> (self.payload_bits + 75)) & 1
+        return valid, trie_form, vrf, upper, payload
+
+    def split_inline(self, payload):
+        """(length, address bits 63:0, route)"""
+        route = payload & mask(self.ROUTE_BITS)
+        low = (payload >> self.ROUTE_BITS) & mask(self.LOW_BITS)
+        return payload >> (self.LOW_BITS + self.ROUTE_BITS), low << 1, route
+
+    def slot(self, bucket_word, slot):
+        return bucket_word >> (slot * self.entry_bits) & mask(self.entry_bits)
+
+
 @dataclass
 class Command:
     opcode: int
@@ -211,6 +316,7 @@ class Command:
     last_done: bool = False
     entered: int = 0
     trims: list = field(default_factory=list)
+    anchor_writes: list = field(default_factory=list)
     raw: int = None
 
     def describe(self):
@@ -260,7 +366,14 @@ class RouteBench:
         self.commits = deque()
         self.buddies = [Buddy(geometry.node_depth[stage], NODE_TOP_CLASS) for stage in range(trie.STAGES)]
         self.buddies.append(Buddy(geometry.result_depth, RESULT_TOP_CLASS))
+        self.buddies += [Buddy(EXT_DEPTH, NODE_TOP_CLASS) for _ in EXT_TABLES]
         self.grants = [deque() for _ in range(ALLOCATORS)]
+        self.anchor = AnchorLayout(self.width(trie.TABLE_NODE1))
+        self.anchor_words = [[0] * ANCHOR_BUCKETS, [0] * ANCHOR_BUCKETS, [0] * ANCHOR_STASH_ENTRIES]
+        self.anchor_lost = {}
+        self.anchor_staged = [None] * len(ANCHOR_TABLES)
+        self.anchor_responses = [deque() for _ in ANCHOR_TABLES]
+        self.anchor_watch = False
         self.deferred = []
         self.filed = []
         self.turn_at = None
@@ -271,7 +384,12 @@ class RouteBench:
         self.last_drive = {}
 
     def width(self, table):
+        if table in EXT_TABLES:
+            return self.geometry.width(trie.TABLE_NODE1)
         return self.geometry.width(table)
+
+    def depth(self, table):
+        return EXT_DEPTH if table in EXT_TABLES else self.geometry.depth(table)
 
     def read_word(self, table, address):
         return self.memory[table].get(address, 0)
@@ -310,6 +428,15 @@ class RouteBench:
             "grant_reserve",
             "free_ready",
             "frees_pending",
+            "anchor_req_ready",
+            "anchor_rsp_valid",
+            "anchor_rsp_op",
+            "anchor_rsp_tag",
+            "anchor_rsp_data",
+            "anchor_rsp_ecc",
+            "anchor_rsp_lane_ecc",
+            "anchor_staged",
+            "anchor_commit_done",
         ):
             self.drive(name, 0)
 
@@ -348,16 +475,23 @@ class RouteBench:
         commit_req_valid = int(dut.commit_req_valid.value)
         commit_req_last = int(dut.commit_req_last.value)
 
+        anchor_valid = int(dut.anchor_req_valid.value)
+
         # Commit tokens reaching their bank
         commit_done = 0
+        anchor_done = 0
         while self.commits and self.commits[0][0] <= self.cycle:
             _, table, command = self.commits.popleft()
-            commit_done |= 1 << table
-            self.apply_commit(table, command)
+            if table in ANCHOR_TABLES:
+                anchor_done |= 1 << ANCHOR_TABLES.index(table)
+                self.apply_anchor_commit(ANCHOR_TABLES.index(table), command)
+            else:
+                commit_done |= 1 << table
+                self.apply_commit(table, command)
 
         # Lookup slots: a bank is free on about free_rate of cycles, apart from busy stretches
         ready = 0
-        for table in range(BANKS):
+        for table in ROUTE_TABLES:
             if self.busy_until[table] <= self.cycle and rng.random() < self.busy_rate:
                 self.busy_until[table] = self.cycle + rng.randint(*self.busy_length)
             if self.forced_busy.get(table, 0) > self.cycle or self.busy_until[table] > self.cycle:
@@ -365,7 +499,7 @@ class RouteBench:
             if rng.random() < self.free_rate:
                 ready |= 1 << table
         ready &= ~commit_done
-        self.stats["bank cycles"] += BANKS
+        self.stats["bank cycles"] += len(ROUTE_TABLES)
         self.stats["free bank cycles"] += popcount(ready)
 
         # Grant maintenance requests
@@ -376,7 +510,7 @@ class RouteBench:
             datas = int(dut.maint_req_data.value)
             tags = int(dut.maint_req_tag.value)
             node_width = self.width(trie.node_table(1))
-            for table in range(BANKS):
+            for table in ROUTE_TABLES:
                 if grant >> table & 1:
                     self.maint_access(
                         table,
@@ -401,6 +535,27 @@ class RouteBench:
         for table in range(BANKS):
             if self.staged[table] is not None:
                 staged |= 1 << table
+
+        # Anchor ways and stash, free on the same share of cycles as the banks
+        anchor_ready = 0
+        for port in range(len(ANCHOR_TABLES)):
+            if rng.random() < self.free_rate and not anchor_done >> port & 1:
+                anchor_ready |= 1 << port
+        if anchor_valid & anchor_ready:
+            self.anchor_grants(anchor_valid & anchor_ready)
+        anchor_rsp = [0] * 6
+        for port, queue in enumerate(self.anchor_responses):
+            if queue and queue[0][0] <= self.cycle:
+                _, op, tag, data, ecc, lanes = queue.popleft()
+                bits = self.anchor.bucket_bits
+                anchor_rsp[0] |= 1 << port
+                anchor_rsp[1] |= op << (2 * port)
+                anchor_rsp[2] |= tag << (TAG_WIDTH * port)
+                anchor_rsp[3] |= data << (bits * port)
+                anchor_rsp[4] |= ecc << (2 * port)
+                for lane, status in enumerate(lanes):
+                    anchor_rsp[5] |= status << (2 * (ANCHOR_MAINT_LANES * port + lane))
+        anchor_staged = sum((entry is not None) << port for port, entry in enumerate(self.anchor_staged))
 
         # Allocators
         alloc_ready = 0
@@ -483,6 +638,16 @@ class RouteBench:
                 self.offered = None
 
         # Drive the next edge
+        self.drive("anchor_req_ready", anchor_ready)
+        self.drive("anchor_rsp_valid", anchor_rsp[0])
+        if anchor_rsp[0]:
+            self.drive("anchor_rsp_op", anchor_rsp[1])
+            self.drive("anchor_rsp_tag", anchor_rsp[2])
+            self.drive("anchor_rsp_data", anchor_rsp[3])
+            self.drive("anchor_rsp_ecc", anchor_rsp[4])
+            self.drive("anchor_rsp_lane_ecc", anchor_rsp[5])
+        self.drive("anchor_staged", anchor_staged)
+        self.drive("anchor_commit_done", anchor_done)
         self.drive("maint_req_ready", ready)
         self.drive("maint_rsp_valid", rsp_valid)
         if rsp_valid:
@@ -509,7 +674,7 @@ class RouteBench:
     def maint_access(self, table, op, address, data, tag):
         command = self.command
         width = self.width(table)
-        if address >= self.geometry.depth(table):
+        if address >= self.depth(table):
             raise BankError(f"table {table}: address {address:#x} beyond depth")
         if data >> width and op != MAINT_READ:
             raise BankError(f"table {table}: data {data:#x} wider than {width} bits")
@@ -580,11 +745,91 @@ class RouteBench:
             ops = int(self.dut.maint_req_op.value)
             waiting += [
                 table
-                for table in range(BANKS)
+                for table in ROUTE_TABLES
                 if req_valid >> table & 1 and field_of(ops, table, 2) != MAINT_READ
             ]
         if waiting and int(self.dut.commit_req_table.value) != TABLE_NONE:
             raise BankError(f"commit requested with writes not acknowledged: {waiting}")
+
+    # Anchor model
+
+    def anchor_word(self, port, address):
+        return self.anchor_words[port][address]
+
+    def anchor_lanes(self, port, address):
+        lanes = [ECC_CLEAN] * ANCHOR_MAINT_LANES
+        for lane in self.anchor_lost.get((port, address), ()):
+            lanes[lane] = ECC_UNCORRECTABLE
+        return lanes
+
+    def anchor_grants(self, grant):
+        dut = self.dut
+        ops = int(dut.anchor_req_op.value)
+        addrs = int(dut.anchor_req_addr.value)
+        datas = int(dut.anchor_req_data.value)
+        tags = int(dut.anchor_req_tag.value)
+        bits = self.anchor.bucket_bits
+        for port in range(len(ANCHOR_TABLES)):
+            if not grant >> port & 1:
+                continue
+            op = field_of(ops, port, 2)
+            address = field_of(addrs, port, TABLE_ADDR_WIDTH)
+            data = field_of(datas, port, bits)
+            tag = field_of(tags, port, TAG_WIDTH)
+            depth = ANCHOR_STASH_ENTRIES if port == 2 else ANCHOR_BUCKETS
+            if address >= depth:
+                raise BankError(f"anchor port {port}: address {address:#x} beyond depth")
+            lanes = self.anchor_lanes(port, address)
+            ecc = ECC_UNCORRECTABLE if ECC_UNCORRECTABLE in lanes else ECC_CLEAN
+            answer = self.anchor_word(port, address) if op == MAINT_READ else 0
+            if op == MAINT_WRITE:
+                if port == 2:
+                    raise BankError("plain write to the anchor stash")
+                if self.command is None:
+                    raise BankError(f"anchor way {port}: write with no command")
+                self.write_anchor(port, address, data)
+                self.command.anchor_writes.append((port, address, self.cycle))
+                self.stats["anchor writes"] += 1
+            elif op == MAINT_STAGE:
+                if self.anchor_staged[port] is not None:
+                    raise BankError(f"anchor port {port}: second word staged")
+                self.anchor_staged[port] = (address, data)
+                if self.command is not None:
+                    self.command.stages.append((ANCHOR_TABLES[port], address, data, self.cycle))
+                self.stats["anchor stages"] += 1
+            elif op == MAINT_READ:
+                self.stats["anchor reads"] += 1
+            self.anchor_responses[port].append((self.cycle + BANK_READ_LATENCY + 1, op, tag, answer, ecc, lanes))
+
+    def write_anchor(self, port, address, data):
+        self.anchor_words[port][address] = data
+        self.anchor_lost.pop((port, address), None)
+        if self.anchor_watch:
+            self.anchor_watch(self)
+
+    def apply_anchor_commit(self, port, command):
+        if self.anchor_staged[port] is None:
+            raise BankError(f"anchor table {ANCHOR_TABLES[port]}: commit token with nothing staged")
+        address, data = self.anchor_staged[port]
+        self.anchor_staged[port] = None
+        self.write_anchor(port, address, data)
+        self.finish_commit(command)
+
+    def anchor_find(self, vrf, upper):
+        """(port, address, slot) and entry word of the anchor of a /64, or None"""
+        layout = self.anchor
+        for way in range(2):
+            bucket = anchor_home(way, vrf, upper)
+            for slot in range(ANCHOR_SLOTS):
+                word = layout.slot(self.anchor_words[way][bucket], slot)
+                valid, _, entry_vrf, entry_upper, _ = layout.fields(word)
+                if valid and entry_vrf == vrf and entry_upper == upper:
+                    return (way, bucket, slot), word
+        for index, word in enumerate(self.anchor_words[2]):
+            valid, _, entry_vrf, entry_upper, _ = layout.fields(word)
+            if valid and entry_vrf == vrf and entry_upper == upper:
+                return (2, index, 0), word
+        return None
 
     def apply_commit(self, table, command):
         if self.staged[table] is None:
@@ -594,6 +839,9 @@ class RouteBench:
         self.uncorrectable.discard((table, address))
         self.corrected.discard((table, address))
         self.staged[table] = None
+        self.finish_commit(command)
+
+    def finish_commit(self, command):
         if command.restore and not command.done:
             command.done = self.cycle
             self.stats["first commits of a restore"] += 1
@@ -652,7 +900,7 @@ class RouteBench:
     def file_free(self, word):
         level = word & mask(SIZE_CLASS_WIDTH)
         address = (word >> SIZE_CLASS_WIDTH) & mask(BLOCK_ADDR_WIDTH)
-        allocator = word >> (SIZE_CLASS_WIDTH + BLOCK_ADDR_WIDTH)
+        allocator = local_allocator(word >> (SIZE_CLASS_WIDTH + BLOCK_ADDR_WIDTH))
         if self.command is None or allocator >= ALLOCATORS:
             raise BankError(f"free of allocator {allocator} outside a command")
         self.command.frees.append((allocator, address, level))
@@ -684,7 +932,11 @@ class RouteBench:
             return
 
         # The token enters in the next gap between lookups, then travels to the bank
-        if self.staged[table] is None:
+        if table in ANCHOR_TABLES:
+            staged = self.anchor_staged[ANCHOR_TABLES.index(table)]
+        else:
+            staged = self.staged[table]
+        if staged is None:
             raise BankError(f"{command.describe()}: commit request for table {table} with nothing staged")
         if bool(unlinks) != bool(command.frees) and last:
             raise BankError(f"{command.describe()}: req_unlinks {unlinks} with {len(command.frees)} frees")
