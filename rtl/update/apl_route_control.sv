@@ -386,7 +386,7 @@ module apl_route_control
       state <= CtlIdle;
     end else begin
       case (state)
-        CtlIdle: if (command.valid) state <= CtlDecode;
+        CtlIdle: if (command.valid && command.ready) state <= CtlDecode;
         CtlDecode: begin
           if (bad_command || unsupported) state <= CtlReport;
           else if (host || (audit && anchor_table)) state <= CtlHost;

@@ -541,6 +541,8 @@ class RouteBench:
         for port in range(len(ANCHOR_TABLES)):
             if rng.random() < self.free_rate and not anchor_done >> port & 1:
                 anchor_ready |= 1 << port
+        # Show the staging registers as they stand before this cycle's grants, like a bank does
+        anchor_staged = sum((entry is not None) << port for port, entry in enumerate(self.anchor_staged))
         if anchor_valid & anchor_ready:
             self.anchor_grants(anchor_valid & anchor_ready)
         anchor_rsp = [0] * 6
@@ -555,7 +557,6 @@ class RouteBench:
                 anchor_rsp[4] |= ecc << (2 * port)
                 for lane, status in enumerate(lanes):
                     anchor_rsp[5] |= status << (2 * (ANCHOR_MAINT_LANES * port + lane))
-        anchor_staged = sum((entry is not None) << port for port, entry in enumerate(self.anchor_staged))
 
         # Allocators
         alloc_ready = 0
@@ -985,7 +986,9 @@ class RouteBench:
         deadline = self.cycle + limit
         while not (self.command is command and command.done and (command.last_done or not command.restore)):
             if self.cycle > deadline:
-                raise AssertionError(f"watchdog: {command.describe()} not done after {limit} cycles")
+                raise AssertionError(
+                    f"watchdog: {command.describe()} not done after {limit} cycles, bench counts {dict(self.stats)}"
+                )
             await self.step()
         self.command = None
         self.latencies.append(command.completed - command.accepted)

@@ -1,5 +1,6 @@
 """Route update engine against bank, allocator and sequencer models"""
 
+import itertools
 import os
 import random
 import statistics
@@ -16,6 +17,10 @@ import apl_sim  # noqa: E402
 import trie_image as trie  # noqa: E402
 from route_bench import (  # noqa: E402
     ALLOCATORS,
+    ANCHOR_BUCKETS,
+    ANCHOR_TABLES,
+    EXT_TABLES,
+    EXTENSION,
     ECMP_GROUPS,
     NEXT_HOP_DEPTH,
     OP_AUDIT_READ,
@@ -43,7 +48,7 @@ from route_bench import (  # noqa: E402
     audit_descriptor,
     host_prefix,
 )
-from route_check import ImageWalker, RouteTable, check_ownership  # noqa: E402
+from route_check import AnchorTable, ImageWalker, RouteTable, check_ownership, is_long  # noqa: E402
 
 RANDOM_KEYS = 24
 FULL_CHECK_EVERY = 16
@@ -62,12 +67,14 @@ class RouteTest:
         self.log = self.bench.log
         self.rng = random.Random(seed + 1)
         self.routes = RouteTable()
-        self.walker = ImageWalker(self.bench.geometry, self.bench.memory)
+        self.walker = ImageWalker(self.bench.geometry, self.bench.memory, self.bench)
+        self.anchors = AnchorTable(ANCHOR_BUCKETS)
         self.commands = 0
         self.touched = set()
         self.statuses = {}
         self.full_deletes = 0
         self.route_index = 0
+        self.inline_expected = True
 
     async def start(self):
         await self.bench.start()
@@ -76,7 +83,8 @@ class RouteTest:
     def restart(self):
         self.touched = set()
         self.routes = RouteTable()
-        self.walker = ImageWalker(self.bench.geometry, self.bench.memory)
+        self.walker = ImageWalker(self.bench.geometry, self.bench.memory, self.bench)
+        self.anchors = AnchorTable(ANCHOR_BUCKETS)
 
     # Expected values
 
@@ -97,12 +105,18 @@ class RouteTest:
             return STATUS_BAD_COMMAND
         if command.opcode != OP_ROUTE_DELETE and index >= limit:
             return STATUS_BAD_COMMAND
-        if command.family == trie.IPV6 and 64 < command.length < 128:
+        if command.family == trie.IPV6 and 64 < command.length < 128 and not EXTENSION:
             return STATUS_UNSUPPORTED_LENGTH
         prefix = host_prefix(command.family, command.prefix, command.length)
         present = self.routes.get(command.vrf, command.family, prefix, command.length) is not None
         if command.opcode == OP_ROUTE_INSERT:
-            return STATUS_EXISTS if present else STATUS_OK
+            if present:
+                return STATUS_EXISTS
+            if is_long(command.family, command.length):
+                upper = prefix >> 64
+                if not self.routes.long_prefixes(command.vrf, upper):
+                    return STATUS_OK if self.anchors.plan(command.vrf, upper).fits else STATUS_TABLE_FULL
+            return STATUS_OK
         return STATUS_OK if present else STATUS_NOT_FOUND
 
     # Commands
@@ -119,22 +133,33 @@ class RouteTest:
         expected = self.expected_status(command) if expect is None else expect
         command.expected = expected
         memory_before = [dict(table) for table in bench.memory]
+        anchors_before = [list(words) for words in bench.anchor_words]
         owned_before = [dict(buddy.owned) for buddy in bench.buddies]
         deferred_before = list(bench.deferred)
+        clean = host_prefix(family, prefix, length)
+        long_prefix = is_long(family, length) and EXTENSION
+        self.watch_anchors(opcode, vrf, clean, length if long_prefix else None)
 
         await bench.run(command, limit=COMMAND_CYCLES)
+        bench.anchor_watch = None
         self.commands += 1
         self.check_completion(command, expected)
 
-        # Update the dictionary, or check that nothing changed
+        # Update the dictionary and the anchor placement, or check that nothing changed
         if command.status == STATUS_OK:
-            clean = host_prefix(family, prefix, length)
+            upper = clean >> 64
             if opcode == OP_ROUTE_DELETE:
                 self.routes.remove(vrf, family, clean, length)
+                if long_prefix and not self.routes.long_prefixes(vrf, upper):
+                    self.anchors.delete(vrf, upper)
             else:
+                if long_prefix and not self.routes.long_prefixes(vrf, upper):
+                    self.anchors.insert(vrf, upper, (0, 0))
                 self.routes.put(vrf, family, clean, length, route)
+            if long_prefix:
+                self.check_anchor(vrf, upper)
         else:
-            self.check_unchanged(command, memory_before, owned_before, deferred_before)
+            self.check_unchanged(command, memory_before, owned_before, deferred_before, anchors_before)
         self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
         if command.status == STATUS_TABLE_FULL and opcode == OP_ROUTE_DELETE:
             self.full_deletes += 1
@@ -179,19 +204,25 @@ class RouteTest:
             if command.restore:
                 assert command.stages[1][:2] == command.stages[0][:2], f"{name}: second commit moved"
             if command.opcode == OP_ROUTE_REPLACE:
-                assert table == trie.TABLE_RESULT and not command.writes and not command.grants
+                assert table in (trie.TABLE_RESULT,) + ANCHOR_TABLES, f"{name}: replace commits table {table}"
+                assert not command.writes and not command.grants and not command.anchor_writes
                 assert not command.frees, f"{name}: replace filed frees"
         else:
             assert command.commit_table == TABLE_NONE, f"{name}: failed command asked for a token"
             assert not command.stages and not command.writes, f"{name}: failed command wrote a bank"
+            assert not command.anchor_writes, f"{name}: failed command moved an anchor"
             assert not command.grants, f"{name}: blocks not returned: {command.grants}"
             assert not command.frees, f"{name}: failed command filed frees"
 
-    def check_unchanged(self, command, memory_before, owned_before, deferred_before):
+    def check_unchanged(self, command, memory_before, owned_before, deferred_before, anchors_before=None):
         bench = self.bench
         assert [dict(table) for table in bench.memory] == memory_before, (
             f"{command.describe()}: {STATUS_NAMES[command.status]} changed the image"
         )
+        if anchors_before is not None:
+            assert [list(words) for words in bench.anchor_words] == anchors_before, (
+                f"{command.describe()}: {STATUS_NAMES[command.status]} changed the anchor table"
+            )
         released = {(entry[1], entry[2]) for entry in deferred_before} - {
             (entry[1], entry[2]) for entry in bench.deferred
         }
@@ -204,6 +235,38 @@ class RouteTest:
             assert bench.buddies[allocator].owned == before, (
                 f"{command.describe()}: {STATUS_NAMES[command.status]} changed allocator {allocator}"
             )
+
+    def watch_anchors(self, opcode, vrf, prefix, length):
+        """Keep every anchor visible on every write of the command, except one it deletes"""
+        watched = set(self.routes.anchors())
+        if length is not None and opcode == OP_ROUTE_DELETE:
+            held = self.routes.long_prefixes(vrf, prefix >> 64)
+            if [(entry[0], entry[1]) for entry in held] == [(prefix, length)]:
+                watched.discard((vrf, prefix >> 64))
+
+        def check(bench):
+            for key in watched:
+                assert bench.anchor_find(*key) is not None, f"cycle {bench.cycle}: anchor {key} is visible nowhere"
+
+        self.bench.anchor_watch = check if watched else None
+
+    def check_anchor(self, vrf, upper):
+        """The anchor of a /64 sits where the placement model puts it, in the form its prefixes need"""
+        found = self.bench.anchor_find(vrf, upper)
+        expected = self.anchors.find(vrf, upper)
+        held = self.routes.long_prefixes(vrf, upper)
+        if not held:
+            assert found is None, f"anchor {vrf}/{upper:#x} left after its last long prefix"
+            return
+        assert found is not None, f"anchor {vrf}/{upper:#x} missing"
+        location = found[0]
+        if location[0] == 2:
+            assert expected == ("stash", location[1]), f"anchor {vrf}/{upper:#x} in stash {location[1]}, model {expected}"
+        else:
+            assert expected == location, f"anchor {vrf}/{upper:#x} at {location}, model {expected}"
+        trie_form = self.bench.anchor.fields(found[1])[1]
+        if self.inline_expected:
+            assert trie_form == (len(held) > 1), f"anchor {vrf}/{upper:#x} form {trie_form} with {len(held)} prefixes"
 
     def check_lookups(self, only=None):
         """Compare the image walk with the dictionary for every prefix and for random keys"""
@@ -704,6 +767,44 @@ async def test_audits(dut):
     await test.audit(OP_AUDIT_READ, trie.TABLE_RESULT, 0, lane=1, expect=STATUS_BAD_COMMAND)
     await test.delete_all()
     test.report("audits")
+
+
+# Long prefixes
+
+LONG_BASE = 0x20010DB8_00A0_0000 << 64
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_prefixes(dut):
+    """A /127 alone, then /65, /96 and /127 on one /64 in every insert and delete order"""
+    test = RouteTest(dut, 31)
+    await test.start()
+    ipv6 = trie.IPV6
+    await test.insert(0, ipv6, 48, LONG_BASE, host_bits=False)
+    await test.insert(0, ipv6, 64, LONG_BASE, host_bits=False)
+
+    # One /127 is held inline in its anchor
+    await test.insert(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.insert(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.replace(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.replace(0, ipv6, 126, LONG_BASE | 0x1234, host_bits=False)
+    await test.delete(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.delete(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    test.log.info("cycle %d: a /127 inserted, replaced and deleted inline", test.bench.cycle)
+
+    # Every order of inserts and deletes of three prefixes under one /64
+    prefixes = [(65, LONG_BASE | 0x8000_0000_0000_0000), (96, LONG_BASE | 0x8000_0000_0005_0000),
+                (127, LONG_BASE | 0x8000_0000_0005_0abc)]
+    orders = list(itertools.permutations(range(3)))
+    for number, inserts in enumerate(orders):
+        for index in inserts:
+            await test.insert(0, ipv6, *prefixes[index], host_bits=False)
+        await test.replace(0, ipv6, *prefixes[inserts[1]], host_bits=False)
+        for index in orders[(number + len(orders) // 2) % len(orders)]:
+            await test.delete(0, ipv6, *prefixes[index], host_bits=False)
+    test.check_lookups()
+    await test.delete_all()
+    test.report("long prefixes")
 
 
 DIRECTED_TESTS = [
