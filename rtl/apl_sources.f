@@ -46,6 +46,7 @@ update/apl_route_copy.sv
 update/apl_route_alloc.sv
 update/apl_route_anchor.sv
 update/apl_route_pair.sv
+update/apl_route_collapse.sv
 update/apl_route_control.sv
 update/apl_route_engine.sv
 host/apl_host_stash.sv

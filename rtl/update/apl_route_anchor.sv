@@ -17,9 +17,11 @@ module apl_route_anchor
     // verilator lint_on UNUSEDSIGNAL
     input apl_status_e       lookup_status,
 
-    // Commit word of a trie change
-    input logic [WordWidth-1:0] commit_word,
-    input logic                 commit_clear,
+    // Commit word of a trie change, or the one prefix a reduced trie keeps
+    input logic               [WordWidth-1:0] commit_word,
+    input logic                               commit_clear,
+    input logic                               collapsing,
+    input apl_anchor_inline_t                 remaining,
 
     output apl_anchor_step_e  step,
     output apl_status_e       status,
@@ -86,10 +88,13 @@ module apl_route_anchor
     end
   end
 
-  // Hold the first node of a trie in the anchor entry
+  // Hold the first node of a trie in the anchor entry, or the remaining prefix inline
   always_comb begin
     commit_entry = '0;
-    if (!commit_clear) begin
+    if (collapsing) begin
+      commit_entry = inline_entry;
+      commit_entry.payload = AnchorPayloadWidth'(remaining);
+    end else if (!commit_clear) begin
       commit_entry.valid = 1'b1;
       commit_entry.form = AnchorTrie;
       commit_entry.vrf = VrfFieldWidth'(command.vrf);

@@ -31,6 +31,16 @@ module apl_route_control
     input  logic [RouteAllocators-1:0]                     unlink_need,
     input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] unlink_addr,
     input  logic [RouteAllocators-1:0][SizeClassWidth-1:0] unlink_class,
+
+    // Reduction of an extension trie to its one remaining prefix
+    output logic                                           collapse_start,
+    input  logic                                           collapse_done,
+    input  logic                                           collapse,
+    input  logic                                           collapse_ecc,
+    output logic                                           collapsing,
+    input  logic [RouteAllocators-1:0]                     other_need,
+    input  logic [RouteAllocators-1:0][RouteAddrWidth-1:0] other_addr,
+    input  logic [RouteAllocators-1:0][SizeClassWidth-1:0] other_class,
     input  logic [    BankIdWidth-1:0]                     commit_bank,
     input  logic [RouteAllocators-1:0]                     single_second,
 
@@ -134,7 +144,8 @@ module apl_route_control
     CtlHost,
     CtlAnchor,
     CtlStep,
-    CtlPair
+    CtlPair,
+    CtlCollapse
   } control_state_e;
 
   control_state_e                               state;
@@ -188,6 +199,16 @@ module apl_route_control
   logic                                         anchor_stage_fire;
   logic                                         commit_landed;
   logic           [        RouteAllocators-1:0] upper_pending;
+  logic           [        RouteAllocators-1:0] other_pending;
+  logic                                         other_found;
+  logic           [$clog2(RouteAllocators)-1:0] other_index;
+  logic                                         free_found;
+  logic           [$clog2(RouteAllocators)-1:0] free_index;
+  logic                                         ext_delete;
+  logic                                         collapse_ready;
+  logic                                         collapse_known;
+  logic                                         collapse_taken;
+  logic                                         collapse_active;
   logic                                         side_done;
   logic                                         side_finish_valid;
   apl_table_t                                   side_finish_table;
@@ -412,7 +433,15 @@ module apl_route_control
         CtlPlan: begin
           if (plan_done) begin
             if (exists || not_found) state <= CtlReport;
+            else if (ext_delete) state <= CtlCollapse;
             else if (stage_only) state <= CtlWrite;
+            else state <= CtlRead;
+          end
+        end
+        CtlCollapse: begin
+          if (collapse_known) begin
+            if (collapse_ecc) state <= CtlReport;
+            else if (collapse) state <= CtlWrite;
             else state <= CtlRead;
           end
         end
@@ -450,12 +479,13 @@ module apl_route_control
         else if (decoded.op == RouteAuditRepair) status <= StatusNotRepaired;
         else status <= StatusEccError;
       end
-      CtlPlan:   status <= exists ? StatusExists : StatusNotFound;
+      CtlPlan: status <= exists ? StatusExists : StatusNotFound;
       CtlAnchor: status <= anchor_step_status;
-      CtlStep:   status <= anchor_status;
-      CtlRead:   status <= StatusEccError;
-      CtlAlloc:  status <= StatusTableFull;
-      default:   ;
+      CtlCollapse: status <= StatusEccError;
+      CtlStep: status <= anchor_status;
+      CtlRead: status <= StatusEccError;
+      CtlAlloc: status <= StatusTableFull;
+      default: ;
     endcase
   end
 
@@ -517,6 +547,23 @@ module apl_route_control
 
   assign pair_start = state == CtlAnchor && anchor_held && anchor_step == StepPair;
 
+  // Check an extension delete for a trie left with one prefix, beside the plan
+  assign ext_delete = decoded.trie == TrieExt && decoded.op == RouteDelete;
+  assign collapse_start = state == CtlPath && path_done && !path_ends && ext_delete;
+  assign collapse_known = collapse_ready || collapse_done;  // Select the reduction's plan from the cycle that loads its frees to the end of the command
+  assign collapse_taken = state == CtlCollapse && collapse_known && !collapse_ecc && collapse;
+  assign collapsing = collapse_active || collapse_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == CtlDecode) begin
+      collapse_ready  <= 1'b0;
+      collapse_active <= 1'b0;
+    end else begin
+      if (collapse_done) collapse_ready <= 1'b1;
+      if (collapse_taken) collapse_active <= 1'b1;
+    end
+  end
+
   // Keep the pair build's plan selected to the end of the command, because the anchor step
   // reads the trie form once the first commit lands.
   always_ff @(posedge clk) begin
@@ -527,8 +574,9 @@ module apl_route_control
   assign path_start = (state == CtlTarget && decoded.trie == TrieWalk) ||
       (state == CtlAnchor && anchor_held && anchor_step == StepTrie);
   assign plan_start = state == CtlPath && path_done && !path_ends;
-  assign read_start = state == CtlPlan && plan_done && !exists && !not_found && !stage_only &&
-      copy_need;
+  assign read_start = copy_need && ((state == CtlPlan && plan_done && !exists && !not_found &&
+      !stage_only && !ext_delete) || (state == CtlCollapse && collapse_known && !collapse_ecc &&
+      !collapse));
   assign alloc_start = (state == CtlRead && (!copy_need || (read_done && !copy_ecc))) ||
       (state == CtlPair && pair_done);
   assign write_start = copy_need &&
@@ -575,6 +623,7 @@ module apl_route_control
       upper_pending  <= '0;
       stage_pending  <= 1'b0;
       unlink_pending <= '0;
+      other_pending  <= '0;
     end else begin
       if (state == CtlAlloc && alloc_done && !alloc_failed) begin
         copy_written   <= !copy_need;
@@ -594,12 +643,20 @@ module apl_route_control
         upper_pending  <= '0;
         stage_pending  <= 1'b1;
         unlink_pending <= '0;
+      end else if (state == CtlCollapse && collapse_known && !collapse_ecc && collapse) begin
+        copy_written   <= 1'b1;
+        single_pending <= '0;
+        upper_pending  <= '0;
+        stage_pending  <= 1'b1;
+        unlink_pending <= unlink_need;
+        other_pending  <= other_need;
       end else begin
         if (write_done) copy_written <= 1'b1;
         single_pending <= single_pending & ~single_taken;
         upper_pending  <= upper_pending & ~(single_taken & ~single_pending);
         if (stage_taken || anchor_stage_fire) stage_pending <= 1'b0;
         if (free_load && unlink_found) unlink_pending[unlink_index] <= 1'b0;
+        if (free_load && !unlink_found && other_found) other_pending[other_index] <= 1'b0;
       end
     end
   end
@@ -620,13 +677,26 @@ module apl_route_control
       .index  (unlink_index)
   );
 
+  // File the other side's arrays of a reduced trie after the path's
+  apl_prio_enc #(
+      .WIDTH       (RouteAllocators),
+      .LOWEST_FIRST(1'b1)
+  ) u_other (
+      .request(other_pending),
+      .found  (other_found),
+      .index  (other_index)
+  );
+
+  assign free_found = unlink_found || other_found;
+  assign free_index = unlink_found ? unlink_index : other_index;
+
   always_comb begin
     unlink_pick_addr  = '0;
     unlink_pick_class = '0;
     for (int index = 0; index < RouteAllocators; index++) begin
-      if (unlink_index == $clog2(RouteAllocators)'(index)) begin
-        unlink_pick_addr  = unlink_addr[index];
-        unlink_pick_class = unlink_class[index];
+      if (free_index == $clog2(RouteAllocators)'(index)) begin
+        unlink_pick_addr  = unlink_found ? unlink_addr[index] : other_addr[index];
+        unlink_pick_class = unlink_found ? unlink_class[index] : other_class[index];
       end
     end
   end
@@ -637,14 +707,14 @@ module apl_route_control
     if (!rst_n) begin
       free_valid <= 1'b0;
     end else if (free_load) begin
-      free_valid <= unlink_found;
+      free_valid <= free_found;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (free_load && unlink_found) begin
+    if (free_load && free_found) begin
       free_word <= '{
-          allocator: allocator_id(int'(unlink_index)),
+          allocator: allocator_id(int'(free_index)),
           addr: BlockAddrWidth'(unlink_pick_addr),
           size_class: unlink_pick_class
       };
@@ -656,7 +726,8 @@ module apl_route_control
 
   // Request the commit once every write is acknowledged
   assign write_finished = copy_written && single_pending == '0 && upper_pending == '0 &&
-      !stage_pending && unlink_pending == '0 && !free_valid && quiet && !trimming &&
+      !stage_pending && unlink_pending == '0 && other_pending == '0 && !free_valid && quiet &&
+      !trimming &&
       (!anchor_commit || anchor_staged);
 
   assign commit.req_valid = state == CtlCommit || state == CtlReport ||

@@ -95,6 +95,26 @@ module apl_route_engine
   logic                                                         pair_start;
   logic                                                         pair_done;
   logic                                                         pairing;
+  logic                                                         collapse_start;
+  logic                                                         collapse_done;
+  logic                                                         collapse;
+  logic                                                         collapse_ecc;
+  logic                                                         collapsing;
+  apl_anchor_inline_t                                           remaining;
+  logic                                                         collapse_read_valid;
+  logic               [    BankIdWidth-1:0]                     collapse_read_bank;
+  logic               [ RouteAddrWidth-1:0]                     collapse_read_addr;
+  logic               [RouteAllocators-1:0]                     collapse_path_need;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] collapse_path_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] collapse_path_class;
+  logic               [RouteAllocators-1:0]                     other_need;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] other_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] other_class;
+  logic               [RouteAllocators-1:0][RouteAddrWidth-1:0] plan_unlink_addr;
+  logic               [RouteAllocators-1:0][SizeClassWidth-1:0] plan_unlink_class;
+  logic                                                         read_valid_any;
+  logic               [    BankIdWidth-1:0]                     read_bank_any;
+  logic               [ RouteAddrWidth-1:0]                     read_addr_any;
   logic               [RouteAllocators-1:0]                     pair_alloc_need;
   logic               [RouteAllocators-1:0][SizeClassWidth-1:0] pair_alloc_class;
   logic               [RouteAllocators-1:0]                     pair_single_need;
@@ -226,6 +246,14 @@ module apl_route_engine
       .unlink_need         (unlink_need),
       .unlink_addr         (file_addr),
       .unlink_class        (file_class),
+      .collapse_start      (collapse_start),
+      .collapse_done       (collapse_done),
+      .collapse            (collapse),
+      .collapse_ecc        (collapse_ecc),
+      .collapsing          (collapsing),
+      .other_need          (other_need),
+      .other_addr          (other_addr),
+      .other_class         (other_class),
       .commit_bank         (commit_bank),
       .single_second       (single_second),
       .read_start          (read_start),
@@ -367,6 +395,8 @@ module apl_route_engine
         .lookup_status(anchor_status),
         .commit_word  (commit_word),
         .commit_clear (commit_clear),
+        .collapsing   (collapsing),
+        .remaining    (remaining),
         .step         (anchor_step),
         .status       (anchor_step_status),
         .step_entry   (anchor_step_entry),
@@ -389,6 +419,33 @@ module apl_route_engine
         .single_data      (pair_single_data),
         .single_upper_data(pair_upper_data),
         .commit_word      (pair_commit_word)
+    );
+
+    // Reduce a trie left with one prefix to inline form
+    apl_route_collapse u_collapse (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start         (collapse_start),
+        .command       (decoded),
+        .node_word     (node_word),
+        .read_valid    (collapse_read_valid),
+        .read_taken    (path_taken),
+        .read_bank     (collapse_read_bank),
+        .read_addr     (collapse_read_addr),
+        .response_valid(read_valid),
+        .response_tag  (read_tag),
+        .response_data (read_data),
+        .response_ecc  (read_ecc),
+        .done          (collapse_done),
+        .collapse      (collapse),
+        .ecc_error     (collapse_ecc),
+        .remaining     (remaining),
+        .path_need     (collapse_path_need),
+        .path_addr     (collapse_path_addr),
+        .path_class    (collapse_path_class),
+        .other_need    (other_need),
+        .other_addr    (other_addr),
+        .other_class   (other_class)
     );
   end else begin : gen_no_anchor
     for (genvar way = 0; way < 2; way++) begin : gen_way
@@ -430,6 +487,19 @@ module apl_route_engine
     assign pair_single_data = '0;
     assign pair_upper_data = '0;
     assign pair_commit_word = '0;
+    assign collapse_done = 1'b0;
+    assign collapse = 1'b0;
+    assign collapse_ecc = 1'b0;
+    assign remaining = '0;
+    assign collapse_read_valid = 1'b0;
+    assign collapse_read_bank = '0;
+    assign collapse_read_addr = '0;
+    assign collapse_path_need = '0;
+    assign collapse_path_addr = '0;
+    assign collapse_path_class = '0;
+    assign other_need = '0;
+    assign other_addr = '0;
+    assign other_class = '0;
   end
 
   // Read the path
@@ -456,7 +526,10 @@ module apl_route_engine
       .short_word(short_word),
       .node_word (node_word),
       .node_addr (node_addr)
-  );
+  );  // Share the one-at-a-time read channel with the reduction, which runs once the path is read
+  assign read_valid_any = path_valid || collapse_read_valid;
+  assign read_bank_any  = path_valid ? path_bank : collapse_read_bank;
+  assign read_addr_any  = path_valid ? path_addr : collapse_read_addr;
 
   // Plan the change
   apl_route_plan u_plan (
@@ -477,8 +550,8 @@ module apl_route_engine
       .alloc_need   (plan_alloc_need),
       .alloc_class  (plan_alloc_class),
       .unlink_need  (plan_unlink_need),
-      .unlink_addr  (unlink_addr),
-      .unlink_class (unlink_class),
+      .unlink_addr  (plan_unlink_addr),
+      .unlink_class (plan_unlink_class),
       .copy_need    (plan_copy_need),
       .copy_bank    (copy_bank),
       .copy_base    (copy_base),
@@ -493,11 +566,25 @@ module apl_route_engine
       .commit_addr  (commit_addr),
       .commit_word  (plan_commit_word),
       .commit_clear (plan_commit_clear)
-  );
-
-  // Take the pair build's plan in place of the planner's
+  );  // Take the pair build's or the reduction's plan in place of the planner's
   always_comb begin
-    if (pairing) begin
+    unlink_addr  = plan_unlink_addr;
+    unlink_class = plan_unlink_class;
+    if (collapsing) begin
+      alloc_need = '0;
+      alloc_class = '0;
+      unlink_need = collapse_path_need;
+      unlink_addr = collapse_path_addr;
+      unlink_class = collapse_path_class;
+      copy_need = 1'b0;
+      single_need = '0;
+      single_second = '0;
+      single_data = '0;
+      single_upper_data = '0;
+      commit_bank = BankIdWidth'(BankAnchor);
+      commit_word = plan_commit_word;
+      commit_clear = 1'b0;
+    end else if (pairing) begin
       alloc_need = pair_alloc_need;
       alloc_class = pair_alloc_class;
       unlink_need = '0;
@@ -597,10 +684,10 @@ module apl_route_engine
   apl_route_issue u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
-      .path_valid       (path_valid),
+      .path_valid       (read_valid_any),
       .path_taken       (path_taken),
-      .path_bank        (path_bank),
-      .path_addr        (path_addr),
+      .path_bank        (read_bank_any),
+      .path_addr        (read_addr_any),
       .copy_valid       (copy_valid),
       .copy_taken       (copy_taken),
       .copy_bank        (copy_port),

@@ -181,22 +181,21 @@ module apl_route_pair
     single_data = '0;
     single_upper_data = '0;
     for (int level = ExtFirstStage; level <= ExtLevelLast; level++) begin
-      automatic int unsigned index = ExtAllocatorFirst + level - ExtFirstStage;
       if (level_t'(level) <= shared) begin
-        alloc_need[index]  = 1'b1;
-        single_need[index] = 1'b1;
-        single_data[index] = WordWidth'(shared_node[level]);
+        alloc_need[ExtAllocatorFirst+level-ExtFirstStage]  = 1'b1;
+        single_need[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        single_data[ExtAllocatorFirst+level-ExtFirstStage] = WordWidth'(shared_node[level]);
       end else if (both[level]) begin
-        alloc_need[index] = 1'b1;
-        alloc_class[index] = SizeClassWidth'(1);
-        single_need[index] = 1'b1;
-        single_second[index] = 1'b1;
-        single_data[index] = WordWidth'(chain_node[!second_upper][level]);
-        single_upper_data[index] = WordWidth'(chain_node[second_upper][level]);
+        alloc_need[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        alloc_class[ExtAllocatorFirst+level-ExtFirstStage] = SizeClassWidth'(1);
+        single_need[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        single_second[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        single_data[ExtAllocatorFirst+level-ExtFirstStage] = WordWidth'(chain_node[!second_upper][level]);
+        single_upper_data[ExtAllocatorFirst+level-ExtFirstStage] = WordWidth'(chain_node[second_upper][level]);
       end else if (here[0][level] || here[1][level]) begin
-        alloc_need[index]  = 1'b1;
-        single_need[index] = 1'b1;
-        single_data[index] = WordWidth'(chain_node[here[1][level]][level]);
+        alloc_need[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        single_need[ExtAllocatorFirst+level-ExtFirstStage] = 1'b1;
+        single_data[ExtAllocatorFirst+level-ExtFirstStage] = WordWidth'(chain_node[here[1][level]][level]);
       end
     end
 

@@ -40,6 +40,7 @@ from route_bench import (  # noqa: E402
     STATUS_TABLE_FULL,
     STATUS_UNSUPPORTED_LENGTH,
     TABLE_NONE,
+    BankError,
     ECC_CLEAN,
     ECC_CORRECTED,
     ECC_UNCORRECTABLE,
@@ -169,7 +170,10 @@ class RouteTest:
         if 0 <= vrf < bench.geometry.vrf_count and family in trie.FAMILIES:
             self.touched.add((vrf, family))
         self.check_lookups(None if full else (vrf, family))
-        check_ownership(self.walker, bench.buddies, bench.deferred, self.tables())
+        try:
+            check_ownership(self.walker, bench.buddies, bench.deferred, self.tables())
+        except BankError as error:
+            raise BankError(f"after {command.describe()}: {error}") from None
         return command
 
     def vrfs(self):
