@@ -14,9 +14,18 @@ import cocotb  # noqa: E402
 import pytest  # noqa: E402
 
 import apl_sim  # noqa: E402
+import secded  # noqa: E402
 import trie_image as trie  # noqa: E402
 from route_bench import (  # noqa: E402
     ALLOCATORS,
+    ANCHOR_SLOTS,
+    ANCHOR_STASH_ENTRIES,
+    EXT_ALLOCATOR,
+    TABLE_ANCHOR_STASH,
+    TABLE_ANCHOR_WAYS,
+    TABLE_EXT2,
+    anchor_home,
+    mask,
     ANCHOR_BUCKETS,
     ANCHOR_TABLES,
     EXT_TABLES,
@@ -299,7 +308,7 @@ class RouteTest:
         bench = self.bench
         command = Command(opcode, table, 0, 0, address)
         command.raw = audit_descriptor(opcode, table, address, data, lane)
-        valid = table <= trie.TABLE_RESULT and address < bench.geometry.depth(table)
+        valid = (table <= trie.TABLE_RESULT or table in EXT_TABLES) and address < bench.depth(table)
         stored = bench.read_word(table, address) if valid else 0
         ecc = ECC_CLEAN
         if (table, address) in bench.corrected:
@@ -334,6 +343,22 @@ class RouteTest:
             assert [dict(words) for words in bench.memory] == memory_before, f"{name}: changed the image"
         self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
         return command
+
+    async def anchor_audit(self, opcode, table, index, data=0, lane=0, zero_lanes=False, expect=STATUS_OK):
+        """Run one audit of an anchor way or the stash and return its completion"""
+        bench = self.bench
+        command = Command(opcode, table, 0, 0, index)
+        command.raw = audit_descriptor(opcode, table, index, data, lane) | int(zero_lanes) << 8
+        await bench.run(command, limit=COMMAND_CYCLES)
+        self.commands += 1
+        assert command.status == expect, (
+            f"{command.describe()}: status {STATUS_NAMES.get(command.status)}, expected {STATUS_NAMES.get(expect)}"
+        )
+        committed = expect == STATUS_OK and opcode != OP_AUDIT_READ
+        assert (command.commit_table == table) == committed, f"{command.describe()}: commit of {command.commit_table}"
+        assert not command.writes and not command.grants and not command.frees
+        self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
+        return command.completion
 
     async def insert(self, vrf, family, length, prefix, **options):
         return await self.run(OP_ROUTE_INSERT, vrf, family, length, prefix, **options)
@@ -809,6 +834,224 @@ async def test_long_prefixes(dut):
     test.check_lookups()
     await test.delete_all()
     test.report("long prefixes")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_long_many(dut):
+    """Many long prefixes under one /64, inline to trie and back to inline, then gone"""
+    test = RouteTest(dut, 32)
+    await test.start()
+    rng = test.rng
+    ipv6 = trie.IPV6
+    await test.insert(0, ipv6, 56, LONG_BASE, host_bits=False)
+    await test.insert(0, ipv6, 64, LONG_BASE, host_bits=False)
+    prefixes = set()
+    while len(prefixes) < 40:
+        length = rng.choice((65, 68, 72, 80, 96, 100, 112, 120, 126, 127) + tuple(range(65, 128)))
+        prefixes.add((length, host_prefix(ipv6, LONG_BASE | rng.choice((0x8000, 0x8001, 0xFFFF)) << 48 |
+                                          rng.getrandbits(48), length)))
+    order = sorted(prefixes)
+    rng.shuffle(order)
+    for number, (length, prefix) in enumerate(order):
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+        if number == 0:
+            test.log.info("cycle %d: first long prefix held inline", test.bench.cycle)
+    test.log.info("cycle %d: %d long prefixes under one /64 in a trie", test.bench.cycle, len(order))
+    for length, prefix in rng.sample(order, 8):
+        await test.replace(0, ipv6, length, prefix, host_bits=False)
+
+    # Delete down to one, which the anchor holds inline again, then the last
+    rng.shuffle(order)
+    for length, prefix in order:
+        await test.delete(0, ipv6, length, prefix, host_bits=False)
+    test.check_lookups()
+    await test.delete_all()
+    test.report("many long prefixes")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_long_full(dut):
+    """TABLE_FULL with no anchor place and with a full extension bank, changing nothing"""
+    test = RouteTest(dut, 33)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+
+    def counts():
+        return [buddy.counts() for buddy in bench.buddies]
+
+    # Fill the anchor table with one /127 per /64 until the placement model finds no place
+    number = 0
+    refused = 0
+    while refused < 2:
+        number += 1
+        prefix = (0x20010DB8_0B00_0000 + number) << 64 | 0x10
+        command = await test.insert(1, ipv6, 127, prefix, host_bits=False)
+        if command.status == STATUS_TABLE_FULL:
+            refused += 1
+            test.log.info("cycle %d: anchor table full with %d anchors, insert refused with free counts "
+                          "unchanged", bench.cycle, len(test.routes.anchors()))
+    assert test.anchors.stash_count() == ANCHOR_STASH_ENTRIES, "stimulus: the stash never filled"
+    await test.delete_all()
+    assert counts() == [buddy.reset_counts() for buddy in bench.buddies]
+
+    # Two /68s under each /64 take a block of two nodes in extension bank 2, until it is full
+    stage2 = bench.buddies[EXT_ALLOCATOR]
+    placed = 0
+    while True:
+        upper = (0x20010DB8_0C00_0000 + placed) << 64
+        await test.insert(0, ipv6, 68, upper | 1 << 60, host_bits=False)
+        before = counts()
+        command = await test.insert(0, ipv6, 68, upper | 9 << 60, host_bits=False)
+        if command.status == STATUS_TABLE_FULL:
+            assert counts() == before, "a refused insert changed the free counts"
+            break
+        placed += 1
+    test.log.info("cycle %d: extension bank 2 full after %d tries, free counts %s", bench.cycle, placed,
+                  stage2.counts())
+    assert stage2.counts() == tuple([0] * stage2.top + [1]), f"bank 2 holds more than its reserve: {stage2.counts()}"
+    await test.delete_all()
+    test.report("long prefixes at full tables")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_ecc(dut):
+    """Uncorrectable anchor buckets and extension nodes on the path end the command with ECC_ERROR"""
+    test = RouteTest(dut, 34)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+    upper = LONG_BASE >> 64
+    prefixes = [(72, LONG_BASE | 0x12 << 56), (96, LONG_BASE | 0x1234_5678 << 32), (120, LONG_BASE | 0x1234_5678_9ABC << 8)]
+    for length, prefix in prefixes:
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+    path = test.walker.ext_path(0, prefixes[2][1])
+    assert len(path) >= 5, "stimulus: the path is too short"
+
+    # A node on the path of an insert and of a delete
+    for word, opcode, length, prefix in (
+        (path[2][:2], OP_ROUTE_INSERT, 112, prefixes[2][1]),
+        (path[-1][:2], OP_ROUTE_DELETE, *prefixes[2]),
+    ):
+        bench.uncorrectable.add(word)
+        await test.run(opcode, 0, ipv6, length, prefix, host_bits=False, expect=STATUS_ECC_ERROR)
+        bench.uncorrectable.discard(word)
+        await test.run(opcode, 0, ipv6, length, prefix, host_bits=False)
+
+    # Both home buckets of the anchor
+    for way in range(2):
+        bucket = anchor_home(way, 0, upper)
+        bench.anchor_lost[(way, bucket)] = {way + 1}
+        await test.run(OP_ROUTE_DELETE, 0, ipv6, *prefixes[0], host_bits=False, expect=STATUS_ECC_ERROR)
+        await test.run(OP_ROUTE_INSERT, 0, ipv6, 99, LONG_BASE, host_bits=False, expect=STATUS_ECC_ERROR)
+        bench.anchor_lost.clear()
+
+    # A node of the other prefix's chain when a delete leaves one prefix
+    await test.delete(0, ipv6, *prefixes[0], host_bits=False)
+    await test.insert(0, ipv6, 112, prefixes[2][1], host_bits=False)
+    chain = test.walker.ext_path(0, prefixes[2][1])
+    bench.uncorrectable.add(chain[-1][:2])
+    await test.run(OP_ROUTE_DELETE, 0, ipv6, *prefixes[1], host_bits=False, expect=STATUS_ECC_ERROR)
+    bench.uncorrectable.clear()
+    await test.delete(0, ipv6, *prefixes[1], host_bits=False)
+    assert not test.bench.anchor.fields(bench.anchor_find(0, upper)[1])[1], "the anchor is not inline"
+    await test.delete_all()
+    test.report("long-prefix ECC errors")
+
+
+def lane_of(word, widths, lane):
+    return word >> sum(widths[:lane]) & mask(widths[lane])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_audits(dut):
+    """Audits of the anchor ways, the anchor stash and the extension banks"""
+    test = RouteTest(dut, 35)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+    layout = bench.anchor
+    prefixes = [(80, LONG_BASE | 0xABCD << 48), (100, LONG_BASE | 0xABCD_1234_5 << 28), (127, LONG_BASE | 0x5000 << 48)]
+    for length, prefix in prefixes:
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+    await test.insert(0, ipv6, 127, (LONG_BASE + (1 << 64)) | 0x20, host_bits=False)
+
+    # Read, write and repair extension bank words, tables 47 to 61
+    path = test.walker.ext_path(0, prefixes[1][1])
+    for table, address, _ in path:
+        await test.audit(OP_AUDIT_READ, table, address)
+    table, address, word = path[0]
+    bench.corrected.add((table, address))
+    await test.audit(OP_AUDIT_READ, table, address)
+    await test.audit(OP_AUDIT_REPAIR, table, address, data=word, expect=STATUS_NOT_REPAIRED)
+    bench.corrected.clear()
+    bench.uncorrectable.add((table, address))
+    await test.audit(OP_AUDIT_REPAIR, table, address, data=word)
+    assert (table, address) not in bench.uncorrectable
+    await test.audit(OP_AUDIT_WRITE, TABLE_EXT2 + 14, 5, data=bench.read_word(TABLE_EXT2 + 14, 5))
+    for table in (TABLE_EXT2 + 5, TABLE_EXT2 + 14):
+        await test.audit(OP_AUDIT_READ, table, bench.depth(table) - 1)
+    test.check_lookups()
+
+    # Read every lane of an inline anchor's bucket, then write one lane: the word commits with
+    # every entry invalid whatever the lane data. A trie anchor's blocks would stay lost until reset.
+    location, _ = bench.anchor_find(0, (LONG_BASE >> 64) + 1)
+    port, bucket, _ = location
+    assert port < 2, "stimulus: the anchor sits in the stash"
+    assert bench.anchor_find(0, LONG_BASE >> 64)[0][:2] != (port, bucket), "stimulus: the trie shares the bucket"
+    widths = secded.lane_widths(layout.bucket_bits)
+    word = bench.anchor_words[port][bucket]
+    for lane in range(len(widths)):
+        completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[port], bucket, lane=lane)
+        assert completion >> 128 == lane_of(word, widths, lane), f"lane {lane}: {completion >> 128:#x}"
+    await test.anchor_audit(OP_AUDIT_REPAIR, TABLE_ANCHOR_WAYS[port], bucket, lane=0,
+                            data=lane_of(word, widths, 0), expect=STATUS_NOT_REPAIRED)
+    data = lane_of(word, widths, 1)
+    await test.anchor_audit(OP_AUDIT_WRITE, TABLE_ANCHOR_WAYS[port], bucket, lane=1, data=data)
+    written = bench.anchor_words[port][bucket]
+    for slot in range(ANCHOR_SLOTS):
+        assert not layout.fields(layout.slot(written, slot))[0], f"slot {slot} still valid after the audit write"
+    valid_bits = sum(1 << (slot * layout.entry_bits + layout.entry_bits - 1) for slot in range(ANCHOR_SLOTS))
+    assert written == word & ~valid_bits, "the audit write changed more than the valid bits"
+    test.log.info("cycle %d: audit write of anchor table %d bucket %d left every entry invalid",
+                  bench.cycle, TABLE_ANCHOR_WAYS[port], bucket)
+
+    # Software re-adds the long prefixes of every /64 homed in the bucket
+    lost = {(vrf, upper) for vrf, upper in test.routes.anchors() if bench.anchor_find(vrf, upper) is None}
+    for vrf, upper in lost:
+        held = test.routes.long_prefixes(vrf, upper)
+        for prefix, length, _ in held:
+            test.routes.remove(vrf, ipv6, prefix, length)
+        test.anchors.delete(vrf, upper)
+        for prefix, length, route in held:
+            await test.insert(vrf, ipv6, length, prefix, route=route, host_bits=False)
+    test.check_lookups()
+
+    # An uncorrectable lane, repaired with the bucket invalidated
+    bench.anchor_lost[(port, bucket)] = {3}
+    completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[port], bucket, lane=3)
+    assert (completion >> 28) & 3 == ECC_UNCORRECTABLE
+    await test.anchor_audit(OP_AUDIT_REPAIR, TABLE_ANCHOR_WAYS[port], bucket, lane=3, data=0, zero_lanes=True)
+    assert bench.anchor_words[port][bucket] == 0 and (port, bucket) not in bench.anchor_lost
+    for vrf, upper in {(vrf, upper) for vrf, upper in test.routes.anchors() if bench.anchor_find(vrf, upper) is None}:
+        held = test.routes.long_prefixes(vrf, upper)
+        for prefix, length, _ in held:
+            test.routes.remove(vrf, ipv6, prefix, length)
+        test.anchors.delete(vrf, upper)
+        for prefix, length, route in held:
+            await test.insert(vrf, ipv6, length, prefix, route=route, host_bits=False)
+
+    # The stash is read only
+    entry = layout.inline(1, 0x1234, 127, 0x42, 7)
+    bench.anchor_words[2][5] = entry
+    stash_widths = secded.lane_widths(layout.entry_bits)
+    for lane in range(2):
+        completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_STASH, 5, lane=lane)
+        assert completion >> 128 == lane_of(entry, stash_widths, lane)
+    await test.anchor_audit(OP_AUDIT_WRITE, TABLE_ANCHOR_STASH, 5, lane=0, expect=STATUS_BAD_COMMAND)
+    bench.anchor_words[2][5] = 0
+    await test.delete_all()
+    test.report("long-prefix audits")
 
 
 DIRECTED_TESTS = [
