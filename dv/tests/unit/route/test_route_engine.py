@@ -418,6 +418,8 @@ def cluster_prefix(rng, family, anchors, length):
 
 
 def random_length(rng, family):
+    if family == trie.IPV6 and EXTENSION and rng.random() < 0.3:
+        return rng.randint(65, 127)
     top = trie.MAX_LENGTH[family]
     if rng.random() < 0.05:
         return rng.randint(0, 7)
@@ -1054,6 +1056,38 @@ async def test_long_audits(dut):
     test.report("long-prefix audits")
 
 
+@cocotb.test(timeout_time=20, timeout_unit="sec")
+async def test_long_rate(dut):
+    """Cycles per long-prefix change with lookups on 83% of the slots of every bank"""
+    test = RouteTest(dut, 36)
+    await test.start()
+    bench = test.bench
+    bench.turn_delay = (0, 2)
+    bench.long_turn_rate = 0.0
+    bench.busy_rate = 0.0
+    rng = test.rng
+    uppers = [LONG_BASE + (number << 64) for number in range(4)]
+    start = len(bench.latencies)
+    for _ in range(300):
+        live = [(prefix, length) for prefix, length in test.routes.prefixes(0, trie.IPV6) if length > 64]
+        if live and (len(live) > 30 or rng.random() < 0.4):
+            prefix, length = rng.choice(live)
+            await test.delete(0, trie.IPV6, length, prefix, host_bits=False)
+        else:
+            length = rng.choice((65, 72, 96, 112, 120, 126, 127, 127))
+            await test.insert(0, trie.IPV6, length, host_prefix(trie.IPV6, rng.choice(uppers) |
+                                                               rng.getrandbits(64), length))
+    occupancy = bench.occupancy[start:]
+    test.report("long-prefix rate")
+    test.log.info(
+        "long-prefix rate: %d changes, command to commit written mean %.0f max %d cycles, target %d",
+        len(occupancy), statistics.mean(occupancy), max(occupancy), RATE_TARGET,
+    )
+    assert statistics.mean(occupancy) < RATE_TARGET, "long-prefix changes are slower than the target"
+    assert max(occupancy) < RATE_TARGET, "a long-prefix change took longer than the target"
+    await test.delete_all()
+
+
 DIRECTED_TESTS = [
     "test_audits",
     "test_short_words",
@@ -1065,7 +1099,15 @@ DIRECTED_TESTS = [
     "test_refused",
     "test_reset_mid_command",
     "test_rate",
+    "test_long_prefixes",
+    "test_long_many",
+    "test_long_ecc",
+    "test_long_audits",
+    "test_long_rate",
 ]
+
+# A build without the extension keeps UNSUPPORTED_LENGTH for /65 to /127
+NO_EXTENSION_TESTS = ["test_refused", "test_short_words", "test_stage_depths"]
 
 
 # Random commands
@@ -1160,20 +1202,26 @@ async def test_rate(dut):
 
 
 # The random run needs the small build's tight banks, the others run on both extremes
-BUILD_TESTS = {"small": None, "default": DIRECTED_TESTS}
+BUILD_TESTS = {"small": None, "default": DIRECTED_TESTS, "small-no-extension": NO_EXTENSION_TESTS}
 
 
-@pytest.mark.parametrize("build", sorted(BUILD_TESTS))
-def test_route_engine(build, monkeypatch):
+@pytest.mark.parametrize("variant", sorted(BUILD_TESTS))
+def test_route_engine(variant, monkeypatch):
+    build = variant.split("-")[0]
+    defines = {}
     monkeypatch.setenv("APL_BUILD", build)
+    if variant.endswith("no-extension"):
+        monkeypatch.setenv("APL_EXT_DEPTH", "0")
+        defines["APL_EXT_DEPTH"] = 0
     apl_sim.run(
         "apl_route_engine_tb",
         "test_route_engine",
         build=build,
         sources=route_sources() + ["dv/tests/unit/route/apl_route_engine_tb.sv"],
+        defines=defines,
         seed=5,
-        name=f"route/engine_{build}",
-        testcase=BUILD_TESTS[build],
+        name=f"route/engine_{variant}",
+        testcase=BUILD_TESTS[variant],
     )
 
 
