@@ -587,7 +587,8 @@ The children of a node form one array of 1 to 16 nodes, and its results one arra
 entries, each placed in an allocator block of the next power of two. The route engine removes a
 node that holds no result and no child, and it clears a root word whose node is removed. No prefix
 is ever expanded, so deleting a prefix re-exposes the covering route with no further work. IPv6
-/128 routes live only in the host table, and IPv6 lengths 65 to 127 are refused.
+/128 routes live only in the host table, and IPv6 lengths 65 to 127 live under the anchor of their
+/64 (see Long-prefix updates).
 
 Route updates
 ~~~~~~~~~~~~~
@@ -599,6 +600,44 @@ subtrees). It then commits the one changed word in place. The arrays it replaced
 free, never the subtrees their nodes point to. A route command allocates at most one block from
 each allocator and unlinks at most 15 blocks. A replace rewrites the one result entry in place and
 allocates nothing.
+
+Long-prefix updates
+~~~~~~~~~~~~~~~~~~~
+
+A route command for an IPv6 prefix of 65 to 127 bits first looks up the anchor of its /64 in both
+home buckets and the anchor stash, with the host table's update unit in a second instance for the
+anchor table. The anchor entry then takes the root word's role.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Anchor found
+     - Change and commit
+   * - none, insert
+     - The anchor is placed in inline form by the host table's bounded cuckoo moves, each
+       make-before-break. Its final write is the commit. With no place the command completes with
+       TABLE_FULL.
+   * - inline, another prefix inserted
+     - The extension nodes and the result array of both prefixes are written into fresh blocks,
+       then the anchor entry is rewritten in place in trie form.
+   * - inline, same prefix
+     - A replace rewrites the entry in place, and a delete clears it.
+   * - trie
+     - The path below the first node is read and changed copy-on-write as in the walk. The commit
+       is one write to the highest changed extension node, or the anchor entry in place when the
+       first node changes.
+
+A trie built from two prefixes takes one block per extension bank. Where both prefixes have a node
+in a bank, the block holds two nodes, which are separate arrays below the level where the two
+paths part, and each is freed on its own later. The two result entries share one block in the same
+way.
+
+A delete that leaves one prefix in a trie rewrites the anchor inline with that prefix. The engine
+finds it by following the single populated path from the deleted prefix's path, at most 15 node
+reads and one result read, and sends every block of the trie to deferred free with the commit. A
+delete of the last prefix clears the anchor entry. Deletes take no new anchor place and draw on
+the allocator reserve like the walk's, so they never fail for space.
 
 ACL
 ---

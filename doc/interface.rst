@@ -903,10 +903,12 @@ Lane k is the k-th SECDED lane of the word, and its data sits at bit 0 of the 12
 Bits above the lane width read as zero and are ignored on write. The lane widths, table ids and
 word formats are in :doc:`architecture`. A table built with slices splits each slice into lanes of
 its own, so no lane crosses a slice. The ACL bucket tables have 24 lanes (lanes 6s to 6s + 5 in
-slot s), the host ways 5, the
-overflow array 6, the stash 2 and every other table 1. The flop tables (range tables 40 and 41,
-overflow 42, stash 43) can be read but not written by audit. A range-table read returns the active
-copy.
+slot s), the host ways 5, the anchor ways 6, the
+overflow array 6, the host and anchor stashes 2 and every other table 1. The flop tables (range
+tables 40 and 41, overflow 42, host stash 43, anchor stash 46) can be read but not written by
+audit. A range-table read returns the active copy. The route engine serves the audits of the anchor
+ways, the anchor stash and the extension banks (tables 44 to 61), in queue order with its route
+commands.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -918,6 +920,11 @@ then committed with fresh check bits. A repair commits only when some lane of th
 uncorrectable at its turn, and otherwise completes with NOT_REPAIRED. The plain audit write commits
 unconditionally, so use it only with updates stopped. An audit write changes that word and
 nothing else.
+
+An anchor way word holds pointers that only a route command can rebuild, so an audit write or a
+repair of one commits the word with the valid bit of every entry clear, whatever the lane data.
+Re-add the long prefixes of every /64 that was held in that bucket afterwards. The extension nodes
+and result arrays that those entries reached stay allocated until reset.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -980,7 +987,7 @@ Every command returns OK when no condition in the table holds.
        the next-hop depth (kind 0) or the group count (kind 1)
    * -
      - UNSUPPORTED_LENGTH (3)
-     - IPv6 length 65 to 127
+     - IPv6 length 65 to 127 in a build with an extension depth of 0
    * -
      - ECC_ERROR (6)
      - a word it reads is uncorrectable
@@ -989,8 +996,9 @@ Every command returns OK when no condition in the table holds.
      - the prefix is present
    * -
      - TABLE_FULL (4)
-     - an allocator has no block outside its reserve and no free pending, or a /128 finds no
-       place in the host table and stash
+     - an allocator has no block outside its reserve and no free pending, a /128 finds no
+       place in the host table and stash, or the first long prefix of a /64 finds no place in
+       the anchor ways and stash
    * - ``OpRouteReplace``
      - BAD_COMMAND, UNSUPPORTED_LENGTH, ECC_ERROR
      - as for insert
@@ -1349,7 +1357,7 @@ from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 
      - ``FREE_COUNT``
      - RO
      - see below
-     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 15)
+     - [19:0] free blocks of size class c (0 to 5) in allocator a (0 to 31)
 
 A write to ``ECC_SINGLE_COUNT`` or ``ECC_DOUBLE_COUNT`` clears it, and a write to ``ERRLOG_STATUS``
 clears the dropped count. A write of 3 to ``MISS_ACTION`` leaves the register unchanged.
@@ -1412,8 +1420,10 @@ Free counts
 
 Allocators 0 to 13 serve node banks 1 to 14 with classes 0 to 4 (1 to 16 nodes), allocator 14 the
 result table with classes 0 to 5 (1 to 32 entries) and allocator 15 the bucket pool with classes 3
-to 5 (8 to 32 pool words). A count is the number of free blocks of that class that are not part of
-a larger free block. After reset only the largest class is free: node bank depth / 16,
+to 5 (8 to 32 pool words). Allocators 17 to 31 serve extension banks 2 to 16 with classes 0 to 4,
+and are absent in a build with an extension depth of 0. Allocator 16 holds the rule IDs and has no
+counts. A count is the number of free blocks of that class that are not part of a larger free
+block. After reset only the largest class is free: node bank depth / 16, extension depth / 16,
 result depth / 32 and group count + 8. Counts of classes an allocator does not have read as zero.
 After every route and group has been deleted and a fence has completed, every count is back at its
 reset value, unless ``ALLOC_LOST`` is set. In the same way, ``ACL_RULES_USED`` and ``ACL_OVERFLOW_USED``

@@ -547,9 +547,9 @@ module apl_route_control
 
   assign pair_start = state == CtlAnchor && anchor_held && anchor_step == StepPair;
 
-  // Check an extension delete for a trie left with one prefix, beside the plan
-  assign ext_delete = decoded.trie == TrieExt && decoded.op == RouteDelete;
-  assign collapse_start = state == CtlPath && path_done && !path_ends && ext_delete;
+  // Check an extension delete for a trie left with one prefix, once the plan has found it
+  assign ext_delete = decoded.trie == TrieExt && decoded.op == RouteDelete;  // Start it only for a prefix that is present, so that it never reads past its command
+  assign collapse_start = state == CtlPlan && plan_done && !exists && !not_found && ext_delete;
   assign collapse_known = collapse_ready || collapse_done;  // Select the reduction's plan from the cycle that loads its frees to the end of the command
   assign collapse_taken = state == CtlCollapse && collapse_known && !collapse_ecc && collapse;
   assign collapsing = collapse_active || collapse_taken;

@@ -448,6 +448,49 @@ module apl_route_engine
         .other_class   (other_class)
     );
   end else begin : gen_no_anchor
+    // verilator lint_off UNUSEDSIGNAL
+    // Without the extension no command takes an anchor step and the anchor ports stay closed.
+    logic unused_steps;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_steps = ^{
+      pair_start,
+      collapse_start,
+      remaining,
+      commit_clear,
+      anchor_start,
+      anchor_finish_ready,
+      anchor_found,
+      anchor_found_entry,
+      anchor_action_valid,
+      anchor_action,
+      anchor_action_entry,
+      anchor_way_maint[0].req_ready,
+      anchor_way_maint[0].rsp_valid,
+      anchor_way_maint[0].rsp_op,
+      anchor_way_maint[0].rsp_tag,
+      anchor_way_maint[0].rsp_data,
+      anchor_way_maint[0].rsp_ecc,
+      anchor_way_maint[0].staged,
+      anchor_way_maint[0].commit_done,
+      anchor_way_maint[1].req_ready,
+      anchor_way_maint[1].rsp_valid,
+      anchor_way_maint[1].rsp_op,
+      anchor_way_maint[1].rsp_tag,
+      anchor_way_maint[1].rsp_data,
+      anchor_way_maint[1].rsp_ecc,
+      anchor_way_maint[1].staged,
+      anchor_way_maint[1].commit_done,
+      anchor_stash_maint.req_ready,
+      anchor_stash_maint.rsp_valid,
+      anchor_stash_maint.rsp_op,
+      anchor_stash_maint.rsp_tag,
+      anchor_stash_maint.rsp_data,
+      anchor_stash_maint.rsp_ecc,
+      anchor_stash_maint.staged,
+      anchor_stash_maint.commit_done
+    };
+
     for (genvar way = 0; way < 2; way++) begin : gen_way
       assign anchor_way_maint[way].req_valid = 1'b0;
       assign anchor_way_maint[way].req_op = MaintRead;
@@ -754,6 +797,8 @@ module apl_route_engine
     assign bank_req_op[bank] = port.req_op; \
     assign bank_req_addr[bank] = RouteAddrWidth'(port.req_addr);
 
+  localparam int unsigned ExtAddrWidth = width_of(ExtDepth);
+
   `APL_ROUTE_PORT(u_root_port, root_maint, BankRoot, RootAddrWidth, RootWordWidth)
   `APL_ROUTE_PORT(u_short_a_port, short_a_maint, BankShortA, ShortAAddrWidth, ShortWordWidth)
   `APL_ROUTE_PORT(u_short_b_port, short_b_maint, BankShortB, ShortBAddrWidth, ShortWordWidth)
@@ -765,9 +810,23 @@ module apl_route_engine
 
   for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext
     if (ExtensionPresent) begin : gen_present
-      `APL_ROUTE_PORT(u_port, ext_maint[stage], BankExt2 + stage - ExtFirstStage, width_of(ExtDepth
-                      ), NodeWordWidth)
+      `APL_ROUTE_PORT(u_port, ext_maint[stage], BankExt2 + stage - ExtFirstStage, ExtAddrWidth,
+                      NodeWordWidth)
     end else begin : gen_absent
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_responses;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign unused_responses = ^{
+        ext_maint[stage].req_ready,
+        ext_maint[stage].rsp_valid,
+        ext_maint[stage].rsp_op,
+        ext_maint[stage].rsp_tag,
+        ext_maint[stage].rsp_data,
+        ext_maint[stage].rsp_ecc,
+        ext_maint[stage].staged,
+        ext_maint[stage].commit_done
+      };
       assign ext_maint[stage].req_valid = 1'b0;
       assign ext_maint[stage].req_op = MaintRead;
       assign ext_maint[stage].req_addr = '0;

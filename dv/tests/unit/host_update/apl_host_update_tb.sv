@@ -98,6 +98,18 @@ module apl_host_update_tb
       .finish_status(finish_status),
       .finish_ecc   (finish_ecc),
       .finish_data  (finish_data),
+      // verilator lint_off PINCONNECTEMPTY
+      // The host table decides each step itself.
+      .held         (),
+      .held_status  (),
+      .found        (),
+      .found_entry  (),
+      .staged_valid (),
+      .staged_table (),
+      // verilator lint_on PINCONNECTEMPTY
+      .action_valid (1'b0),
+      .action       (HostRelease),
+      .action_entry ('0),
       .way_maint    (way_maint),
       .stash_maint  (stash_maint)
   );

@@ -18,7 +18,7 @@ TABLE_NONE = 63
 WAYS = host_table.WAYS
 STASH_PORT = WAYS
 ENTRY_BITS = host_table.ENTRY_BITS
-MAINT_LANES = 21
+MAINT_LANES = 24
 TAG_MOVE = 2
 
 OP_INSERT, OP_REPLACE, OP_DELETE, OP_AUDIT_READ, OP_AUDIT_WRITE, OP_AUDIT_REPAIR = range(6)
@@ -55,7 +55,11 @@ class Completion:
 class HostUpdateBench:
     """Both way banks and the stash with read latency, backpressure, staging and commit tokens"""
 
-    def __init__(self, dut, seed, buckets):
+    def __init__(self, dut, seed, buckets, entry_bits=ENTRY_BITS, tables=(*host_table.TABLE_WAYS,
+                                                                             host_table.TABLE_STASH)):
+        self.entry_bits = entry_bits
+        self.bucket_bits = host_table.SLOTS * entry_bits
+        self.tables = tables
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -127,11 +131,14 @@ class HostUpdateBench:
                 lanes[lane] = ECC_UNCORRECTABLE
         return lanes
 
+    def keys_of(self, word):
+        return entries_of(word)
+
     def visible(self, key, homes):
         for way in range(WAYS):
-            if key in entries_of(self.ways[way][homes[way]]):
+            if key in self.keys_of(self.ways[way][homes[way]]):
                 return True
-        return any(key in entries_of(entry) for entry in self.stash)
+        return any(key in self.keys_of(entry) for entry in self.stash)
 
     # One cycle
 
@@ -158,7 +165,7 @@ class HostUpdateBench:
                 rsp_valid |= 1 << way
                 rsp_op |= op << (2 * way)
                 rsp_tag |= tag << (8 * way)
-                rsp_data |= data << (host_table.BUCKET_BITS * way)
+                rsp_data |= data << (self.bucket_bits * way)
                 rsp_ecc |= ecc << (2 * way)
                 for lane, status in enumerate(lanes):
                     rsp_lanes |= status << (2 * (MAINT_LANES * way + lane))
@@ -220,7 +227,7 @@ class HostUpdateBench:
         else:
             op = int(dut.way_req_op.value) >> (2 * port) & 3
             address = int(dut.way_req_addr.value) >> (self.index_bits() * port) & (self.buckets - 1)
-            data = int(dut.way_req_data.value) >> (host_table.BUCKET_BITS * port) & model.mask(host_table.BUCKET_BITS)
+            data = int(dut.way_req_data.value) >> (self.bucket_bits * port) & model.mask(self.bucket_bits)
             tag = int(dut.way_req_tag.value) >> (8 * port) & 0xFF
         self.stats[("read", "write", "stage")[op]] += 1
 
@@ -243,7 +250,7 @@ class HostUpdateBench:
         self.responses[port].append((self.cycle + READ_LATENCY, op, tag, answer, ecc, lanes))
 
     def commit(self, table):
-        port = STASH_PORT if table == host_table.TABLE_STASH else host_table.TABLE_WAYS.index(table)
+        port = self.tables.index(table)
         assert self.staged[port] is not None, f"token for table {table} with no staged word"
         address, data = self.staged[port]
         self.write(port, address, data)

@@ -146,7 +146,7 @@ class RouteTest:
         anchors_before = [list(words) for words in bench.anchor_words]
         owned_before = [dict(buddy.owned) for buddy in bench.buddies]
         deferred_before = list(bench.deferred)
-        clean = host_prefix(family, prefix, length)
+        clean = host_prefix(family, prefix, length) if length <= width else prefix
         long_prefix = is_long(family, length) and EXTENSION
         self.watch_anchors(opcode, vrf, clean, length if long_prefix else None)
 
