@@ -145,7 +145,9 @@ module apl_registers
 
   // Deepest table RAM, the length of the init sweep
   function automatic int unsigned init_depth();
-    int unsigned depths[11] = '{
+    int unsigned depths[13] = '{
+        ExtDepth,
+        AnchorBuckets,
         RootDepth,
         ShortADepth,
         ShortBDepth,

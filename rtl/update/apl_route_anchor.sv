@@ -4,6 +4,11 @@ module apl_route_anchor
   import apl_pkg::*;
   import apl_route_pkg::*;
 (
+    input logic clk,
+
+    // Choose the step once the lookup holds
+    input logic sample,
+
     // verilator lint_off UNUSEDSIGNAL
     // A long prefix needs only its own fields of the command.
     input apl_route_command_t command,
@@ -33,6 +38,9 @@ module apl_route_anchor
   apl_anchor_inline_t held;
   // verilator lint_on UNUSEDSIGNAL
   apl_anchor_inline_t wanted;
+  apl_anchor_step_e   choice;
+  apl_status_e        choice_status;
+  apl_anchor_entry_t  choice_entry;
   apl_anchor_entry_t  inline_entry;
   logic               found_inline;
   logic               same;
@@ -62,29 +70,38 @@ module apl_route_anchor
   // An inline anchor that holds another prefix becomes a trie on insert. Replace and delete
   // rewrite it in place, and a delete of its one prefix clears it.
   always_comb begin
-    step = StepReport;
-    status = StatusOk;
-    step_entry = inline_entry;
+    choice = StepReport;
+    choice_status = StatusOk;
+    choice_entry = inline_entry;
     if (lookup_status != StatusOk) begin
-      status = lookup_status;
+      choice_status = lookup_status;
     end else if (!found) begin
-      if (command.op == RouteInsert) step = StepPlace;
-      else status = StatusNotFound;
+      if (command.op == RouteInsert) choice = StepPlace;
+      else choice_status = StatusNotFound;
     end else if (!found_inline) begin
-      step = StepTrie;
+      choice = StepTrie;
     end else if (same) begin
       case (command.op)
-        RouteInsert:  status = StatusExists;
-        RouteReplace: step = StepRewrite;
+        RouteInsert:  choice_status = StatusExists;
+        RouteReplace: choice = StepRewrite;
         default: begin
-          step = StepRewrite;
-          step_entry = '0;
+          choice = StepRewrite;
+          choice_entry = '0;
         end
       endcase
     end else if (command.op == RouteInsert) begin
-      step = StepPair;
+      choice = StepPair;
     end else begin
-      status = StatusNotFound;
+      choice_status = StatusNotFound;
+    end
+  end
+
+  // Register the choice, so that the step starts from flops
+  always_ff @(posedge clk) begin
+    if (sample) begin
+      step <= choice;
+      status <= choice_status;
+      step_entry <= choice_entry;
     end
   end
 

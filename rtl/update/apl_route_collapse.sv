@@ -54,9 +54,10 @@ module apl_route_collapse
 
   typedef logic [LevelWidth-1:0] level_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CollapseIdle,
     CollapseCount,
+    CollapseLevel,
     CollapseFind,
     CollapseNode,
     CollapseNodeWait,
@@ -83,8 +84,7 @@ module apl_route_collapse
   // The other prefix, followed down its chain
   level_t                                                     level;
   apl_node_word_t                                             word;
-  level_t                                                     here;
-  apl_node_word_t                                             node;
+  logic            [          NodeBits-1:0]                   path_bits;
   logic            [          NodeBits-1:0]                   word_bits;
   logic                                                       word_single;
   logic                                                       bit_found;
@@ -150,17 +150,18 @@ module apl_route_collapse
     end
   end
 
-  // Take the bit from the path level first, then from each node of the chain
-  assign here = (state == CollapseFind) ? level_t'(level_index) + 1'b1 : level;
-  assign node = (state == CollapseFind) ? level_node : word;
-  assign word_bits = {word.external, word.internal};
+  // Take the bit from the path level first, registered, then from each node of the chain
+  always_ff @(posedge clk) begin
+    if (state == CollapseLevel) path_bits <= level_bits;
+  end
+  assign word_bits   = {word.external, word.internal};
   assign word_single = word_bits != '0 && (word_bits & (word_bits - 1'b1)) == '0;
 
   apl_prio_enc #(
       .WIDTH       (NodeBits),
       .LOWEST_FIRST(1'b1)
   ) u_bit (
-      .request(state == CollapseFind ? level_bits : word_bits),
+      .request(state == CollapseFind ? path_bits : word_bits),
       .found  (bit_found),
       .index  (bit_index)
   );
@@ -171,10 +172,10 @@ module apl_route_collapse
 
   always_comb begin
     for (int index = 0; index < ExternalBits; index++) begin
-      external_below[index] = node.external[index] && index < int'(nibble);
+      external_below[index] = word.external[index] && index < int'(nibble);
     end
     for (int index = 0; index < InternalBits; index++) begin
-      internal_below[index] = node.internal[index] && index < int'(bit_index);
+      internal_below[index] = word.internal[index] && index < int'(bit_index);
     end
   end
 
@@ -209,9 +210,10 @@ module apl_route_collapse
             state <= CollapseIdle;
             done  <= 1'b1;
           end else begin
-            state <= CollapseFind;
+            state <= CollapseLevel;
           end
         end
+        CollapseLevel:  state <= CollapseFind;
         CollapseFind: begin
           state <= (bit_index < NodeBitWidth'(InternalBits)) ? CollapseResult : CollapseNode;
         end
@@ -257,6 +259,11 @@ module apl_route_collapse
         end
       end
 
+      CollapseLevel: begin
+        level <= level_t'(level_index) + 1'b1;
+        word  <= level_node;
+      end
+
       CollapseNodeWait: begin
         if (response) begin
           word <= apl_node_word_t'(response_data);
@@ -278,27 +285,26 @@ module apl_route_collapse
     // Step down from the bit found, or stop at the other prefix
     if (state == CollapseFind || (state == CollapseStep && word_single)) begin
       if (bit_index < NodeBitWidth'(InternalBits)) begin
-        level <= here;
-        position <= PositionWidth'(bit_index);
+        position  <= PositionWidth'(bit_index);
         read_bank <= BankIdWidth'(BankResult);
-        read_addr <= from_result(node.result_base + ResultPtrWidth'(result_offset));
+        read_addr <= from_result(word.result_base + ResultPtrWidth'(result_offset));
         // A result array on the deleted prefix's own node is already on its path
-        if (here != command.stage || state == CollapseStep) begin
+        if (level != command.stage || state == CollapseStep) begin
           other_need[Result]  <= 1'b1;
-          other_addr[Result]  <= from_result(node.result_base);
+          other_addr[Result]  <= from_result(word.result_base);
           other_class[Result] <= '0;
         end
       end else begin
-        read_addr <= from_node(node.child_base + NodePtrWidth'(child_offset));
-        read_bank <= node_bank(TrieExt, here + 1'b1);
-        key[RouteKeyWidth-1-Stride*(int'(here)+1)-:Stride] <= nibble;
-        level <= here + 1'b1;
+        read_addr <= from_node(word.child_base + NodePtrWidth'(child_offset));
+        read_bank <= node_bank(TrieExt, level + 1'b1);
+        key[RouteKeyWidth-1-Stride*(int'(level)+1)-:Stride] <= nibble;
+        level <= level + 1'b1;
         // The child array holds only this node unless the deleted prefix's path passes it too
         for (int stage = ExtFirstStage; stage <= ExtLevelLast; stage++) begin
-          if (level_t'(stage) == here + 1'b1 && (state == CollapseStep || here >= command.stage))
+          if (level_t'(stage) == level + 1'b1 && (state == CollapseStep || level >= command.stage))
           begin
             other_need[ExtAllocatorFirst+stage-ExtFirstStage]  <= 1'b1;
-            other_addr[ExtAllocatorFirst+stage-ExtFirstStage]  <= from_node(node.child_base);
+            other_addr[ExtAllocatorFirst+stage-ExtFirstStage]  <= from_node(word.child_base);
             other_class[ExtAllocatorFirst+stage-ExtFirstStage] <= '0;
           end
         end

@@ -94,6 +94,7 @@ module apl_route_control
     input  logic              [LaneBits-1:0] anchor_finish_data,
     input  logic                             anchor_held,
     input  apl_status_e                      anchor_status,
+    output logic                             anchor_sample,
     input  apl_anchor_step_e                 anchor_step,
     input  apl_status_e                      anchor_step_status,
     input  apl_anchor_entry_t                anchor_step_entry,
@@ -143,6 +144,7 @@ module apl_route_control
     CtlReport,
     CtlHost,
     CtlAnchor,
+    CtlChoose,
     CtlStep,
     CtlPair,
     CtlCollapse
@@ -414,15 +416,14 @@ module apl_route_control
           else state <= CtlTarget;
         end
         CtlTarget: state <= (decoded.trie == TrieExt) ? CtlAnchor : CtlPath;
-        CtlAnchor: begin
-          if (anchor_held) begin
-            case (anchor_step)
-              StepPlace, StepRewrite: state <= CtlStep;
-              StepPair: state <= CtlPair;
-              StepTrie: state <= CtlPath;
-              default: state <= CtlReport;
-            endcase
-          end
+        CtlAnchor: if (anchor_held) state <= CtlChoose;
+        CtlChoose: begin
+          case (anchor_step)
+            StepPlace, StepRewrite: state <= CtlStep;
+            StepPair: state <= CtlPair;
+            StepTrie: state <= CtlPath;
+            default: state <= CtlReport;
+          endcase
         end
         CtlStep: begin
           if (anchor_staged) state <= CtlCommit;
@@ -480,7 +481,7 @@ module apl_route_control
         else status <= StatusEccError;
       end
       CtlPlan: status <= exists ? StatusExists : StatusNotFound;
-      CtlAnchor: status <= anchor_step_status;
+      CtlChoose: status <= anchor_step_status;
       CtlCollapse: status <= StatusEccError;
       CtlStep: status <= anchor_status;
       CtlRead: status <= StatusEccError;
@@ -520,7 +521,7 @@ module apl_route_control
       anchor_step_active <= 1'b0;
     end else if (state == CtlDecode) begin
       anchor_step_active <= 1'b0;
-    end else if (state == CtlAnchor && anchor_held) begin
+    end else if (state == CtlChoose) begin
       anchor_step_active <= anchor_step == StepPlace || anchor_step == StepRewrite;
     end
   end
@@ -532,8 +533,7 @@ module apl_route_control
     anchor_action_valid = 1'b0;
     anchor_action = HostRelease;
     anchor_action_entry = anchor_commit_entry;
-    if (state == CtlAnchor && anchor_held &&
-        (anchor_step == StepPlace || anchor_step == StepRewrite)) begin
+    if (state == CtlChoose && (anchor_step == StepPlace || anchor_step == StepRewrite)) begin
       anchor_action_valid = 1'b1;
       anchor_action = (anchor_step == StepPlace) ? HostPlace : HostRewrite;
       anchor_action_entry = anchor_step_entry;
@@ -545,12 +545,19 @@ module apl_route_control
     end
   end
 
-  assign pair_start = state == CtlAnchor && anchor_held && anchor_step == StepPair;
+  // Let the anchor step choose from the lookup's registered outcome
+  assign anchor_sample = state == CtlAnchor && anchor_held;
+
+  assign pair_start = state == CtlChoose && anchor_step == StepPair;
 
   // Check an extension delete for a trie left with one prefix, once the plan has found it
-  assign ext_delete = decoded.trie == TrieExt && decoded.op == RouteDelete;  // Start it only for a prefix that is present, so that it never reads past its command
+  assign ext_delete = decoded.trie == TrieExt && decoded.op == RouteDelete;
+
+  // Start it only for a prefix that is present, so that it never reads past its command
   assign collapse_start = state == CtlPlan && plan_done && !exists && !not_found && ext_delete;
-  assign collapse_known = collapse_ready || collapse_done;  // Select the reduction's plan from the cycle that loads its frees to the end of the command
+  assign collapse_known = collapse_ready || collapse_done;
+
+  // Select the reduction's plan from the cycle that loads its frees to the end of the command
   assign collapse_taken = state == CtlCollapse && collapse_known && !collapse_ecc && collapse;
   assign collapsing = collapse_active || collapse_taken;
 
@@ -572,7 +579,7 @@ module apl_route_control
   end
 
   assign path_start = (state == CtlTarget && decoded.trie == TrieWalk) ||
-      (state == CtlAnchor && anchor_held && anchor_step == StepTrie);
+      (state == CtlChoose && anchor_step == StepTrie);
   assign plan_start = state == CtlPath && path_done && !path_ends;
   assign read_start = copy_need && ((state == CtlPlan && plan_done && !exists && !not_found &&
       !stage_only && !ext_delete) || (state == CtlCollapse && collapse_known && !collapse_ecc &&

@@ -213,6 +213,7 @@ module apl_route_engine
   apl_status_e                                                  anchor_status;
   logic                                                         anchor_found;
   apl_anchor_entry_t                                            anchor_found_entry;
+  logic                                                         anchor_sample;
   apl_anchor_step_e                                             anchor_step;
   apl_status_e                                                  anchor_step_status;
   apl_anchor_entry_t                                            anchor_step_entry;
@@ -295,6 +296,7 @@ module apl_route_engine
       .anchor_finish_data  (anchor_finish_data),
       .anchor_held         (anchor_held),
       .anchor_status       (anchor_status),
+      .anchor_sample       (anchor_sample),
       .anchor_step         (anchor_step),
       .anchor_step_status  (anchor_step_status),
       .anchor_step_entry   (anchor_step_entry),
@@ -389,6 +391,8 @@ module apl_route_engine
 
     // Choose the anchor step and build its entries
     apl_route_anchor u_anchor_step (
+        .clk          (clk),
+        .sample       (anchor_sample),
         .command      (decoded),
         .found        (anchor_found),
         .found_entry  (anchor_found_entry),
@@ -453,8 +457,8 @@ module apl_route_engine
     logic unused_steps;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_steps = ^{
-      pair_start,
+    assign unused_steps = ^{      pair_start,
+      anchor_sample,
       collapse_start,
       remaining,
       commit_clear,
@@ -569,7 +573,9 @@ module apl_route_engine
       .short_word(short_word),
       .node_word (node_word),
       .node_addr (node_addr)
-  );  // Share the one-at-a-time read channel with the reduction, which runs once the path is read
+  );
+
+  // Share the one-at-a-time read channel with the reduction, which runs once the path is read
   assign read_valid_any = path_valid || collapse_read_valid;
   assign read_bank_any  = path_valid ? path_bank : collapse_read_bank;
   assign read_addr_any  = path_valid ? path_addr : collapse_read_addr;
@@ -609,7 +615,9 @@ module apl_route_engine
       .commit_addr  (commit_addr),
       .commit_word  (plan_commit_word),
       .commit_clear (plan_commit_clear)
-  );  // Take the pair build's or the reduction's plan in place of the planner's
+  );
+
+  // Take the pair build's or the reduction's plan in place of the planner's
   always_comb begin
     unlink_addr  = plan_unlink_addr;
     unlink_class = plan_unlink_class;

@@ -3,13 +3,14 @@
 module apl_alloc_set_tb
   import apl_pkg::*;
 #(
-    localparam int unsigned Clients   = Stages + 2,
+    localparam int unsigned Clients   = Allocators,
     localparam int unsigned CountBits = Clients * 6 * 20
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Client ports, node banks first, then the result table and the bucket pool
+    // Client ports by allocator id: node banks, the result table, the bucket pool, the unused
+    // rule ID slot, then the extension banks
     input  logic [       Clients-1:0]                     alloc_valid,
     output logic [       Clients-1:0]                     alloc_ready,
     input  logic [       Clients-1:0][SizeClassWidth-1:0] alloc_size,
@@ -37,6 +38,7 @@ module apl_alloc_set_tb
     input  logic [      EpochWidth-1:0] free_epoch,
     output logic                        epoch_can_advance,
     output logic                        frees_pending,
+    output logic [       ExtStages-1:0] ext_frees_pending,
     output logic [                 6:0] deferred_level,
 
     // Rule IDs, injection and status
@@ -61,6 +63,7 @@ module apl_alloc_set_tb
   apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
   apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
   apl_alloc_if #(.ADDR_W(PoolPtrWidth)) bucket_alloc ();
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) ext_alloc[ExtFirstStage:ExtLastStage] ();
   apl_epoch_if epoch ();
   apl_inject_if inject ();
   apl_bank_error_t [Clients-1:0] error;
@@ -119,12 +122,38 @@ module apl_alloc_set_tb
   assign grant_reserve[BucketAllocator] = bucket_alloc.grant_reserve;
   assign client_free_ready[BucketAllocator] = bucket_alloc.free_ready;
 
+  for (genvar stage = ExtFirstStage; stage <= ExtLastStage; stage++) begin : gen_ext
+    localparam int unsigned Id = ext_allocator(stage);
+
+    assign ext_alloc[stage].alloc_valid = alloc_valid[Id];
+    assign ext_alloc[stage].alloc_size = alloc_size[Id];
+    assign ext_alloc[stage].alloc_reserve = alloc_reserve[Id];
+    assign ext_alloc[stage].free_valid = client_free_valid[Id];
+    assign ext_alloc[stage].free_addr = NodePtrWidth'(client_free_addr);
+    assign ext_alloc[stage].free_size = client_free_size;
+    assign alloc_ready[Id] = ext_alloc[stage].alloc_ready;
+    assign grant_valid[Id] = ext_alloc[stage].grant_valid;
+    assign grant_status[Id] = ext_alloc[stage].grant_status;
+    assign grant_addr[Id] = BlockAddrWidth'(ext_alloc[stage].grant_addr);
+    assign grant_reserve[Id] = ext_alloc[stage].grant_reserve;
+    assign client_free_ready[Id] = ext_alloc[stage].free_ready;
+  end
+
+  // Rule IDs leave through their own release port
+  assign alloc_ready[RuleAllocator] = 1'b0;
+  assign grant_valid[RuleAllocator] = 1'b0;
+  assign grant_status[RuleAllocator] = '0;
+  assign grant_addr[RuleAllocator] = '0;
+  assign grant_reserve[RuleAllocator] = 1'b0;
+  assign client_free_ready[RuleAllocator] = 1'b0;
+
   apl_alloc_set u_alloc_set (
       .clk               (clk),
       .rst_n             (rst_n),
       .node_alloc        (node_alloc),
       .result_alloc      (result_alloc),
       .bucket_alloc      (bucket_alloc),
+      .ext_alloc         (ext_alloc),
       .epoch             (epoch),
       .free_valid        (free_valid),
       .free_ready        (free_ready),
@@ -132,6 +161,7 @@ module apl_alloc_set_tb
       .free_epoch        (free_epoch),
       .epoch_can_advance (epoch_can_advance),
       .frees_pending     (frees_pending),
+      .ext_frees_pending (ext_frees_pending),
       .deferred_level    (deferred_level),
       .rule_release_valid(rule_release_valid),
       .rule_release_ready(rule_release_ready),

@@ -15,20 +15,25 @@ STAGES = 14
 RESULT = 14
 POOL = 15
 RULE = 16
+EXT_FIRST = 17
 DEFERRED_DEPTH = 64
-CLIENTS = 16
+CLIENTS = 32
+# Every allocator id but the rule IDs', which leave through their own port
+BLOCK_CLIENTS = [client for client in range(CLIENTS) if client != RULE]
 COUNT_BITS = 20
 
 # Table depths of each build, from the table of depths in the specification
 BUILDS = {
-    "small": dict(nodes=[64] * 14, result=512, groups=16),
+    "small": dict(nodes=[64] * 14, result=512, groups=16, extension=64),
     "scale16": dict(
-        nodes=[1024] * 4 + [8192, 2048] + [1024] * 4 + [2048] + [1024] * 3, result=16384, groups=256
+        nodes=[1024] * 4 + [8192, 2048] + [1024] * 4 + [2048] + [1024] * 3, result=16384, groups=256,
+        extension=256,
     ),
     "default": dict(
         nodes=[16384] * 4 + [131072, 32768] + [16384] * 4 + [32768] + [16384] * 3,
         result=262144,
         groups=4096,
+        extension=4096,
     ),
 }
 
@@ -39,6 +44,8 @@ def geometry(build):
     shapes = [(depth, 0, 4) for depth in sizes["nodes"]]
     shapes.append((sizes["result"], 0, 5))
     shapes.append(((sizes["groups"] + 8) * 32 >> 3, 3, 5))
+    shapes.append(None)
+    shapes += [(sizes["extension"], 0, 4)] * (CLIENTS - EXT_FIRST)
     return shapes
 
 
@@ -201,12 +208,14 @@ async def reset_counts(dut):
     init = await bench.reset()
     longest = max(
         sum(-(-(units >> order) // 64) for order in range(largest - smallest + 1))
-        for units, smallest, largest in bench.shapes
+        for units, smallest, largest in (bench.shapes[client] for client in BLOCK_CLIENTS)
     )
     assert init == longest, f"init_done after {init} cycles, expected {longest}"
-    for client in range(CLIENTS):
+    for client in BLOCK_CLIENTS:
         assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
-    bench.log.info(f"{bench.build}: init_done in cycle {init}, reset counts of 16 allocators match")
+    assert bench.counts(RULE) == [0] * 6, "the rule IDs have free counts"
+    bench.log.info(f"{bench.build}: init_done in cycle {init}, reset counts of {len(BLOCK_CLIENTS)} "
+                   f"allocators match")
 
 
 @cocotb.test()
@@ -216,24 +225,26 @@ async def release_through_epochs(dut):
     await bench.reset()
 
     # Take the lowest smallest block of every allocator
-    grants = await bench.allocate({client: bench.shapes[client][1] for client in range(CLIENTS)})
+    grants = await bench.allocate({client: bench.shapes[client][1] for client in BLOCK_CLIENTS})
     for client, (status, addr, _) in grants.items():
         assert status == OK and addr == 0, f"allocator {client} granted {status} at {addr:#x}"
 
     # File them and one rule ID under epoch 0 while a lookup of epoch 0 is in flight
     bench.busy = 0b0001
     bench.rule_ready = 0
-    for client in range(CLIENTS):
+    for client in BLOCK_CLIENTS:
         bench.filing.append((client, 0, bench.shapes[client][1]))
     bench.filing.append((RULE, 77, 0))
     while bench.filing:
         await bench.step()
     await bench.step()
-    assert int(dut.deferred_level.value) == CLIENTS + 1 and int(dut.frees_pending.value) == 1
+    filed = len(BLOCK_CLIENTS) + 1
+    assert int(dut.deferred_level.value) == filed and int(dut.frees_pending.value) == 1
+    assert int(dut.ext_frees_pending.value) == (1 << (CLIENTS - EXT_FIRST)) - 1
     assert int(dut.epoch_can_advance.value) == 1
     bench.current = 1
     await bench.run(40)
-    assert int(dut.deferred_level.value) == CLIENTS + 1, "free released while epoch 0 was busy"
+    assert int(dut.deferred_level.value) == filed, "free released while epoch 0 was busy"
 
     # Drain epoch 0 and let everything back, holding the rule ID for a while
     bench.busy = 0
@@ -243,10 +254,11 @@ async def release_through_epochs(dut):
     await bench.run(20)
     assert bench.released_rules == [77]
     assert int(dut.deferred_level.value) == 0 and int(dut.frees_pending.value) == 0
-    for client in range(CLIENTS):
+    assert int(dut.ext_frees_pending.value) == 0
+    for client in BLOCK_CLIENTS:
         assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
-    bench.log.info(f"{bench.build}: 16 blocks and rule 77 released after epoch 0 drained, "
-                   f"counts back at reset values")
+    bench.log.info(f"{bench.build}: {len(BLOCK_CLIENTS)} blocks and rule 77 released after epoch 0 "
+                   f"drained, counts back at reset values")
 
 
 @cocotb.test()
@@ -396,6 +408,25 @@ async def injection_steering(dut):
     bench.log.info(
         f"{bench.build}: double error in result allocator word {{5, 0}} logged by it alone"
     )
+
+
+@cocotb.test()
+async def extension_injection(dut):
+    """An injected double error in an extension bank allocator is logged by it alone"""
+    bench = start(dut)
+    await bench.reset()
+    target = CLIENTS - 1
+    bench.inject = (target, 4, 0)
+    while bench.inject is not None:
+        await bench.step()
+    grants = await bench.allocate({target: 4})
+    await bench.run(10)
+    assert bench.events, "no error event"
+    errors, double, addr = bench.events[0]
+    assert errors == 1 << target and double == 1 << target and addr == 4 << 17
+    assert dict(bench.lost) == {target: 1}
+    assert grants[target][0] in (OK, FULL)
+    bench.log.info(f"{bench.build}: double error in allocator {target} word {{4, 0}} logged by it alone")
 
 
 @pytest.mark.parametrize("build", ["small", "default"])

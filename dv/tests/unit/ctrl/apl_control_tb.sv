@@ -4,7 +4,7 @@ module apl_control_tb
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 6,
-    localparam int BlockAllocators = RuleAllocator,
+    localparam int BlockAllocators = Allocators,
     localparam int FreeCountBits = BlockAllocators * 6 * 20,
     localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1)
 ) (

@@ -34,6 +34,8 @@ BUILDS = {
         "acl_rules": 64,
         "acl_overflow": 8,
         "node_depth": [64] * 14,
+        "ext_depth": 64,
+        "anchor_buckets": 16,
         "init_depth": 1024,
     },
     "default": {
@@ -48,6 +50,8 @@ BUILDS = {
         "acl_rules": 8192,
         "acl_overflow": 128,
         "node_depth": [16384] * 4 + [131072, 32768] + [16384] * 4 + [32768] + [16384] * 3,
+        "ext_depth": 4096,
+        "anchor_buckets": 512,
         "init_depth": 262144,
     },
 }
@@ -152,6 +156,12 @@ def table_facts(table):
         return True, ENGINE_ACL, p["acl_overflow"], 6, True
     if table == 43:
         return True, ENGINE_ROUTE, 8, 2, True
+    if table in (44, 45):
+        return True, ENGINE_ROUTE, p["anchor_buckets"], 6, False
+    if table == 46:
+        return True, ENGINE_ROUTE, 8, 2, True
+    if 47 <= table <= 61:
+        return True, ENGINE_ROUTE, p["ext_depth"], 1, False
     return False, ENGINE_DISPATCHER, 0, 0, False
 
 

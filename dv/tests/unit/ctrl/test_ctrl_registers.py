@@ -17,7 +17,9 @@ from ctrl_bench import (
 from ctrl_sources import SOURCES
 
 H = HEADER
-ALLOCATORS = 16
+# Allocators 0 to 15 and 17 to 31; 16 holds the rule IDs and has no counts
+ALLOCATORS = 32
+RULE_ALLOCATOR = 16
 SIZE_CLASSES = 6
 FREE_COUNT_MASK = (1 << 20) - 1
 
@@ -69,6 +71,8 @@ def offset_of(name):
 
 
 def class_present(allocator, size_class):
+    if allocator == RULE_ALLOCATOR:
+        return False
     if allocator == 15:
         return 3 <= size_class <= 5
     if allocator == 14:
@@ -446,12 +450,15 @@ async def test_injection(dut):
     assert not int(dut.ecc_inject_valid.value)
     assert await bench.reg_read(inject_reg) == word(go=0, bits=2, lane=3, target=4) | 2
 
-    bench.log.info("the next GO clears SKIPPED, an allocator target is taken")
-    await bench.reg_write(inject_reg, word(bits=1, target=15, allocator=1))
-    assert await bench.reg_read(inject_reg) == word(bits=1, target=15, allocator=1)
-    bench.inputs["ecc_inject_done"] = 1
-    await bench.run(1)
-    bench.inputs["ecc_inject_done"] = 0
+    bench.log.info("the next GO clears SKIPPED, allocator targets are taken, extension banks' too")
+    for target in (15, 17, 31):
+        await bench.reg_write(inject_reg, word(bits=1, target=target, allocator=1))
+        assert await bench.reg_read(inject_reg) == word(bits=1, target=target, allocator=1)
+        assert int(dut.ecc_inject_valid.value) and int(dut.ecc_inject_target.value) == target
+        bench.inputs["ecc_inject_done"] = 1
+        await bench.run(1)
+        bench.inputs["ecc_inject_done"] = 0
+        await bench.run(1)
 
     bench.log.info("bits 0 or 3, flop tables and absent targets inject nothing")
     absent_acl = 24 + 2 * PARAMS["acl_groups"]
