@@ -724,10 +724,13 @@ module apl_route_engine
   );
 
   // File the first blocks of a restore in place of the old blocks they replaced
+  // A trie reduction takes no block, so the allocation unit still shows the last command's
+  // restore, and its own arrays are filed as they are.
   always_comb begin
     for (int index = 0; index < RouteAllocators; index++) begin
-      file_addr[index]  = restored[index] ? fresh_addr[index] : unlink_addr[index];
-      file_class[index] = restored[index] ? alloc_class[index] : unlink_class[index];
+      file_addr[index] = (restored[index] && !collapsing) ? fresh_addr[index] : unlink_addr[index];
+      file_class[index] = (restored[index] && !collapsing) ? alloc_class[index] :
+          unlink_class[index];
     end
   end
 

@@ -897,8 +897,12 @@ async def test_long_full(dut):
     await test.delete_all()
     assert counts() == [buddy.reset_counts() for buddy in bench.buddies]
 
-    # Two /68s under each /64 take a block of two nodes in extension bank 2, until it is full
+    # Three /68s under one /64 take a block of four nodes in extension bank 2, then two /68s under
+    # each further /64 a block of two, until the bank is full
     stage2 = bench.buddies[EXT_ALLOCATOR]
+    triple = 0x20010DB8_0CFF_0000 << 64
+    for nibble in (1, 5, 9):
+        await test.insert(0, ipv6, 68, triple | nibble << 60, host_bits=False)
     placed = 0
     while True:
         upper = (0x20010DB8_0C00_0000 + placed) << 64
@@ -912,6 +916,16 @@ async def test_long_full(dut):
     test.log.info("cycle %d: extension bank 2 full after %d tries, free counts %s", bench.cycle, placed,
                   stage2.counts())
     assert stage2.counts() == tuple([0] * stage2.top + [1]), f"bank 2 holds more than its reserve: {stage2.counts()}"
+
+    # A delete that shrinks the first node's child array takes the reserve, commits at the anchor,
+    # then restores the reserve with a second commit of the anchor
+    command = await test.delete(0, ipv6, 68, triple | 5 << 60, host_bits=False)
+    assert command.reserve_used and command.restore and command.trims, "the delete did not restore the reserve"
+    assert command.commit_table in TABLE_ANCHOR_WAYS + (TABLE_ANCHOR_STASH,), f"commit of {command.commit_table}"
+    await bench.drain_frees()
+    assert stage2.top_free() == 1, f"reserve not whole after the delete: {stage2.counts()}"
+    test.log.info("cycle %d: delete at a full extension bank restored the reserve with two anchor commits",
+                  bench.cycle)
     await test.delete_all()
     test.report("long prefixes at full tables")
 
