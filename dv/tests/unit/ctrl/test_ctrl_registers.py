@@ -38,7 +38,7 @@ REGISTERS = [
     ("BUILD_ACL_BUCKETS", RO, PARAMS["acl_buckets"], 0),
     ("BUILD_ACL_RULES", RO, PARAMS["acl_rules"], 0),
     ("BUILD_ACL_OVERFLOW", RO, PARAMS["acl_overflow"], 0),
-    ("BUILD_LATENCY", RO, 41, 0),
+    ("BUILD_LATENCY", RO, 44, 0),
     ("BUILD_QUEUES", RO, 0x10404020, 0),
     ("STATUS", RO, 0, 0),
     ("CMD_SPACE", RO, 32, 0),

@@ -742,6 +742,19 @@ async def test_reset_mid_command(dut):
         test.log.info("cycle %d: reset %d cycles into an insert", bench.cycle, wait)
         await test.insert(0, trie.IPV4, 32, 0x0A141E01, host_bits=False)
         await test.insert(1, trie.IPV6, 64, 0x20010DB8 << 96, host_bits=False)
+
+    # Reset while a second long prefix turns its anchor into a trie
+    if EXTENSION:
+        for wait in (5, 30, 90, 200):
+            await test.insert(0, trie.IPV6, 100, LONG_BASE | 0x1234_5678 << 28, host_bits=False)
+            bench.offer(Command(OP_ROUTE_INSERT, 0, trie.IPV6, 120, LONG_BASE | 0x1234_5678_9A << 8, route=6))
+            for _ in range(wait):
+                await bench.step()
+            await bench.reset(cycles=2)
+            test.restart()
+            test.log.info("cycle %d: reset %d cycles into a long-prefix insert", bench.cycle, wait)
+            await test.insert(0, trie.IPV6, 127, LONG_BASE | 0x42, host_bits=False)
+            await test.delete_all()
     await test.delete_all()
     test.report("reset")
 
