@@ -189,7 +189,17 @@ Unit tests
        values, busy banks at commit time, audits, and the rate per command. Two deletes at a full
        node bank each take the reserve and restore it: two commits at one word, the rewrite only
        after the lookups ahead of the first token have left, the old block's unused half given
-       back, and the reserve whole before the next command
+       back, and the reserve whole before the next command. Long prefixes run against Python
+       models of the anchor ways, the anchor stash and the extension banks, with the anchor
+       placement from ``dv/model/host_table.py`` over the anchor hashes: a /127 inline, /65, /96
+       and /127 under one /64 in every insert order, 40 prefixes under one /64 from inline form to
+       a trie and back to inline form, every anchor visible on every write of a cuckoo move,
+       TABLE_FULL with no anchor place and with a full extension bank (nothing changed, free
+       counts unchanged), a delete at a full extension bank restoring the reserve with two anchor
+       commits, ECC_ERROR for a lost anchor bucket, a path node and a node of the remaining
+       prefix's chain, audits of tables 44 to 61 with every anchor entry invalid after an audit
+       write or repair, reset in mid-insert, and the long-prefix change rate. A run of a build
+       with an extension depth of 0 checks UNSUPPORTED_LENGTH
    * - ``unit/host/test_host_table.py``
      - the host table lookup unit against an independent Python model of the hashes, the way
        compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and
@@ -210,6 +220,12 @@ Unit tests
        audit writes that meet a lost bucket, a bucket lost after one and after two moves of a chain
        (ECC_ERROR, every route then held in exactly one slot), and reset in mid-insert followed by
        a command in the first cycle after reset
+   * - ``unit/host_update/test_anchor_update.py``
+     - the same unit in its anchor table instance, driven a step at a time: lookup, place,
+       two rewrites in one hold with the bucket's other entries kept, clear, release, ECC_ERROR at
+       the lookup of a lost bucket, a random fill with chains of several moves, every anchor
+       visible after every write, the stash, TABLE_FULL with no word changed, and audit writes and
+       repairs that leave every entry of the word invalid
    * - ``unit/ecmp/test_ecmp_*.py``
      - next-hop writes, group and member commands against the model's bucket maps, pool full,
        reserve (the reserve block filed with the second commit and back before the next command),
