@@ -32,6 +32,7 @@ bind apl_route_engine apl_route_engine_chk u_route_engine_chk (
     .free_ready(free_ready),
     .free_addr(free_addr),
     .free_size(free_size),
+    .anchor_staged(anchor_staged),
     .restoring(u_control.restoring),
     .restore(restore),
     .old_addr(unlink_addr),

@@ -40,6 +40,9 @@ module apl_route_engine_chk
     input logic       [RouteAllocators-1:0][RouteAddrWidth-1:0] free_addr,
     input logic       [RouteAllocators-1:0][SizeClassWidth-1:0] free_size,
 
+    // Anchor word staged for the commit a long-prefix step requests
+    input logic anchor_staged,
+
     input logic                                           restoring,
     input logic                                           restore,
     input logic [RouteAllocators-1:0][RouteAddrWidth-1:0] old_addr,
@@ -187,6 +190,13 @@ module apl_route_engine_chk
 
   assert property (request_fire && table_commit |-> commit_req_completion.status == StatusOk)
   else $error("route engine: a failed command requests a table commit");
+
+  // Request an anchor commit only over the word the anchor update has staged
+  assert property (request_fire && (commit_req_table == TableAnchorWay0 ||
+      commit_req_table == TableAnchorWay1 || commit_req_table == TableAnchorStash) &&
+      commit_req_completion.opcode != OpAuditWrite && commit_req_completion.opcode != OpAuditRepair
+      |-> anchor_staged)
+  else $error("route engine: anchor commit requested with no staged anchor word");
 
   // Frees are filed only ahead of a table commit, and a restore files them with its second
   assert property (commit_free_valid |-> !committed)
