@@ -1018,7 +1018,7 @@ async def test_long_audits(dut):
     await test.audit(OP_AUDIT_REPAIR, table, address, data=word)
     assert (table, address) not in bench.uncorrectable
     await test.audit(OP_AUDIT_WRITE, TABLE_EXT2 + 14, 5, data=bench.read_word(TABLE_EXT2 + 14, 5))
-    for table in (TABLE_EXT2 + 5, TABLE_EXT2 + 14):
+    for table in EXT_TABLES:
         await test.audit(OP_AUDIT_READ, table, bench.depth(table) - 1)
     test.check_lookups()
 
@@ -1033,6 +1033,9 @@ async def test_long_audits(dut):
     for lane in range(len(widths)):
         completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[port], bucket, lane=lane)
         assert completion >> 128 == lane_of(word, widths, lane), f"lane {lane}: {completion >> 128:#x}"
+    other = bench.anchor_words[1 - port][3]
+    completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[1 - port], 3, lane=5)
+    assert completion >> 128 == lane_of(other, widths, 5), f"other way lane 5: {completion >> 128:#x}"
     await test.anchor_audit(OP_AUDIT_REPAIR, TABLE_ANCHOR_WAYS[port], bucket, lane=0,
                             data=lane_of(word, widths, 0), expect=STATUS_NOT_REPAIRED)
     data = lane_of(word, widths, 1)
