@@ -907,6 +907,15 @@ async def test_long_full(dut):
             test.log.info("cycle %d: anchor table full with %d anchors, insert refused with free counts "
                           "unchanged", bench.cycle, len(test.routes.anchors()))
     assert test.anchors.stash_count() == ANCHOR_STASH_ENTRIES, "stimulus: the stash never filled"
+
+    # A /64 anchored in the stash turns into a trie, grows, and shrinks back to inline form
+    vrf, upper = next(entry.key for entry in test.anchors.stash if entry is not None)
+    for length, low in ((100, 0x1234_5678 << 28), (112, 0x1234_5678_9A << 16), (68, 0x3 << 60)):
+        await test.insert(vrf, ipv6, length, upper << 64 | low, host_bits=False)
+    assert bench.anchor_find(vrf, upper)[0][0] == 2, "stimulus: the anchor left the stash"
+    for length, low in ((112, 0x1234_5678_9A << 16), (68, 0x3 << 60)):
+        await test.delete(vrf, ipv6, length, upper << 64 | low, host_bits=False)
+    test.log.info("cycle %d: a stash anchor went from inline to trie form and back", bench.cycle)
     await test.delete_all()
     assert counts() == [buddy.reset_counts() for buddy in bench.buddies]
 
