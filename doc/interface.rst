@@ -924,7 +924,8 @@ anchor stash 46) can be read but not written by audit. A range-table read return
 
 The anchor ways (44, 45) are ``BUILD_ANCHOR_BUCKETS`` deep, the anchor stash (46) holds 8 entries,
 and extension bank k (table 45 + k, k = 2 to 16) is ``BUILD_EXT_DEPTH`` deep. A build whose
-``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61.
+``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61. The route engine serves the audits of tables 44 to 61 in queue order with its route
+commands.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -955,6 +956,11 @@ To restore the routes after such a repair:
 2. Insert every long prefix of those /64s again. A /64 whose entry was in its other way or in the
    stash has kept its prefixes, and their inserts complete with EXISTS, so the statuses also tell
    you which /64s had their entry in the bucket.
+
+An anchor way word holds pointers that only a route command can rebuild, so an audit write or a
+repair of one commits the word with the valid bit of every entry clear, whatever the lane data.
+Re-add the long prefixes of every /64 that was held in that bucket afterwards. The extension nodes
+and result arrays that those entries reached stay allocated until reset.
 
 Completion record
 ~~~~~~~~~~~~~~~~~

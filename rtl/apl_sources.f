@@ -45,6 +45,9 @@ update/apl_route_path.sv
 update/apl_route_plan.sv
 update/apl_route_copy.sv
 update/apl_route_alloc.sv
+update/apl_route_anchor.sv
+update/apl_route_pair.sv
+update/apl_route_collapse.sv
 update/apl_route_control.sv
 update/apl_route_engine.sv
 host/apl_host_stash.sv
@@ -63,7 +66,6 @@ walk/apl_walk_stage.sv
 walk/apl_walk.sv
 ext/apl_anchor_table.sv
 ext/apl_extension.sv
-ext/apl_ext_maint_idle.sv
 result/apl_step_delay.sv
 result/apl_route_read.sv
 result/apl_ecmp_read.sv

@@ -84,7 +84,8 @@ module apl_top
   localparam int unsigned AclEventBase = WalkTables + HostWays + 4;
   localparam int unsigned ExtEventBase = AclEventBase + apl_acl_pkg::AclBanks;
   localparam int unsigned BankEvents = ExtEventBase + ExtBanks;
-  localparam int unsigned ErrorEvents = BankEvents + RuleAllocator;
+  // Every allocator but the rule IDs logs bitmap errors
+  localparam int unsigned ErrorEvents = BankEvents + Allocators - 1;
   localparam int unsigned SizeClasses = 6;
   localparam int unsigned FreeCountWidth = 20;
   localparam int unsigned DeferredCountWidth = $clog2(DeferredFreeDepth + 1);
@@ -110,6 +111,7 @@ module apl_top
   apl_alloc_if #(.ADDR_W(NodePtrWidth)) node_alloc[1:Stages] ();
   apl_alloc_if #(.ADDR_W(ResultPtrWidth)) result_alloc ();
   apl_alloc_if #(.ADDR_W(PoolPtrWidth)) bucket_alloc ();
+  apl_alloc_if #(.ADDR_W(NodePtrWidth)) ext_alloc[ExtFirstStage:ExtLastStage] ();
 
   // Engine interfaces
   apl_command_if #(.fields_t(apl_route_fields_t)) route_command ();
@@ -245,10 +247,12 @@ module apl_top
   apl_acl_action_t acl_default_action;
   apl_bank_error_t [ErrorEvents-1:0] error_event;
   apl_table_t [ErrorEvents-1:0] error_table;
-  logic [RuleAllocator-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
-  logic [RuleAllocator-1:0] alloc_lost;
+  logic [Allocators-1:0][SizeClasses-1:0][FreeCountWidth-1:0] free_count;
+  logic [Allocators-1:0] alloc_lost;
   logic [ResultAllocator:0] route_frees_pending;
   logic pool_frees_pending;
+  logic [ExtStages-1:0] ext_frees_pending;
+  logic [apl_route_pkg::RouteAllocators-1:0] engine_frees_pending;
   logic ecc_inject_valid;
   logic [1:0] ecc_inject_bits;
   logic [4:0] ecc_inject_lane;
@@ -258,7 +262,10 @@ module apl_top
   logic ecc_inject_done;
   logic ecc_inject_skipped;
   logic alloc_init_done;
-  apl_bank_error_t [RuleAllocator-1:0] alloc_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // The rule IDs have no bitmap, so their error slot is never logged.
+  apl_bank_error_t [Allocators-1:0] alloc_error;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [ScrubIntervalWidth-1:0] scrub_interval;
   apl_action_e miss_action;
@@ -571,9 +578,13 @@ module apl_top
   end
 
   // Allocator errors come last and name the allocator
-  for (genvar allocator = 0; allocator < RuleAllocator; allocator++) begin : gen_alloc_error
-    assign error_event[BankEvents+allocator] = alloc_error[allocator];
-    assign error_table[BankEvents+allocator] = apl_table_t'(allocator);
+  for (genvar allocator = 0; allocator < Allocators; allocator++) begin : gen_alloc_error
+    if (allocator != RuleAllocator) begin : gen_logged
+      localparam int unsigned Event = BankEvents + allocator - (allocator > RuleAllocator ? 1 : 0);
+
+      assign error_event[Event] = alloc_error[allocator];
+      assign error_table[Event] = apl_table_t'(allocator);
+    end
   end
 
   // Allocators and epoch reclamation
@@ -583,6 +594,7 @@ module apl_top
       .node_alloc         (node_alloc),
       .result_alloc       (result_alloc),
       .bucket_alloc       (bucket_alloc),
+      .ext_alloc          (ext_alloc),
       .epoch              (epoch),
       .free_valid         (free_valid),
       .free_ready         (free_ready),
@@ -592,6 +604,7 @@ module apl_top
       .frees_pending      (frees_pending),
       .route_frees_pending(route_frees_pending),
       .pool_frees_pending (pool_frees_pending),
+      .ext_frees_pending  (ext_frees_pending),
       .deferred_level     (deferred_level),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),
@@ -604,21 +617,30 @@ module apl_top
   );
 
   // Route update engine
+  // The route engine's allocators are the walk's, then the extension banks'.
+  assign engine_frees_pending = apl_route_pkg::RouteAllocators'({
+    ext_frees_pending, route_frees_pending
+  });
+
   apl_route_engine u_route_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .command         (route_command),
-      .commit          (route_commit),
-      .root_maint      (root_maint),
-      .short_a_maint   (short_a_maint),
-      .short_b_maint   (short_b_maint),
-      .node_maint      (node_maint),
-      .result_maint    (result_maint),
-      .host_way_maint  (host_way_maint),
-      .host_stash_maint(host_stash_maint),
-      .node_alloc      (node_alloc),
-      .result_alloc    (result_alloc),
-      .frees_pending   (route_frees_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .command           (route_command),
+      .commit            (route_commit),
+      .root_maint        (root_maint),
+      .short_a_maint     (short_a_maint),
+      .short_b_maint     (short_b_maint),
+      .node_maint        (node_maint),
+      .result_maint      (result_maint),
+      .host_way_maint    (host_way_maint),
+      .host_stash_maint  (host_stash_maint),
+      .anchor_way_maint  (anchor_way_maint),
+      .anchor_stash_maint(anchor_stash_maint),
+      .ext_maint         (ext_maint),
+      .node_alloc        (node_alloc),
+      .result_alloc      (result_alloc),
+      .ext_alloc         (ext_alloc),
+      .frees_pending     (engine_frees_pending)
   );
 
   // ECMP group manager
@@ -658,15 +680,6 @@ module apl_top
       .rule_release_id    (rule_release_id),
       .rules_used         (acl_rules_used),
       .overflow_used      (acl_overflow_used)
-  );
-
-  // Park the long-prefix maintenance ports
-  // The route engine does not drive the anchor and extension tables yet, so their ports stay
-  // idle. The engine's connection takes the place of this instance.
-  apl_ext_maint_idle u_ext_maint_idle (
-      .anchor_way_maint  (anchor_way_maint),
-      .anchor_stash_maint(anchor_stash_maint),
-      .ext_maint         (ext_maint)
   );
 
   assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |

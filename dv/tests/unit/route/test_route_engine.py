@@ -1,5 +1,6 @@
 """Route update engine against bank, allocator and sequencer models"""
 
+import itertools
 import os
 import random
 import statistics
@@ -13,9 +14,22 @@ import cocotb  # noqa: E402
 import pytest  # noqa: E402
 
 import apl_sim  # noqa: E402
+import secded  # noqa: E402
 import trie_image as trie  # noqa: E402
 from route_bench import (  # noqa: E402
     ALLOCATORS,
+    ANCHOR_SLOTS,
+    ANCHOR_STASH_ENTRIES,
+    EXT_ALLOCATOR,
+    TABLE_ANCHOR_STASH,
+    TABLE_ANCHOR_WAYS,
+    TABLE_EXT2,
+    anchor_home,
+    mask,
+    ANCHOR_BUCKETS,
+    ANCHOR_TABLES,
+    EXT_TABLES,
+    EXTENSION,
     ECMP_GROUPS,
     NEXT_HOP_DEPTH,
     OP_AUDIT_READ,
@@ -35,6 +49,7 @@ from route_bench import (  # noqa: E402
     STATUS_TABLE_FULL,
     STATUS_UNSUPPORTED_LENGTH,
     TABLE_NONE,
+    BankError,
     ECC_CLEAN,
     ECC_CORRECTED,
     ECC_UNCORRECTABLE,
@@ -43,7 +58,7 @@ from route_bench import (  # noqa: E402
     audit_descriptor,
     host_prefix,
 )
-from route_check import ImageWalker, RouteTable, check_ownership  # noqa: E402
+from route_check import AnchorTable, ImageWalker, RouteTable, check_ownership, is_long  # noqa: E402
 
 RANDOM_KEYS = 24
 FULL_CHECK_EVERY = 16
@@ -62,12 +77,14 @@ class RouteTest:
         self.log = self.bench.log
         self.rng = random.Random(seed + 1)
         self.routes = RouteTable()
-        self.walker = ImageWalker(self.bench.geometry, self.bench.memory)
+        self.walker = ImageWalker(self.bench.geometry, self.bench.memory, self.bench)
+        self.anchors = AnchorTable(ANCHOR_BUCKETS)
         self.commands = 0
         self.touched = set()
         self.statuses = {}
         self.full_deletes = 0
         self.route_index = 0
+        self.inline_expected = True
 
     async def start(self):
         await self.bench.start()
@@ -76,7 +93,8 @@ class RouteTest:
     def restart(self):
         self.touched = set()
         self.routes = RouteTable()
-        self.walker = ImageWalker(self.bench.geometry, self.bench.memory)
+        self.walker = ImageWalker(self.bench.geometry, self.bench.memory, self.bench)
+        self.anchors = AnchorTable(ANCHOR_BUCKETS)
 
     # Expected values
 
@@ -97,12 +115,18 @@ class RouteTest:
             return STATUS_BAD_COMMAND
         if command.opcode != OP_ROUTE_DELETE and index >= limit:
             return STATUS_BAD_COMMAND
-        if command.family == trie.IPV6 and 64 < command.length < 128:
+        if command.family == trie.IPV6 and 64 < command.length < 128 and not EXTENSION:
             return STATUS_UNSUPPORTED_LENGTH
         prefix = host_prefix(command.family, command.prefix, command.length)
         present = self.routes.get(command.vrf, command.family, prefix, command.length) is not None
         if command.opcode == OP_ROUTE_INSERT:
-            return STATUS_EXISTS if present else STATUS_OK
+            if present:
+                return STATUS_EXISTS
+            if is_long(command.family, command.length):
+                upper = prefix >> 64
+                if not self.routes.long_prefixes(command.vrf, upper):
+                    return STATUS_OK if self.anchors.plan(command.vrf, upper).fits else STATUS_TABLE_FULL
+            return STATUS_OK
         return STATUS_OK if present else STATUS_NOT_FOUND
 
     # Commands
@@ -119,22 +143,33 @@ class RouteTest:
         expected = self.expected_status(command) if expect is None else expect
         command.expected = expected
         memory_before = [dict(table) for table in bench.memory]
+        anchors_before = [list(words) for words in bench.anchor_words]
         owned_before = [dict(buddy.owned) for buddy in bench.buddies]
         deferred_before = list(bench.deferred)
+        clean = host_prefix(family, prefix, length) if length <= width else prefix
+        long_prefix = is_long(family, length) and EXTENSION
+        self.watch_anchors(opcode, vrf, clean, length if long_prefix else None)
 
         await bench.run(command, limit=COMMAND_CYCLES)
+        bench.anchor_watch = None
         self.commands += 1
         self.check_completion(command, expected)
 
-        # Update the dictionary, or check that nothing changed
+        # Update the dictionary and the anchor placement, or check that nothing changed
         if command.status == STATUS_OK:
-            clean = host_prefix(family, prefix, length)
+            upper = clean >> 64
             if opcode == OP_ROUTE_DELETE:
                 self.routes.remove(vrf, family, clean, length)
+                if long_prefix and not self.routes.long_prefixes(vrf, upper):
+                    self.anchors.delete(vrf, upper)
             else:
+                if long_prefix and not self.routes.long_prefixes(vrf, upper):
+                    self.anchors.insert(vrf, upper, (0, 0))
                 self.routes.put(vrf, family, clean, length, route)
+            if long_prefix:
+                self.check_anchor(vrf, upper)
         else:
-            self.check_unchanged(command, memory_before, owned_before, deferred_before)
+            self.check_unchanged(command, memory_before, owned_before, deferred_before, anchors_before)
         self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
         if command.status == STATUS_TABLE_FULL and opcode == OP_ROUTE_DELETE:
             self.full_deletes += 1
@@ -144,7 +179,10 @@ class RouteTest:
         if 0 <= vrf < bench.geometry.vrf_count and family in trie.FAMILIES:
             self.touched.add((vrf, family))
         self.check_lookups(None if full else (vrf, family))
-        check_ownership(self.walker, bench.buddies, bench.deferred, self.tables())
+        try:
+            check_ownership(self.walker, bench.buddies, bench.deferred, self.tables())
+        except BankError as error:
+            raise BankError(f"after {command.describe()}: {error}") from None
         return command
 
     def vrfs(self):
@@ -179,19 +217,25 @@ class RouteTest:
             if command.restore:
                 assert command.stages[1][:2] == command.stages[0][:2], f"{name}: second commit moved"
             if command.opcode == OP_ROUTE_REPLACE:
-                assert table == trie.TABLE_RESULT and not command.writes and not command.grants
+                assert table in (trie.TABLE_RESULT,) + ANCHOR_TABLES, f"{name}: replace commits table {table}"
+                assert not command.writes and not command.grants and not command.anchor_writes
                 assert not command.frees, f"{name}: replace filed frees"
         else:
             assert command.commit_table == TABLE_NONE, f"{name}: failed command asked for a token"
             assert not command.stages and not command.writes, f"{name}: failed command wrote a bank"
+            assert not command.anchor_writes, f"{name}: failed command moved an anchor"
             assert not command.grants, f"{name}: blocks not returned: {command.grants}"
             assert not command.frees, f"{name}: failed command filed frees"
 
-    def check_unchanged(self, command, memory_before, owned_before, deferred_before):
+    def check_unchanged(self, command, memory_before, owned_before, deferred_before, anchors_before=None):
         bench = self.bench
         assert [dict(table) for table in bench.memory] == memory_before, (
             f"{command.describe()}: {STATUS_NAMES[command.status]} changed the image"
         )
+        if anchors_before is not None:
+            assert [list(words) for words in bench.anchor_words] == anchors_before, (
+                f"{command.describe()}: {STATUS_NAMES[command.status]} changed the anchor table"
+            )
         released = {(entry[1], entry[2]) for entry in deferred_before} - {
             (entry[1], entry[2]) for entry in bench.deferred
         }
@@ -204,6 +248,38 @@ class RouteTest:
             assert bench.buddies[allocator].owned == before, (
                 f"{command.describe()}: {STATUS_NAMES[command.status]} changed allocator {allocator}"
             )
+
+    def watch_anchors(self, opcode, vrf, prefix, length):
+        """Keep every anchor visible on every write of the command, except one it deletes"""
+        watched = set(self.routes.anchors())
+        if length is not None and opcode == OP_ROUTE_DELETE:
+            held = self.routes.long_prefixes(vrf, prefix >> 64)
+            if [(entry[0], entry[1]) for entry in held] == [(prefix, length)]:
+                watched.discard((vrf, prefix >> 64))
+
+        def check(bench):
+            for key in watched:
+                assert bench.anchor_find(*key) is not None, f"cycle {bench.cycle}: anchor {key} is visible nowhere"
+
+        self.bench.anchor_watch = check if watched else None
+
+    def check_anchor(self, vrf, upper):
+        """The anchor of a /64 sits where the placement model puts it, in the form its prefixes need"""
+        found = self.bench.anchor_find(vrf, upper)
+        expected = self.anchors.find(vrf, upper)
+        held = self.routes.long_prefixes(vrf, upper)
+        if not held:
+            assert found is None, f"anchor {vrf}/{upper:#x} left after its last long prefix"
+            return
+        assert found is not None, f"anchor {vrf}/{upper:#x} missing"
+        location = found[0]
+        if location[0] == 2:
+            assert expected == ("stash", location[1]), f"anchor {vrf}/{upper:#x} in stash {location[1]}, model {expected}"
+        else:
+            assert expected == location, f"anchor {vrf}/{upper:#x} at {location}, model {expected}"
+        trie_form = self.bench.anchor.fields(found[1])[1]
+        if self.inline_expected:
+            assert trie_form == (len(held) > 1), f"anchor {vrf}/{upper:#x} form {trie_form} with {len(held)} prefixes"
 
     def check_lookups(self, only=None):
         """Compare the image walk with the dictionary for every prefix and for random keys"""
@@ -232,7 +308,7 @@ class RouteTest:
         bench = self.bench
         command = Command(opcode, table, 0, 0, address)
         command.raw = audit_descriptor(opcode, table, address, data, lane)
-        valid = table <= trie.TABLE_RESULT and address < bench.geometry.depth(table)
+        valid = (table <= trie.TABLE_RESULT or table in EXT_TABLES) and address < bench.depth(table)
         stored = bench.read_word(table, address) if valid else 0
         ecc = ECC_CLEAN
         if (table, address) in bench.corrected:
@@ -267,6 +343,22 @@ class RouteTest:
             assert [dict(words) for words in bench.memory] == memory_before, f"{name}: changed the image"
         self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
         return command
+
+    async def anchor_audit(self, opcode, table, index, data=0, lane=0, zero_lanes=False, expect=STATUS_OK):
+        """Run one audit of an anchor way or the stash and return its completion"""
+        bench = self.bench
+        command = Command(opcode, table, 0, 0, index)
+        command.raw = audit_descriptor(opcode, table, index, data, lane) | int(zero_lanes) << 8
+        await bench.run(command, limit=COMMAND_CYCLES)
+        self.commands += 1
+        assert command.status == expect, (
+            f"{command.describe()}: status {STATUS_NAMES.get(command.status)}, expected {STATUS_NAMES.get(expect)}"
+        )
+        committed = expect == STATUS_OK and opcode != OP_AUDIT_READ
+        assert (command.commit_table == table) == committed, f"{command.describe()}: commit of {command.commit_table}"
+        assert not command.writes and not command.grants and not command.frees
+        self.statuses[command.status] = self.statuses.get(command.status, 0) + 1
+        return command.completion
 
     async def insert(self, vrf, family, length, prefix, **options):
         return await self.run(OP_ROUTE_INSERT, vrf, family, length, prefix, **options)
@@ -326,6 +418,8 @@ def cluster_prefix(rng, family, anchors, length):
 
 
 def random_length(rng, family):
+    if family == trie.IPV6 and EXTENSION and rng.random() < 0.3:
+        return rng.randint(65, 127)
     top = trie.MAX_LENGTH[family]
     if rng.random() < 0.05:
         return rng.randint(0, 7)
@@ -648,6 +742,19 @@ async def test_reset_mid_command(dut):
         test.log.info("cycle %d: reset %d cycles into an insert", bench.cycle, wait)
         await test.insert(0, trie.IPV4, 32, 0x0A141E01, host_bits=False)
         await test.insert(1, trie.IPV6, 64, 0x20010DB8 << 96, host_bits=False)
+
+    # Reset while a second long prefix turns its anchor into a trie
+    if EXTENSION:
+        for wait in (5, 30, 90, 200):
+            await test.insert(0, trie.IPV6, 100, LONG_BASE | 0x1234_5678 << 28, host_bits=False)
+            bench.offer(Command(OP_ROUTE_INSERT, 0, trie.IPV6, 120, LONG_BASE | 0x1234_5678_9A << 8, route=6))
+            for _ in range(wait):
+                await bench.step()
+            await bench.reset(cycles=2)
+            test.restart()
+            test.log.info("cycle %d: reset %d cycles into a long-prefix insert", bench.cycle, wait)
+            await test.insert(0, trie.IPV6, 127, LONG_BASE | 0x42, host_bits=False)
+            await test.delete_all()
     await test.delete_all()
     test.report("reset")
 
@@ -706,6 +813,320 @@ async def test_audits(dut):
     test.report("audits")
 
 
+# Long prefixes
+
+LONG_BASE = 0x20010DB8_00A0_0000 << 64
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_prefixes(dut):
+    """A /127 alone, then /65, /96 and /127 on one /64 in every insert and delete order"""
+    test = RouteTest(dut, 31)
+    await test.start()
+    ipv6 = trie.IPV6
+    await test.insert(0, ipv6, 48, LONG_BASE, host_bits=False)
+    await test.insert(0, ipv6, 64, LONG_BASE, host_bits=False)
+
+    # One /127 is held inline in its anchor
+    await test.insert(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.insert(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.replace(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.replace(0, ipv6, 126, LONG_BASE | 0x1234, host_bits=False)
+    await test.delete(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    await test.delete(0, ipv6, 127, LONG_BASE | 0x1234, host_bits=False)
+    test.log.info("cycle %d: a /127 inserted, replaced and deleted inline", test.bench.cycle)
+
+    # Every order of inserts and deletes of three prefixes under one /64
+    prefixes = [(65, LONG_BASE | 0x8000_0000_0000_0000), (96, LONG_BASE | 0x8000_0000_0005_0000),
+                (127, LONG_BASE | 0x8000_0000_0005_0abc)]
+    orders = list(itertools.permutations(range(3)))
+    for number, inserts in enumerate(orders):
+        for index in inserts:
+            await test.insert(0, ipv6, *prefixes[index], host_bits=False)
+        await test.replace(0, ipv6, *prefixes[inserts[1]], host_bits=False)
+        for index in orders[(number + len(orders) // 2) % len(orders)]:
+            await test.delete(0, ipv6, *prefixes[index], host_bits=False)
+    test.check_lookups()
+    await test.delete_all()
+    test.report("long prefixes")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_long_many(dut):
+    """Many long prefixes under one /64, inline to trie and back to inline, then gone"""
+    test = RouteTest(dut, 32)
+    await test.start()
+    rng = test.rng
+    ipv6 = trie.IPV6
+    await test.insert(0, ipv6, 56, LONG_BASE, host_bits=False)
+    await test.insert(0, ipv6, 64, LONG_BASE, host_bits=False)
+    prefixes = set()
+    while len(prefixes) < 40:
+        length = rng.choice((65, 68, 72, 80, 96, 100, 112, 120, 126, 127) + tuple(range(65, 128)))
+        prefixes.add((length, host_prefix(ipv6, LONG_BASE | rng.choice((0x8000, 0x8001, 0xFFFF)) << 48 |
+                                          rng.getrandbits(48), length)))
+    order = sorted(prefixes)
+    rng.shuffle(order)
+    for number, (length, prefix) in enumerate(order):
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+        if number == 0:
+            test.log.info("cycle %d: first long prefix held inline", test.bench.cycle)
+    test.log.info("cycle %d: %d long prefixes under one /64 in a trie", test.bench.cycle, len(order))
+    for length, prefix in rng.sample(order, 8):
+        await test.replace(0, ipv6, length, prefix, host_bits=False)
+
+    # Delete down to one, which the anchor holds inline again, then the last
+    rng.shuffle(order)
+    for length, prefix in order:
+        await test.delete(0, ipv6, length, prefix, host_bits=False)
+    test.check_lookups()
+    await test.delete_all()
+    test.report("many long prefixes")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_long_full(dut):
+    """TABLE_FULL with no anchor place and with a full extension bank, changing nothing"""
+    test = RouteTest(dut, 33)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+
+    def counts():
+        return [buddy.counts() for buddy in bench.buddies]
+
+    # Fill the anchor table with one /127 per /64 until the placement model finds no place
+    number = 0
+    refused = 0
+    while refused < 2:
+        number += 1
+        prefix = (0x20010DB8_0B00_0000 + number) << 64 | 0x10
+        command = await test.insert(1, ipv6, 127, prefix, host_bits=False)
+        if command.status == STATUS_TABLE_FULL:
+            refused += 1
+            test.log.info("cycle %d: anchor table full with %d anchors, insert refused with free counts "
+                          "unchanged", bench.cycle, len(test.routes.anchors()))
+    assert test.anchors.stash_count() == ANCHOR_STASH_ENTRIES, "stimulus: the stash never filled"
+
+    # A /64 anchored in the stash turns into a trie, grows, and shrinks back to inline form
+    vrf, upper = next(entry.key for entry in test.anchors.stash if entry is not None)
+    for length, low in ((100, 0x1234_5678 << 28), (112, 0x1234_5678_9A << 16), (68, 0x3 << 60)):
+        await test.insert(vrf, ipv6, length, upper << 64 | low, host_bits=False)
+    assert bench.anchor_find(vrf, upper)[0][0] == 2, "stimulus: the anchor left the stash"
+    for length, low in ((112, 0x1234_5678_9A << 16), (68, 0x3 << 60)):
+        await test.delete(vrf, ipv6, length, upper << 64 | low, host_bits=False)
+    test.log.info("cycle %d: a stash anchor went from inline to trie form and back", bench.cycle)
+    await test.delete_all()
+    assert counts() == [buddy.reset_counts() for buddy in bench.buddies]
+
+    # Three /68s under one /64 take a block of four nodes in extension bank 2, then two /68s under
+    # each further /64 a block of two, until the bank is full
+    stage2 = bench.buddies[EXT_ALLOCATOR]
+    triple = 0x20010DB8_0CFF_0000 << 64
+    for nibble in (1, 5, 9):
+        await test.insert(0, ipv6, 68, triple | nibble << 60, host_bits=False)
+    placed = 0
+    while True:
+        upper = (0x20010DB8_0C00_0000 + placed) << 64
+        await test.insert(0, ipv6, 68, upper | 1 << 60, host_bits=False)
+        before = counts()
+        command = await test.insert(0, ipv6, 68, upper | 9 << 60, host_bits=False)
+        if command.status == STATUS_TABLE_FULL:
+            assert counts() == before, "a refused insert changed the free counts"
+            break
+        placed += 1
+    test.log.info("cycle %d: extension bank 2 full after %d tries, free counts %s", bench.cycle, placed,
+                  stage2.counts())
+    assert stage2.counts() == tuple([0] * stage2.top + [1]), f"bank 2 holds more than its reserve: {stage2.counts()}"
+
+    # A delete that shrinks the first node's child array takes the reserve, commits at the anchor,
+    # then restores the reserve with a second commit of the anchor
+    command = await test.delete(0, ipv6, 68, triple | 5 << 60, host_bits=False)
+    assert command.reserve_used and command.restore and command.trims, "the delete did not restore the reserve"
+    assert command.commit_table in TABLE_ANCHOR_WAYS + (TABLE_ANCHOR_STASH,), f"commit of {command.commit_table}"
+    await bench.drain_frees()
+    assert stage2.top_free() == 1, f"reserve not whole after the delete: {stage2.counts()}"
+    test.log.info("cycle %d: delete at a full extension bank restored the reserve with two anchor commits",
+                  bench.cycle)
+    await test.delete_all()
+    test.report("long prefixes at full tables")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_ecc(dut):
+    """Uncorrectable anchor buckets and extension nodes on the path end the command with ECC_ERROR"""
+    test = RouteTest(dut, 34)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+    upper = LONG_BASE >> 64
+    prefixes = [(72, LONG_BASE | 0x12 << 56), (96, LONG_BASE | 0x1234_5678 << 32), (120, LONG_BASE | 0x1234_5678_9ABC << 8)]
+    for length, prefix in prefixes:
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+    path = test.walker.ext_path(0, prefixes[2][1])
+    assert len(path) >= 5, "stimulus: the path is too short"
+
+    # A node on the path of an insert and of a delete
+    for word, opcode, length, prefix in (
+        (path[2][:2], OP_ROUTE_INSERT, 112, prefixes[2][1]),
+        (path[-1][:2], OP_ROUTE_DELETE, *prefixes[2]),
+    ):
+        bench.uncorrectable.add(word)
+        await test.run(opcode, 0, ipv6, length, prefix, host_bits=False, expect=STATUS_ECC_ERROR)
+        bench.uncorrectable.discard(word)
+        await test.run(opcode, 0, ipv6, length, prefix, host_bits=False)
+
+    # Both home buckets of the anchor
+    for way in range(2):
+        bucket = anchor_home(way, 0, upper)
+        bench.anchor_lost[(way, bucket)] = {way + 1}
+        await test.run(OP_ROUTE_DELETE, 0, ipv6, *prefixes[0], host_bits=False, expect=STATUS_ECC_ERROR)
+        await test.run(OP_ROUTE_INSERT, 0, ipv6, 99, LONG_BASE, host_bits=False, expect=STATUS_ECC_ERROR)
+        bench.anchor_lost.clear()
+
+    # A node of the other prefix's chain when a delete leaves one prefix
+    await test.delete(0, ipv6, *prefixes[0], host_bits=False)
+    await test.insert(0, ipv6, 112, prefixes[2][1], host_bits=False)
+    chain = test.walker.ext_path(0, prefixes[2][1])
+    bench.uncorrectable.add(chain[-1][:2])
+    await test.run(OP_ROUTE_DELETE, 0, ipv6, *prefixes[1], host_bits=False, expect=STATUS_ECC_ERROR)
+    bench.uncorrectable.clear()
+    await test.delete(0, ipv6, *prefixes[1], host_bits=False)
+    assert not test.bench.anchor.fields(bench.anchor_find(0, upper)[1])[1], "the anchor is not inline"
+    await test.delete_all()
+    test.report("long-prefix ECC errors")
+
+
+def lane_of(word, widths, lane):
+    return word >> sum(widths[:lane]) & mask(widths[lane])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_long_audits(dut):
+    """Audits of the anchor ways, the anchor stash and the extension banks"""
+    test = RouteTest(dut, 35)
+    await test.start()
+    bench = test.bench
+    ipv6 = trie.IPV6
+    layout = bench.anchor
+    prefixes = [(80, LONG_BASE | 0xABCD << 48), (100, LONG_BASE | 0xABCD_1234_5 << 28), (127, LONG_BASE | 0x5000 << 48)]
+    for length, prefix in prefixes:
+        await test.insert(0, ipv6, length, prefix, host_bits=False)
+    await test.insert(0, ipv6, 127, (LONG_BASE + (1 << 64)) | 0x20, host_bits=False)
+
+    # Read, write and repair extension bank words, tables 47 to 61
+    path = test.walker.ext_path(0, prefixes[1][1])
+    for table, address, _ in path:
+        await test.audit(OP_AUDIT_READ, table, address)
+    table, address, word = path[0]
+    bench.corrected.add((table, address))
+    await test.audit(OP_AUDIT_READ, table, address)
+    await test.audit(OP_AUDIT_REPAIR, table, address, data=word, expect=STATUS_NOT_REPAIRED)
+    bench.corrected.clear()
+    bench.uncorrectable.add((table, address))
+    await test.audit(OP_AUDIT_REPAIR, table, address, data=word)
+    assert (table, address) not in bench.uncorrectable
+    await test.audit(OP_AUDIT_WRITE, TABLE_EXT2 + 14, 5, data=bench.read_word(TABLE_EXT2 + 14, 5))
+    for table in EXT_TABLES:
+        await test.audit(OP_AUDIT_READ, table, bench.depth(table) - 1)
+    test.check_lookups()
+
+    # Read every lane of an inline anchor's bucket, then write one lane: the word commits with
+    # every entry invalid whatever the lane data. A trie anchor's blocks would stay lost until reset.
+    location, _ = bench.anchor_find(0, (LONG_BASE >> 64) + 1)
+    port, bucket, _ = location
+    assert port < 2, "stimulus: the anchor sits in the stash"
+    assert bench.anchor_find(0, LONG_BASE >> 64)[0][:2] != (port, bucket), "stimulus: the trie shares the bucket"
+    widths = secded.lane_widths(layout.bucket_bits)
+    word = bench.anchor_words[port][bucket]
+    for lane in range(len(widths)):
+        completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[port], bucket, lane=lane)
+        assert completion >> 128 == lane_of(word, widths, lane), f"lane {lane}: {completion >> 128:#x}"
+    other = bench.anchor_words[1 - port][3]
+    completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[1 - port], 3, lane=5)
+    assert completion >> 128 == lane_of(other, widths, 5), f"other way lane 5: {completion >> 128:#x}"
+    await test.anchor_audit(OP_AUDIT_REPAIR, TABLE_ANCHOR_WAYS[port], bucket, lane=0,
+                            data=lane_of(word, widths, 0), expect=STATUS_NOT_REPAIRED)
+    data = lane_of(word, widths, 1)
+    await test.anchor_audit(OP_AUDIT_WRITE, TABLE_ANCHOR_WAYS[port], bucket, lane=1, data=data)
+    written = bench.anchor_words[port][bucket]
+    for slot in range(ANCHOR_SLOTS):
+        assert not layout.fields(layout.slot(written, slot))[0], f"slot {slot} still valid after the audit write"
+    valid_bits = sum(1 << (slot * layout.entry_bits + layout.entry_bits - 1) for slot in range(ANCHOR_SLOTS))
+    assert written == word & ~valid_bits, "the audit write changed more than the valid bits"
+    test.log.info("cycle %d: audit write of anchor table %d bucket %d left every entry invalid",
+                  bench.cycle, TABLE_ANCHOR_WAYS[port], bucket)
+
+    # Software re-adds the long prefixes of every /64 homed in the bucket
+    lost = {(vrf, upper) for vrf, upper in test.routes.anchors() if bench.anchor_find(vrf, upper) is None}
+    for vrf, upper in lost:
+        held = test.routes.long_prefixes(vrf, upper)
+        for prefix, length, _ in held:
+            test.routes.remove(vrf, ipv6, prefix, length)
+        test.anchors.delete(vrf, upper)
+        for prefix, length, route in held:
+            await test.insert(vrf, ipv6, length, prefix, route=route, host_bits=False)
+    test.check_lookups()
+
+    # An uncorrectable lane, repaired with the bucket invalidated
+    bench.anchor_lost[(port, bucket)] = {3}
+    completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_WAYS[port], bucket, lane=3)
+    assert (completion >> 28) & 3 == ECC_UNCORRECTABLE
+    await test.anchor_audit(OP_AUDIT_REPAIR, TABLE_ANCHOR_WAYS[port], bucket, lane=3, data=0, zero_lanes=True)
+    assert bench.anchor_words[port][bucket] == 0 and (port, bucket) not in bench.anchor_lost
+    for vrf, upper in {(vrf, upper) for vrf, upper in test.routes.anchors() if bench.anchor_find(vrf, upper) is None}:
+        held = test.routes.long_prefixes(vrf, upper)
+        for prefix, length, _ in held:
+            test.routes.remove(vrf, ipv6, prefix, length)
+        test.anchors.delete(vrf, upper)
+        for prefix, length, route in held:
+            await test.insert(vrf, ipv6, length, prefix, route=route, host_bits=False)
+
+    # The stash is read only
+    entry = layout.inline(1, 0x1234, 127, 0x42, 7)
+    bench.anchor_words[2][5] = entry
+    stash_widths = secded.lane_widths(layout.entry_bits)
+    for lane in range(2):
+        completion = await test.anchor_audit(OP_AUDIT_READ, TABLE_ANCHOR_STASH, 5, lane=lane)
+        assert completion >> 128 == lane_of(entry, stash_widths, lane)
+    await test.anchor_audit(OP_AUDIT_WRITE, TABLE_ANCHOR_STASH, 5, lane=0, expect=STATUS_BAD_COMMAND)
+    bench.anchor_words[2][5] = 0
+    await test.delete_all()
+    test.report("long-prefix audits")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="sec")
+async def test_long_rate(dut):
+    """Cycles per long-prefix change with lookups on 83% of the slots of every bank"""
+    test = RouteTest(dut, 36)
+    await test.start()
+    bench = test.bench
+    bench.turn_delay = (0, 2)
+    bench.long_turn_rate = 0.0
+    bench.busy_rate = 0.0
+    rng = test.rng
+    uppers = [LONG_BASE + (number << 64) for number in range(4)]
+    start = len(bench.latencies)
+    for _ in range(300):
+        live = [(prefix, length) for prefix, length in test.routes.prefixes(0, trie.IPV6) if length > 64]
+        if live and (len(live) > 30 or rng.random() < 0.4):
+            prefix, length = rng.choice(live)
+            await test.delete(0, trie.IPV6, length, prefix, host_bits=False)
+        else:
+            length = rng.choice((65, 72, 96, 112, 120, 126, 127, 127))
+            await test.insert(0, trie.IPV6, length, host_prefix(trie.IPV6, rng.choice(uppers) |
+                                                               rng.getrandbits(64), length))
+    occupancy = bench.occupancy[start:]
+    test.report("long-prefix rate")
+    test.log.info(
+        "long-prefix rate: %d changes, command to commit written mean %.0f max %d cycles, target %d",
+        len(occupancy), statistics.mean(occupancy), max(occupancy), RATE_TARGET,
+    )
+    assert statistics.mean(occupancy) < RATE_TARGET, "long-prefix changes are slower than the target"
+    assert max(occupancy) < RATE_TARGET, "a long-prefix change took longer than the target"
+    await test.delete_all()
+
+
 DIRECTED_TESTS = [
     "test_audits",
     "test_short_words",
@@ -717,7 +1138,15 @@ DIRECTED_TESTS = [
     "test_refused",
     "test_reset_mid_command",
     "test_rate",
+    "test_long_prefixes",
+    "test_long_many",
+    "test_long_ecc",
+    "test_long_audits",
+    "test_long_rate",
 ]
+
+# A build without the extension keeps UNSUPPORTED_LENGTH for /65 to /127
+NO_EXTENSION_TESTS = ["test_refused", "test_short_words", "test_stage_depths"]
 
 
 # Random commands
@@ -812,20 +1241,26 @@ async def test_rate(dut):
 
 
 # The random run needs the small build's tight banks, the others run on both extremes
-BUILD_TESTS = {"small": None, "default": DIRECTED_TESTS}
+BUILD_TESTS = {"small": None, "default": DIRECTED_TESTS, "small-no-extension": NO_EXTENSION_TESTS}
 
 
-@pytest.mark.parametrize("build", sorted(BUILD_TESTS))
-def test_route_engine(build, monkeypatch):
+@pytest.mark.parametrize("variant", sorted(BUILD_TESTS))
+def test_route_engine(variant, monkeypatch):
+    build = variant.split("-")[0]
+    defines = {}
     monkeypatch.setenv("APL_BUILD", build)
+    if variant.endswith("no-extension"):
+        monkeypatch.setenv("APL_EXT_DEPTH", "0")
+        defines["APL_EXT_DEPTH"] = 0
     apl_sim.run(
         "apl_route_engine_tb",
         "test_route_engine",
         build=build,
         sources=route_sources() + ["dv/tests/unit/route/apl_route_engine_tb.sv"],
+        defines=defines,
         seed=5,
-        name=f"route/engine_{build}",
-        testcase=BUILD_TESTS[build],
+        name=f"route/engine_{variant}",
+        testcase=BUILD_TESTS[variant],
     )
 
 
