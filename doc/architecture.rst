@@ -3,7 +3,8 @@ Antipolo-LPM architecture
 
 Antipolo-LPM is a route and ACL lookup engine with one clock (360 MHz on ASAP7), one synchronous
 active-low reset and a lookup pipeline that takes one request per cycle and, while the result port
-is ready, returns every result 44 cycles after its request. Three update engines change the tables
+is ready, returns every result 44 cycles after its request (41 in a build without the long-prefix
+extension). Three update engines change the tables
 between lookups. They use only the bank cycles that lookups leave free, and every change that a
 lookup can observe reaches the pipeline as a single commit that travels with the lookups. The
 ports, registers, command formats and statuses are specified in :doc:`interface`.
@@ -92,16 +93,16 @@ Units and interfaces
        ``apl_acl_slot_if`` bank side, ``apl_maint_if`` bank for the rule table
    * - Route engine
      - Route insert, replace and delete, host and anchor table updates, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for 30 allocators,
-       ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
+       30 allocators, ``apl_commit_if`` engine
    * - ACL engine
      - Rule insert and delete, group patterns, range tables, audits of its tables
-     - ``apl_acl_slot_if`` engine for the bucket tables and overflow array, ``apl_maint_if``
-       engine for the rule table, ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_acl_slot_if`` engine for the bucket tables and overflow
+       array, ``apl_maint_if`` engine for the rule table, ``apl_commit_if`` engine
    * - ECMP manager
      - Next-hop writes, group and member commands, audits of its tables
-     - ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for the bucket pool,
-       ``apl_commit_if`` engine
+     - ``apl_command_if`` engine, ``apl_maint_if`` engine per table, ``apl_alloc_if`` client for
+       the bucket pool, ``apl_commit_if`` engine
    * - Allocators
      - Buddy allocation and free for node banks, extension banks, result table and bucket pool
      - ``apl_alloc_if`` allocator
@@ -111,7 +112,7 @@ Units and interfaces
      - ``apl_commit_if`` sequencer, ``apl_token_if`` sequencer, ``apl_epoch_if`` observer
    * - Control
      - AXI4 command and completion queues, dispatcher, AXI4-Lite registers, error log, interrupt
-     - flat ports of ``apl_top``
+     - ``apl_command_if`` dispatcher for each engine, flat ports of ``apl_top``
 
 Every bank also drives an error sideband (``apl_bank_error_t``) to the error log and an
 ``init_done`` flag.
@@ -128,61 +129,79 @@ extension walk of IPv6 prefixes from /65 to /127 run side by side and meet at th
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 42
+   :widths: 34 12 16 38
 
    * - Table or step
      - Read cycle
+     - Extension depth 0
      - Read by
    * - Root block, short-A, short-B
      - 0
+     - 0
      - every lookup with a good VRF
+   * - Source and destination range matchers (flops)
+     - 0
+     - 0
+     - every lookup
    * - Anchor ways 0 and 1
      - 0
+     - absent
      - IPv6 lookups with a good VRF
    * - Anchor stash (flops)
      - 2
+     - absent
      - IPv6 lookups with a good VRF
    * - Node bank s (s = 1 to 14)
+     - 2s
      - 2s
      - lookups whose walk reaches stage s
    * - Extension bank k (k = 2 to 16)
      - 2k - 1
+     - absent
      - lookups whose extension walk reaches stage k
-   * - Source and destination range matchers (flops)
-     - 0
-     - every lookup
    * - ACL bucket tables, all groups
      - 29
+     - 26
      - every lookup
    * - Host table ways 0 and 1
      - 29
+     - 26
      - IPv6 lookups with a good VRF
    * - ACL overflow array (flops)
      - 30
+     - 27
      - every lookup
    * - Host stash (flops)
      - 31
+     - 28
      - IPv6 lookups with a good VRF
    * - Result table
      - 33
-     - lookups with an extension trie match or a walk match, and no host hit or inline hit
+     - 30
+     - lookups with an extension trie match or a walk match, and no host or inline hit
    * - ECMP group descriptor
      - 35
+     - 32
      - lookups whose route is a group
    * - Rule table
      - 37
+     - 34
      - lookups with an ACL hit
    * - ECMP bucket pool
      - 37
+     - 34
      - lookups whose group is valid
    * - Next-hop table
      - 39
+     - 36
      - lookups with a selected next-hop index in range
    * - Merge
      - 41
+     - 38
      - none
    * - Output FIFO push
      - 42
+     - 39
      - none
 
 The anchor probe hashes the VRF and the upper 64 address bits from the intake register and reads
@@ -198,8 +217,12 @@ to 36. The host hash is formed in cycle 2, and the host result reaches the resul
 33. Cycle 39 is the last table read, and a lookup leaves its epoch count there.
 
 The cycles in this document are those of a build with the extension. A build with extension depth
-0 has no anchor probe and no extension stages, its walk result goes to the result table in cycle
-30, and every cycle from the ACL hash (cycle 28) onward is three cycles earlier.
+0 has no anchor probe and no extension stages, and its walk result goes to the result table in
+cycle 30. The ACL and host table steps from the reads of their key delays on, and every step from
+the result read on, then come three cycles earlier, as the third column shows. The package derives
+every one of these cycles from the step length and the extension depth (``ResultReadCycle``,
+``HostWayReadCycle``, ``LastReadCycle`` and ``LookupLatency`` in ``apl_pkg``), and the delay
+register files are sized from them.
 
 The latency budget, from the request handshake to the first cycle of the result on
 ``m_axis_res`` with an empty FIFO, is the sum below (``LookupLatency`` in ``apl_pkg``).
@@ -385,8 +408,8 @@ its group count), and the small build sets each parameter near the low end of it
      - 156
    * - Anchor way 0, way 1 (buckets)
      - 44, 45
-     - 512 each
-     - 32 each
+     - 2,048 each
+     - 128 each
      - 16 each
      - 652
    * - Anchor stash (flops)
@@ -471,10 +494,15 @@ The full-size mix of the same generator spreads 131,072 IPv4 and 32,768 IPv6 pre
 rest equally, so the default build also holds 252 small tenant tries. ``make capacity-full``
 inserts that mix into the default build (verification plan, Full-size capacity).
 
-The extension depth and the anchor bucket count of the presets are starting points, which the
-capacity runs set once the mix has its share of long prefixes, as they set the node banks. A /64
-with one long prefix keeps it in its anchor entry and takes no extension node and no result entry,
-so only /64s with two or more long prefixes use the extension banks.
+Long prefixes make up 11% of the mix's IPv6 prefixes below /128. Six parts in eleven are /127
+links that each take a /64 of their own, three are /127 and /126 links numbered in order from
+shared /64s (64 links to a /64), and two are /80 and /96 prefixes inside the subnets. A /64 with
+one long prefix keeps it in its anchor entry and takes no extension node and no result entry, so
+only /64s with two or more long prefixes use the extension banks. Every /64 with a long prefix
+takes one anchor entry, so the anchor ways are sized as if a quarter of the IPv6 target were
+one-/127 links. The default build has 16,392 anchor places (2 x 2,048 x 4 + 8) for 32K IPv6 prefixes and the
+1/16-scale build 1,032 for 2K, so that share keeps the cuckoo load near 50%. The extension depth
+of the presets is a starting point, which the capacity runs set as they set the node banks.
 
 Build parameters
 ~~~~~~~~~~~~~~~~
@@ -502,7 +530,7 @@ sources, and the ``BUILD_`` registers report the values that were built.
      - power of two, 32 to 131,072
    * - ``APL_EXT_DEPTH``
      - depth of every extension bank, 0 for a build without the anchor table and the extension
-     - 0, or a power of two from 32 up to the depth of the deepest node bank
+     - 0, or a power of two from 32 to 131,072
    * - ``APL_ACL_GROUPS``
      - ACL group count
      - 2 to 8
@@ -514,11 +542,11 @@ sources, and the ``BUILD_`` registers report the values that were built.
      - the other depths in the table above
      - power of two, built only at the preset values
 
-A node or extension bank needs at least two blocks of 16 nodes, one of which is the reserve. An
-extension word holds its child base in the N bits that the deepest node bank sets (see Word
-formats), so no extension bank may be deeper than that bank. A build with extension depth 0 has
-no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete with
-UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so no
+A node or extension bank needs at least two blocks of 16 nodes, one of which is the reserve. The
+node pointer width N is taken over the node banks and the extension banks together (see Word
+formats), so the extension banks may be deeper than every node bank. A build with extension depth
+0 has no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete
+with UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so no
 lookup or command gets the bad-VRF outcome. Two builds sit at the ends of the ranges. Both start
 from the small preset, and both run in lint, elaboration and a short top-level test (the max
 build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
@@ -530,7 +558,7 @@ build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
    * - Build
      - Overrides
    * - ``min`` (``rtl/apl_min.f``)
-     - 1 VRF, every node bank and extension bank 32 deep (ACL groups 2 and 64 ECMP buckets come
+     - 1 VRF, every node bank 32 deep, extension depth 0 (ACL groups 2 and 64 ECMP buckets come
        from the preset)
    * - ``max`` (``rtl/apl_max.f``)
      - 1,024 VRFs, node bank 14 at 131,072, 8 ACL groups, 256 ECMP buckets
@@ -538,8 +566,8 @@ build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
 Word formats
 ~~~~~~~~~~~~
 
-Pointer widths depend on the build. N is the node pointer width (for the deepest node bank), R the
-result pointer width and P the bucket-pool pointer width.
+Pointer widths depend on the build. N is the node pointer width, set by the deepest node or
+extension bank, R the result pointer width and P the bucket-pool pointer width.
 
 .. list-table::
    :header-rows: 1
@@ -761,11 +789,13 @@ Long-prefix updates
 ~~~~~~~~~~~~~~~~~~~
 
 The route engine handles a long prefix as it handles a short one, with the anchor entry in the
-role of the root word. It reads both anchor home buckets and the stash first, and the matching
-entry decides EXISTS and NOT_FOUND. New anchor entries are placed by a second instance of the host
-table's update unit (``apl_host_update``), which uses the shared planner and mover. A placement
-therefore follows the host table's cuckoo rules (a free slot, a chain of up to 8 make-before-break
-moves planned by reads before any write, or the stash), and its final write is the commit.
+role of the root word. A command first looks up the anchor entry of its /64 in both home buckets
+and the anchor stash, and the matching entry decides EXISTS and NOT_FOUND. The lookup, the
+placement of a new entry and every write of the anchor table are made by a second instance of the
+host table's update unit (``apl_host_update``), which the route control drives a step at a time
+and which uses the shared planner and mover. A new anchor entry is therefore placed by the
+procedure given under Host table updates (a free slot, a chain of up to 8 make-before-break moves
+planned by reads before any write, or the stash), and its final write is the commit.
 
 .. list-table::
    :header-rows: 1
@@ -778,8 +808,7 @@ moves planned by reads before any write, or the stash), and its final write is t
      - cuckoo moves of other anchor entries, if the placement needs them
      - the new inline entry in its bucket or stash entry
    * - Insert, inline entry of another prefix
-     - extension nodes below the first node and the result arrays for both prefixes, bottom up
-       into fresh blocks
+     - the extension nodes of both prefixes and their result block, into fresh blocks
      - the anchor entry in place, in trie form
    * - Insert or delete, trie entry, two or more prefixes left
      - the changed path, copy-on-write as in the walk
@@ -799,63 +828,36 @@ moves planned by reads before any write, or the stash), and its final write is t
      - the result entry in place
 
 An insert that finds no place for a new anchor entry completes with TABLE_FULL and changes nothing.
-A delete that leaves one long prefix finds that prefix's length, low bits and route by following
-the one populated path of the trie, which takes at most 15 node reads and one result read. Its
-commit sends every block of the trie to deferred free. The arrays that a copy-on-write replaces go
-to deferred free with its commit, as in the walk.
 
-A long-prefix command allocates at most one block from each allocator and unlinks at most 16
-blocks, with two exceptions. The change to trie form allocates up to two blocks from each extension
-bank allocator and from the result table allocator, because the paths of the two prefixes can part
-at the first node and each prefix can have a result array of its own. The change back to inline
-form unlinks the whole trie, at most 31 blocks. A long-prefix delete takes no new anchor place,
-and like a walk delete it may take an allocator reserve, so it never fails for space. It restores
-the reserve as described under Reserve.
+The change to trie form (``apl_route_pair``) builds both prefixes' paths below the first node. Down
+to the level where the two paths part, or where the shorter prefix ends, each extension bank takes
+one block with the one shared node. Below it, a bank in which both prefixes have a node takes one
+block of two, the node with the lower nibble at the parting level first. At the level just below
+the parting the two nodes form the child array of the parting node, and deeper down each node is
+an array of its own, so a later command can free either half alone. A bank that only one prefix
+reaches takes a block of one node. The two route words share one result block of two entries in
+the same way, as one array when both prefixes sit in the same node and as two one-entry arrays
+otherwise.
 
-Clearing the last long prefix of a /64 unlinks no block, so it files no free and does not advance
-the epoch. A later insert can reuse the slot for the reason given for the host table under Host
-table updates, with the anchor ways read in cycle 0 and the stash compared in cycle 2. An
-uncorrectable word found by a long-prefix command ends it with ECC_ERROR, and no lookup sees a
-change. Moves that a placement has already made are kept, as in the host table. The route engine
-also serves the audits of tables 44 to 61, in queue order.
+A delete that leaves one prefix in a trie rewrites the anchor entry inline with that prefix
+(``apl_route_collapse``). The engine finds the prefix by following the one populated path from the
+deleted prefix's path, which takes at most 15 node reads and one result read, and its commit files
+every array of the trie, the deleted prefix's path arrays with their own size classes and the
+other prefix's one-node and one-entry arrays. A delete of the prefix that an inline entry holds
+clears the entry.
 
-Long-prefix updates
-~~~~~~~~~~~~~~~~~~~
+A long-prefix command allocates at most one block from each allocator. It unlinks at most 16
+blocks, apart from the change back to inline form, which unlinks the whole trie, at most 31 blocks.
+A long-prefix delete takes no new anchor place, and like a walk delete it may take an allocator
+reserve, so it never fails for space. It restores the reserve as described under Reserve.
 
-A route command for an IPv6 prefix of 65 to 127 bits first looks up the anchor of its /64 in both
-home buckets and the anchor stash, with the host table's update unit in a second instance for the
-anchor table. The anchor entry then takes the root word's role.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Anchor found
-     - Change and commit
-   * - none, insert
-     - The anchor is placed in inline form by the host table's bounded cuckoo moves, each
-       make-before-break. Its final write is the commit. With no place the command completes with
-       TABLE_FULL.
-   * - inline, another prefix inserted
-     - The extension nodes and the result array of both prefixes are written into fresh blocks,
-       then the anchor entry is rewritten in place in trie form.
-   * - inline, same prefix
-     - A replace rewrites the entry in place, and a delete clears it.
-   * - trie
-     - The path below the first node is read and changed copy-on-write as in the walk. The commit
-       is one write to the highest changed extension node, or the anchor entry in place when the
-       first node changes.
-
-A trie built from two prefixes takes one block per extension bank. Where both prefixes have a node
-in a bank, the block holds two nodes, which are separate arrays below the level where the two
-paths part, and each is freed on its own later. The two result entries share one block in the same
-way.
-
-A delete that leaves one prefix in a trie rewrites the anchor inline with that prefix. The engine
-finds it by following the single populated path from the deleted prefix's path, at most 15 node
-reads and one result read, and sends every block of the trie to deferred free with the commit. A
-delete of the last prefix clears the anchor entry. Deletes take no new anchor place and draw on
-the allocator reserve like the walk's, so they never fail for space.
+The placement, rewrite or clearing of an inline entry and the change to trie form unlink no block,
+so they file no free and do not advance the epoch. A later insert can reuse a cleared slot for the
+reason given for the host table under Host table updates, with the anchor ways read in cycle 0 and
+the stash compared in cycle 2. An uncorrectable word found by a long-prefix command ends it with
+ECC_ERROR, and no lookup sees a change. Moves that a placement has already made are kept, as in
+the host table. The route engine also serves the audits of tables 44 to 61 in queue order, those
+of the anchor ways and stash through the same unit.
 
 ACL
 ---
@@ -1032,8 +1034,8 @@ every 731-bit answer a pin of the ``acl_lookup`` layout unit.
 Rule placement
 ~~~~~~~~~~~~~~
 
-The ACL engine and the host table use the same bounded cuckoo placement over two tables of
-four-slot buckets. An item has a home bucket in each table (h0 and h1), given by the two hashes.
+The ACL engine, the host table and the anchor table use the same bounded cuckoo placement over two
+tables of four-slot buckets. An item has a home bucket in each table (h0 and h1), given by the two hashes.
 
 1. Free slot. Place the item in the lowest free slot of h0, or else in the lowest free slot of h1.
 2. Chain. Starting with c = h0, repeat for k = 1 to 8: take the victim in slot (k - 1) mod 4 of
@@ -1279,6 +1281,12 @@ planner's responses are registered, and their four entries are hashed into the o
 following cycle, so no CRC sits behind a bank's read data. Every host command commits at most one
 word, of table 18, 19 or 43, and requests the commit only after the staged word has been
 acknowledged.
+
+The anchor table's update unit is a second instance of ``apl_host_update``, so a new anchor entry
+is placed by exactly this procedure, over the anchor hashes and with the anchor stash as the
+fallback. That instance stages each anchor word and leaves the commit request to the route
+control, which makes it once the extension and result writes of the command have been acknowledged
+(see Long-prefix updates).
 
 A /128 route takes no result-table entry. Its route word is held in the host entry (route
 [16:0]), and a host hit skips the result table, so an insert has nothing to allocate and a delete
