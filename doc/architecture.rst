@@ -1412,12 +1412,48 @@ engine may prepare its next command while an earlier command of another engine h
 committed, but it starts its next command only after its commit has been written. The commit of a
 range swap is written when the front end copies the table.
 
+The command queue writes each descriptor into its register files in the cycle after the push,
+from a register, so that no macro write pin is timed from the command window. A descriptor pushed
+in cycle t into an empty queue is at the head in cycle t + 3, one cycle later than a direct write
+would allow. The queue's count, and with it ``CMD_SPACE``, ``STATUS.IDLE`` and the push ready,
+includes the descriptor from the push on. The completion queue writes its records directly.
+
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
 commands that the dispatcher completes itself (NOP, FENCE and refused commands) wait for their
 turn in a 4-entry queue of their own. A command stays at the head of the command queue while the
 order queue or, for its own commands, the dispatcher's queue is full, and the sequencer grants a
 turn only while the completion queue has room. No entry is ever offered to a full queue.
+
+The engines do not see the whole descriptor. Each engine's ``apl_command_if`` carries the
+sequence number and a packed structure of the fields that the engine reads, defined in ``apl_pkg``
+together with the function that fills it. The dispatcher fills the three structures from the queue
+head without a register, and the engine latches its structure with the handshake. Every field
+keeps its descriptor width, because the engine checks it at full width. Where the layouts of one
+engine's commands share bytes, the structure carries those bytes once and the engine names the
+fields within them. The route engine, for example, takes the index and kind of an insert and the
+address of an audit from the same four bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 48 12
+
+   * - Engine
+     - Structure
+     - Descriptor bytes
+     - Bits
+   * - Route engine
+     - ``apl_route_fields_t``
+     - 0, bit 0 of 1, 16 and 17, bit 0 of 18, 19 to 23, 32 to 47
+     - 194
+   * - ECMP manager
+     - ``apl_ecmp_fields_t``
+     - 0, 16 and 17, bit 0 of 18, 19 to 23, 32 to 127
+     - 833
+   * - ACL engine
+     - ``apl_acl_fields_t``
+     - 0, bit 0 of 1, 16 to 27, 32 to 111
+     - 745
 
 The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
 the intake register in a cycle in which it accepts no request, so tokens never lower
@@ -1620,6 +1656,17 @@ responses return in request order ``BankReadLatency`` (2) cycles after the grant
 slice write answers 2 cycles after its RAM write. Reads return corrected data, the word's status
 and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is
 24), and writes and stages return an acknowledgement.
+
+A bank built with ``MAINT_REGISTER`` takes each maintenance request into a one-entry input
+register and arbitrates it there as above, so no path runs from the maintenance port to the RAM.
+Once reset and init are over, its ``maint.req_ready`` is high whenever the register is empty or
+its request is granted in that cycle, so requests still pass at one per free cycle, and it does not
+depend on the request. A request is granted at the earliest in the cycle after its handshake, and
+its response comes ``BankReadLatency`` cycles after the grant. An engine must therefore take
+responses by order and tag, never at a fixed time after its handshake, and it can have up to
+``MaintInFlight`` (3) requests accepted and not answered on one port. The four banks of the result
+stage use this option. Their lookup slots are not registered, so the walk's result pointer, the
+route index and the commit token still reach the RAM pins through the slot in their cycle.
 
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup port
 in the cycle after the read, unregistered. Its read register then holds only maintenance read
