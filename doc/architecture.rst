@@ -494,15 +494,15 @@ The full-size mix of the same generator spreads 131,072 IPv4 and 32,768 IPv6 pre
 rest equally, so the default build also holds 252 small tenant tries. ``make capacity-full``
 inserts that mix into the default build (verification plan, Full-size capacity).
 
-Long prefixes make up 11% of the mix's IPv6 prefixes below /128. Six parts in eleven are /127
-links that each take a /64 of their own, three are /127 and /126 links numbered in order from
-shared /64s (64 links to a /64), and two are /80 and /96 prefixes inside the subnets. A /64 with
-one long prefix keeps it in its anchor entry and takes no extension node and no result entry, so
-only /64s with two or more long prefixes use the extension banks. Every /64 with a long prefix
-takes one anchor entry, so the anchor ways are sized as if a quarter of the IPv6 target were
-one-/127 links. The default build has 16,392 anchor places (2 x 2,048 x 4 + 8) for 32K IPv6 prefixes and the
-1/16-scale build 1,032 for 2K, so that share keeps the cuckoo load near 50%. The extension depth
-of the presets is a starting point, which the capacity runs set as they set the node banks.
+Long prefixes make up 11% of the mix's IPv6 prefixes below /128. Six parts in eleven are /127 links
+that each take a /64 of their own, three are /127 and /126 links numbered in order from shared /64s
+(64 links to a /64), and two are /80 and /96 prefixes inside the subnets. A /64 with one long prefix
+keeps it in its anchor entry and takes no extension node and no result entry, so only /64s with two
+or more long prefixes use the extension banks. Every /64 with a long prefix takes one anchor entry,
+so the anchor ways are sized as if a quarter of the IPv6 target were one-/127 links. The default
+build has 16,392 anchor places (2 x 2,048 x 4 + 8) for 32K IPv6 prefixes and the 1/16-scale build
+1,032 for 2K, so that share keeps the cuckoo load near 50%. The extension depth of the presets is a
+starting point, which the capacity runs set as they set the node banks.
 
 Build parameters
 ~~~~~~~~~~~~~~~~
@@ -544,12 +544,12 @@ sources, and the ``BUILD_`` registers report the values that were built.
 
 A node or extension bank needs at least two blocks of 16 nodes, one of which is the reserve. The
 node pointer width N is taken over the node banks and the extension banks together (see Word
-formats), so the extension banks may be deeper than every node bank. A build with extension depth
-0 has no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete
-with UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so no
-lookup or command gets the bad-VRF outcome. Two builds sit at the ends of the ranges. Both start
-from the small preset, and both run in lint, elaboration and a short top-level test (the max
-build's only with ``-m long``, because its init sweep lasts 524,288 cycles).
+formats), so the extension banks may be deeper than every node bank. A build with extension depth 0
+has no anchor table and no extension, and its route commands for IPv6 lengths 65 to 127 complete
+with UNSUPPORTED_LENGTH. With 1,024 VRFs every value of the request's VRF field is a valid VRF, so
+no lookup or command gets the bad-VRF outcome. Two builds sit at the ends of the ranges. Both start
+from the small preset, and both run in lint, elaboration and a short top-level test (the max build's
+only with ``-m long``, because its init sweep lasts 524,288 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -1035,7 +1035,8 @@ Rule placement
 ~~~~~~~~~~~~~~
 
 The ACL engine, the host table and the anchor table use the same bounded cuckoo placement over two
-tables of four-slot buckets. An item has a home bucket in each table (h0 and h1), given by the two hashes.
+tables of four-slot buckets. An item has a home bucket in each table (h0 and h1), given by the two
+hashes.
 
 1. Free slot. Place the item in the lowest free slot of h0, or else in the lowest free slot of h1.
 2. Chain. Starting with c = h0, repeat for k = 1 to 8: take the victim in slot (k - 1) mod 4 of
@@ -1647,15 +1648,16 @@ two of 108), and every other RAM word one lane. For audit commands the overflow 
 stash entry (lanes of 82 and 81 bits) are split the same way. A word has one status per read: clean,
 corrected (some lane had a single-bit error) or uncorrectable (some lane had a double-bit error).
 
-In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit
-write), the maintenance port, the write of a merged slice, an error injection, and the scrubber.
-Each unit fans the injection request out to its banks by table id, and the fan-out at the top
-level answers a request that no bank owns at once with SKIPPED. ``maint.req_ready`` is low in a
-cycle whose slot is used, until init is done, and in the cases listed below. Maintenance
-responses return in request order ``BankReadLatency`` (2) cycles after the grant, except that a
-slice write answers 2 cycles after its RAM write. Reads return corrected data, the word's status
-and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is
-24), and writes and stages return an acknowledgement.
+In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit write),
+the maintenance port, the write of a merged slice, an error injection, and the scrubber. Each unit
+fans the injection request out to its banks by table id, and the fan-out at the top level answers a
+request that no bank owns (an address or lane that the word does not have) at once with SKIPPED. The
+register block starts no injection at a table or allocator that the build does not contain.
+``maint.req_ready`` is low in a cycle whose slot is used, until init is done, and in the cases
+listed below. Maintenance responses return in request order ``BankReadLatency`` (2) cycles after the
+grant, except that a slice write answers 2 cycles after its RAM write. Reads return corrected data,
+the word's status and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so
+``MaintLanes`` is 24), and writes and stages return an acknowledgement.
 
 A bank built with ``MAINT_REGISTER`` takes each maintenance request into a one-entry input
 register and arbitrates it there as above, so no path runs from the maintenance port to the RAM.
@@ -1776,8 +1778,11 @@ not adjusted (a later rule delete handles the mismatch as described under rule p
 
 An audit write or repair of an anchor way word (table 44 or 45) commits the merged word with the
 valid bit of all four entries clear, whatever the lane data, under the same ECC_ERROR and
-NOT_REPAIRED rules. The 163-bit entries do not line up with the 109-bit lanes, so a lane write could
-otherwise leave an entry valid with part of its result base replaced, and lookups would forward to
-a wrong result instead of trapping. Every long prefix whose /64 had its entry in that bucket is
-then absent, and the extension blocks and result arrays of its trie stay allocated until reset.
-Software adds those prefixes again as described in :doc:`interface` (Repairing an anchor bucket).
+NOT_REPAIRED rules. The route engine's anchor update unit (the instance of ``apl_host_update`` built
+with ``CLEAR_VALID``) clears the four bits after it has merged the lane into the word as read, so
+those rules see the word as it was. The 163-bit entries do not line up with the 109-bit lanes, so a
+lane write could otherwise leave an entry valid with part of its result base replaced, and lookups
+would forward to a wrong result instead of trapping. Every long prefix whose /64 had its entry in
+that bucket is then absent, and the extension blocks and result arrays of its trie stay allocated
+until reset. Software adds those prefixes again as described in :doc:`interface` (Repairing an
+anchor bucket).
