@@ -443,12 +443,13 @@ applies:
      - entry data
 
 A bad VRF gives the miss action even when the ACL redirects. Every IPv6 lookup with a good VRF reads
-both of its host home buckets and both of its anchor home buckets (see Hashes), so an uncorrectable
-word in any of them traps the lookup whatever the word holds. A result with reason ECC carries the
-tag, the action and the reason, and zero in every other field. Otherwise ``next_hop`` holds the
-selected index for the reasons next hop and next hop invalid, and zero for the others. ``acl_hit``
-and ``rule_id`` report the winning rule, the policer and counter fields come from the applied ACL
-action, ``host_hit`` reports a host hit, and ``ecmp`` is set when the route result was a group.
+both of its host home buckets and, with the extension, both of its anchor home buckets (see Hashes),
+so an uncorrectable word in any of them traps the lookup whatever the word holds. A result with
+reason ECC carries the tag, the action and the reason, and zero in every other field. Otherwise
+``next_hop`` holds the selected index for the reasons next hop and next hop invalid, and zero for
+the others. ``acl_hit`` and ``rule_id`` report the winning rule, the policer and counter fields come
+from the applied ACL action, ``host_hit`` reports a host hit, and ``ecmp`` is set when the route
+result was a group.
 
 Hashes
 ~~~~~~
@@ -482,8 +483,8 @@ ASCII string "123456789") and CRC-32C with polynomial 0x1EDC6F41 (check value 0x
 For example, an all-zero 40-byte input gives 0x7243C868 (CRC-32) and 0x44120565 (CRC-32C), and an
 all-zero 18-byte input gives 0x4D0C2719 and 0xDB4C5B6C. For VRF 1 and the /64 2001:db8:0:1::/64
 the anchor input is the bytes 00 01 20 01 0D B8 00 00 00 01, which give 0x150D7E98 (CRC-32) and
-0xA5E974E4 (CRC-32C), so with 512 buckets per way the /64 has home bucket 152 in way 0 and 228 in
-way 1.
+0xA5E974E4 (CRC-32C), so with the default build's 2,048 buckets per way the /64 has home bucket
+1,688 in way 0 and 1,252 in way 1.
 
 Commands
 --------
@@ -924,8 +925,8 @@ anchor stash 46) can be read but not written by audit. A range-table read return
 
 The anchor ways (44, 45) are ``BUILD_ANCHOR_BUCKETS`` deep, the anchor stash (46) holds 8 entries,
 and extension bank k (table 45 + k, k = 2 to 16) is ``BUILD_EXT_DEPTH`` deep. A build whose
-``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61. The route engine serves the audits of tables 44 to 61 in queue order with its route
-commands.
+``BUILD_EXT_DEPTH`` reads 0 contains none of tables 44 to 61. The route engine serves the audits of
+tables 44 to 61 in queue order with its route commands.
 
 An audit read returns the lane's corrected data and the lane's ECC status in the completion. For an
 uncorrectable lane it returns the stored data bits as they are.
@@ -956,11 +957,6 @@ To restore the routes after such a repair:
 2. Insert every long prefix of those /64s again. A /64 whose entry was in its other way or in the
    stash has kept its prefixes, and their inserts complete with EXISTS, so the statuses also tell
    you which /64s had their entry in the bucket.
-
-An anchor way word holds pointers that only a route command can rebuild, so an audit write or a
-repair of one commits the word with the valid bit of every entry clear, whatever the lane data.
-Re-add the long prefixes of every /64 that was held in that bucket afterwards. The extension nodes
-and result arrays that those entries reached stay allocated until reset.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -1182,8 +1178,9 @@ later of its AW and W transfers, and ``s_axil_bvalid`` rises in the cycle after 
 The ``BUILD_`` registers read the parameters of the build, after any override define (see
 Build parameters in :doc:`architecture`). Software should size its tables from them rather than
 from a build name. ``BUILD_VRF_COUNT`` reads 1 to 1,024, ``BUILD_ACL_GROUPS`` 2 to 8,
-``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, each ``BUILD_NODE_DEPTH``\ s a power of two from 32 to
-131,072, and ``BUILD_EXT_DEPTH`` 0 or a power of two from 32 up to the largest node bank depth.
+``BUILD_ECMP_MAX_BUCKETS`` 64 or 256, and each ``BUILD_NODE_DEPTH``\ s and ``BUILD_EXT_DEPTH`` a
+power of two from 32 to 131,072, or 0 for ``BUILD_EXT_DEPTH`` in a build without the long-prefix
+extension.
 
 .. list-table::
    :header-rows: 1
@@ -1456,15 +1453,21 @@ full is dropped and counted. Corrected errors are counted only.
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing ``ECC_INJECT`` with GO set starts one injection at ``ECC_INJECT_ADDR`` of the target
-table (or allocator bitmap word, with ALLOCATOR set). The bank reads the stored word in a free
-cycle and writes it back with data bit 0 (one bit) or data bits 0 and 1 (two bits) of the lane
-inverted. GO reads 1 until the injection is done, which includes waiting for the commit of a word
-staged in the target bank. SKIPPED is set when the injection was dropped because the word was
-written in between, and cleared by the next GO. Flop tables and a bits value
-of 0 or 3 inject nothing. An injection into a table that the build does not contain, at an address
-at or above the depth of the table, or at a lane the word does not have changes nothing and
-completes at once with SKIPPED set. A lookup accepted after GO reads 0 sees the injected error.
+Writing ``ECC_INJECT`` with GO set starts one injection at ``ECC_INJECT_ADDR`` of the target table
+(or allocator bitmap word, with ALLOCATOR set). The bank reads the stored word in a free cycle and
+writes it back with data bit 0 (one bit) or data bits 0 and 1 (two bits) of the lane inverted. GO
+reads 1 until the injection is done, which includes waiting for the commit of a word staged in the
+target bank, and writes to ``ECC_INJECT`` and ``ECC_INJECT_ADDR`` are ignored while it does. SKIPPED
+is set when the injection was dropped because the word was written in between, and cleared by the
+next write with GO set. A lookup accepted after GO reads 0 sees the injected error.
+
+A write with GO set starts nothing when its bits value is 0 or 3 or when the build cannot inject
+its target, and GO and SKIPPED both read 0 after it. Such targets are the flop tables (40 to 43 and
+46), table ids that the build does not contain (ACL bucket tables of groups past
+``BUILD_ACL_GROUPS``, tables 44 to 61 when ``BUILD_EXT_DEPTH`` reads 0, and 62 and 63), allocator
+16, and allocators that the build does not have (17 to 31 when ``BUILD_EXT_DEPTH`` reads 0). An
+injection into a table or allocator that the build contains, but at an address at or above its
+depth or at a lane the word does not have, changes nothing and completes at once with SKIPPED set.
 
 Free counts
 ~~~~~~~~~~~
