@@ -747,7 +747,7 @@ synth-<build>` writes it (`NETLIST_BUILD`, small by default). The fakeram macros
      - `RouteChurnTest` of `dv/tests/top/test_top_routes.py` (inserts, replaces and deletes of both families under lookups) passes as on the RTL
    * - `make netlist-reset`
      - Icarus, with the platform's `*RVT*.v` and `empty.v` cell models, all state unknown at start
-     - every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known and low in the last reset cycle and known in every cycle after it. With `m_axis_res_tready` high from cycle 0 and every other input low, `s_axis_req_tready` is first high in cycle D + 1 (1,025 in the small build). Three requests then go in back to back (a route miss of each family and a bad VRF), and each result equals the model's and leaves 41 cycles after its request. The run ends 16 cycles after the last result
+     - every valid and ready output of the request and result streams, the AXI4 and AXI4-Lite ports, and `irq` is known and low in the last reset cycle and known in every cycle after it. With `m_axis_res_tready` high from cycle 0 and every other input low, `s_axis_req_tready` is first high in cycle D + 1 (1,025 in the small build). Three requests then go in back to back (a route miss of each family and a bad VRF), and each result equals the model's and leaves at the build's latency after its request (44 cycles in the small build, 41 before the long-prefix extension). The run ends 16 cycles after the last result
 
 For `make netlist-sim`, `dv/netlist_split.py` writes each kept module of the netlist to a file of
 its own and gives escaped port names (`inject.valid`) plain ones, because Verilator writes the
