@@ -13,17 +13,22 @@ finding 22 was found in that bank once built. Findings 23 to 26 come from the re
 update engine's change to one rule slot per bucket-table request. Findings 27 and 28 were found by
 top-level scrub and interrupt tests. Finding 29 was found by the top-level lookup test, and findings
 30 and 31 come from the review of its fix, the credit bypass. Finding 32 comes from the review of
-taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to
-35 come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was
-found in the synthesis logs of the built change. Finding 37 was found by a top-level directed test
-of audit reads queued right behind their commits, and finding 38 comes from the review of its fix. Findings
-39 to 43 come from the review of the command queue's write register and the maintenance input
-register of the result stage's banks. Every fix is part of :doc:`architecture` and :doc:`interface`.
-The last column names the test or run that covers each finding (paths below ``dv/tests``), and a
-planned test is described until it exists. The recomputed budgets held: 41 cycles of latency at two
-cycles per table step (60 at three), the per-step logic at 2.78 ns, the free slots against the bank
-work of the worst IPv4 insert, ACL changes within 18,000 cycles, and epoch advances far rarer than
-the pipeline drain.
+taking ``rst_n`` out of the credit return, which the result stage's layout needed. Findings 33 to 35
+come from the review of moving the ACL engine's bank ports into the lookup, and finding 36 was found
+in the synthesis logs of the built change. Finding 37 was found by a top-level directed test of
+audit reads queued right behind their commits, and finding 38 comes from the review of its fix.
+Findings 39 to 43 come from the review of the command queue's write register and the maintenance
+input register of the result stage's banks. Findings 44 to 47 come from the review of the plan for
+IPv6 prefixes of 65 to 127 bits, by a reviewer who had the requirements, the architecture and that
+plan, findings 48 to 53 from the review of the concrete long-prefix design, and finding 54 from the
+review of the per-engine command fields. Every fix is part of :doc:`architecture` and
+:doc:`interface`. The last column names the test or run that covers each finding (paths below
+``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
+cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
+free slots against the bank work of the worst IPv4 insert, ACL changes within 18,000 cycles, and
+epoch advances far rarer than the pipeline drain. The long-prefix extension raised the latency to 44
+cycles (64 at three, finding 45), and its review found the cycle budget of the extended schedule
+sound.
 
 .. list-table::
    :header-rows: 1
@@ -508,3 +513,138 @@ the pipeline drain.
        unregistered.
      - reading the RTL and documents. ``make pnr`` of ``result_stage`` has not been run with the
        change
+   * - 44
+     - An anchor stash with SECDED took one double-bit error in a stash entry. Every IPv6 lookup
+       compares the whole stash, so every IPv6 lookup trapped until reset, and software could not
+       rebuild the pointers that the entry held.
+     - high
+     - The anchor stash is flops without check bits, like the host stash, and an audit can read
+       it but not write it.
+     - ``top/test_top_long.py`` (``test_top_long_errors_small``: ``StashErrorTest`` holds eight
+       anchors in the stash, four of them tries, breaks both anchor ways and every extension bank
+       under lookups, and the stashed /64s keep answering and read back by audit as placed),
+       ``unit/route/test_route_engine.py`` (``test_long_audits``: stash lanes read by audit, an
+       audit write of the stash refused)
+   * - 45
+     - An anchor probe built like the host table's (hash from cycle 2, two cycles of read, then
+       the compare) ended 7 to 9 cycles after walk stage 14, giving about 49 cycles of latency, and
+       67 to 69 at three-cycle steps, over the 64-cycle budget. The output FIFO depth was a literal
+       64, so past 64 cycles of latency the credits ran out while the output was ready.
+     - high
+     - The probe reads from the intake register in cycle 0 and takes one cycle more than a walk
+       step, so the latency is 44 (64 at three-cycle steps). The FIFO depth and the credits are
+       derived from the latency in the package.
+     - ``top/test_top_long.py`` (``test_top_long_small``: ``LongLatencyTest`` finds equal
+       latency for IPv4, /64, /65, /96, /127 and /128 keys, at most 64 and equal to
+       ``BUILD_LATENCY``), ``top/test_top_backpressure.py`` and ``top/test_top_handshake.py`` at
+       the latency of 44, with request tready never low while the output is ready
+   * - 46
+     - One /127 per /64 (point-to-point links) cost an anchor entry and one node in each of the 15
+       extension banks, so banks of 4K nodes held about 4,080 such routes, 13% of the 32K IPv6
+       target.
+     - high
+     - A /64 with one long prefix holds it inline in its anchor entry, with no extension node and
+       no result entry. The data-center mix includes links of one /127 per /64, and the extension
+       depths are set by the capacity runs.
+     - ``make capacity`` and ``make capacity-full`` with the long-prefix share of the mix (not yet
+       run with it), ``top/test_top_long.py`` (``test_top_long_small``: ``LongFormTest`` moves
+       /64s between inline and trie form and back under lookups, one of them held in the stash)
+   * - 47
+     - An audit write or repair of one lane of an anchor bucket left an entry that straddles two
+       lanes valid with part of its result base zeroed, so lookups forwarded to a wrong result
+       instead of trapping.
+     - high
+     - An audit write or repair of an anchor way word commits it with all four entries invalid.
+       The route engine's anchor update unit clears the valid bits after the lane merge
+       (``CLEAR_VALID``), and the interface specification tells software to add the long prefixes
+       of the bucket's /64s again.
+     - ``top/test_top_long.py`` (``test_top_long_errors_small``: ``AnchorWordErrorTest`` breaks a
+       lane that straddles two entries under lookups, checks the trap results, the logged address
+       and the refused commands, repairs the lane, finds every entry of the bucket invalid and adds
+       the prefixes again), ``unit/route/test_route_engine.py`` (``test_long_audits``),
+       ``unit/host_update/test_anchor_update.py``
+   * - 48
+     - The anchor table brought back the ceiling of finding 46. With 512 buckets per way the
+       default build had 4,104 anchor places, so links numbered one /127 from each /64 met
+       TABLE_FULL at 12.5% of the 32K IPv6 target, and the 1/16-scale build (264 places) at 12.9%
+       of its 2K.
+     - high
+     - The anchor ways have 2,048 buckets in the default build, 128 at 1/16 scale and 16 in the
+       small build, which keeps the cuckoo load near 50% even with a quarter of the IPv6 target as
+       one-/127 links. The architecture states the long-prefix share of the mix.
+     - ``make capacity`` and ``make capacity-full`` (not yet run with the long-prefix share),
+       ``top/test_top_long.py`` (``test_top_long_anchor_full_small``: long prefixes on fresh
+       /64s until TABLE_FULL, the refusals changing nothing, and a freed stash entry taken by the
+       refused prefix)
+   * - 49
+     - A change of form needs two blocks from one allocator, while the route engine granted and
+       filed one per allocator. Inserting 2001:db8:0:1:a:b::/96 under the inline
+       2001:db8:0:1:a::/80 puts their results in two nodes, and a shared two-entry array would be
+       freed half by half inside a live block. Deleting one of two /127s that part at nibble 16
+       back to inline must free 31 blocks, and the engine filed 16, so the free counts stayed low
+       after everything was deleted.
+     - high
+     - The change to trie form takes one block per extension bank and one result block. Where
+       both prefixes have a node in a bank, the two nodes share a block of two, and each half is
+       its own array below the parting level, freed on its own. The change back to inline form
+       files every array of the trie, up to 31 blocks, through the commit's free stream.
+     - ``unit/route/test_route_engine.py`` (``test_long_prefixes``, ``test_long_many``, free
+       counts back at their reset values), ``top/test_top_long.py``
+       (``test_top_long_delete_all_small``: walk, host and long routes of every form deleted in
+       two orders, every free count at its reset value after each)
+   * - 50
+     - Node pointers were sized by the deepest node bank alone. The min build then kept an
+       extension depth of 64 over 32-node banks, so a child base of 5 bits addressed 6-bit
+       extension banks. The build failed lint, and patched past lint it wrote blocks at 32 to 63
+       as child bases 0 to 31.
+     - medium
+     - ``NodePtrWidth`` covers the extension depth as well as the node banks, and
+       ``apl_extension`` stops elaboration when the extension depth does not fit it.
+     - ``make lint`` and ``make elab`` of the min build, ``top/test_top_builds.py``
+       (``test_top_build_range[min]``). No shipped build has extension banks deeper than its
+       deepest node bank, so the wider pointer is exercised by the elaboration check alone
+   * - 51
+     - The command check and the register block filtered table ids as before the extension. An
+       audit read of table 47 completed with BAD_COMMAND, an injection into table 45 never set GO,
+       lane 5 of an anchor word was refused, and the free count and lost-word vectors held 16
+       allocators.
+     - medium
+     - The command check knows the presence, depth, lanes and owner of tables 44 to 61 and treats
+       table 46 as a flop table. The register block injects into tables 44, 45 and 47 to 61 and
+       allocators 17 to 31, and sizes its allocator vectors by the build.
+     - ``top/test_top_long.py`` (``test_top_long_errors_small``: injections into both anchor ways
+       and every extension bank, audit reads of every lane of the anchor ways and the stash),
+       ``unit/ctrl/test_ctrl_registers.py`` (``test_injection``, free counts of allocators 17 to
+       31), ``unit/alloc/test_alloc_set.py`` (``extension_injection``)
+   * - 52
+     - No build had extension depth 0, so that configuration (latency 41, UNSUPPORTED_LENGTH,
+       tables 44 to 61 absent, 17 allocators) was never linted, elaborated or run.
+     - low
+     - The min build has extension depth 0.
+     - ``make lint`` and ``make elab`` of the min build, ``top/test_top_builds.py``
+       (``test_top_build_range[min]``, the ``BUILD_`` registers), ``top/test_top_long.py``
+       (``test_top_long_ext0_small``: UNSUPPORTED_LENGTH for every long prefix, audits of tables
+       44 to 61 refused, latency 41), ``unit/route/test_route_engine.py``
+       (``small-no-extension``)
+   * - 53
+     - With three-cycle steps the host probe spans 43 cycles and the ACL key delay 44, but both
+       delay register files were literal 32-entry rings, so each would have returned the key of a
+       lookup 32 cycles younger.
+     - low
+     - Both depths are the next power of two at or above their spans, derived from the package
+       schedule.
+     - ``make lint`` and ``make elab`` of every build. No build uses three-cycle steps
+   * - 54
+     - Handing each engine only its own fields left three handshake checkers bound at the
+       1,024-bit descriptor width and the control, route, ECMP and ACL testbenches driving the
+       whole descriptor, which stops the build. ``test_descriptor_bursts`` would have lost its
+       byte check of strobe merge and zero fill.
+     - low
+     - The route (194 bits), ECMP (833) and ACL (745) structures carry every byte of their own
+       commands at full width and are filled by one function per engine in ``apl_pkg``, without a
+       register, so an engine latches the fields of the head it takes. The checkers take the
+       structure's width, the engine testbenches fill it with the same functions, and the control
+       testbench checks the dispatcher's head descriptor.
+     - ``unit/ctrl/test_ctrl_command.py`` (``test_descriptor_bursts``),
+       ``unit/route/test_route_engine.py``, ``unit/ecmp/test_ecmp_*.py``,
+       ``unit/acl_engine/test_acl_engine.py``
