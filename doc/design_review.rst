@@ -610,8 +610,9 @@ sound.
        allocators.
      - medium
      - The command check knows the presence, depth, lanes and owner of tables 44 to 61 and treats
-       table 46 as a flop table. The register block injects into tables 44, 45 and 47 to 61 and
-       allocators 17 to 31, and sizes its allocator vectors by the build.
+       table 46 as a flop table. In a build with the extension the register block injects into
+       tables 44, 45 and 47 to 61 and allocators 17 to 31, and it sizes its allocator vectors by
+       the build.
      - ``top/test_top_long.py`` (``test_top_long_errors_small``: injections into both anchor ways
        and every extension bank, audit reads of every lane of the anchor ways and the stash),
        ``unit/ctrl/test_ctrl_registers.py`` (``test_injection``, free counts of allocators 17 to
