@@ -65,26 +65,26 @@ backpressure, the AXI4 and AXI4-Lite agents, a monitor and the scoreboard. The s
 that every result equals the model at some version between the last completion before its request
 and the first completion after its result, that in-order results never go back in version, that no
 lookup is lost or duplicated, that ``s_axis_req_tready`` follows the ready rule of the
-specification once init is done, and that the latency is 41 cycles whenever the output is idle.
+specification once init is done, and that the latency equals the build's (44 cycles, or 41 with
+extension depth 0) whenever the output is idle.
 The monitor samples the lookup ports, ``irq`` and the reset in every cycle. A test that times a
 register write against lookups also has it record the AXI4-Lite AW and W transfers.
 
 The ready rule is checked against A(t) - L(t), counted from the monitor's handshakes, so that a
-result leaving in cycle t returns its credit in cycle t. With the output held ready since init,
-A(t) - L(t) must stay at 41 or less. The scoreboard also counts every cycle after init in which
+result leaving in cycle t returns its credit in cycle t. With the output held ready since init, A(t)
+- L(t) must stay at the latency or less. The scoreboard also counts every cycle after init in which
 ``s_axis_req_tready`` is low while ``m_axis_res_tready`` is high. Each such cycle is an error that
-fails the test, and the count is the figure of the first target. It is taken in the testbench
-alone, independent of the bound checker that asserts the same rule inside the design. The random
-traffic phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed churn tests print it
-for each run and fail when it is not 0. The same churn tests and the route and rule rate tests also
-count the cycles of their run in which ``s_axis_req_tvalid`` is high, and fail when a request was
-offered in fewer than 297.6 / 360 of them (82.67%), the worst-case lookup rate at 360 MHz. The
-request driver draws random bursts and gaps for its 83% load but cuts a run short where its busy
-cycles would fall below 83% of all cycles so far or run more than one mean burst (8 cycles) ahead,
-so every window of 5,000 cycles or more offers at least 82.8% while the sequence has requests.
-Because ``rst_n`` gates every valid and ready output, the
-cycle in which ``rst_n`` falls is left out of the count, and a result waiting on the output may
-drop in that cycle.
+fails the test, and the count is the figure of the first target. It is taken in the testbench alone,
+independent of the bound checker that asserts the same rule inside the design. The random traffic
+phases of ``test_top_lookup.py`` and the route, rule, /128 and mixed churn tests print it for each
+run and fail when it is not 0. The same churn tests and the route and rule rate tests also count the
+cycles of their run in which ``s_axis_req_tvalid`` is high, and fail when a request was offered in
+fewer than 297.6 / 360 of them (82.67%), the worst-case lookup rate at 360 MHz. The request driver
+draws random bursts and gaps for its 83% load but cuts a run short where its busy cycles would fall
+below 83% of all cycles so far or run more than one mean burst (8 cycles) ahead, so every window of
+5,000 cycles or more offers at least 82.8% while the sequence has requests. Because ``rst_n`` gates
+every valid and ready output, the cycle in which ``rst_n`` falls is left out of the count, and a
+result waiting on the output may drop in that cycle.
 
 The command runner dates each completion by the first ``CPL_NEXT_SEQ`` read that shows it. It
 reads that register back to back while a command is open, so a completion is dated within one
@@ -162,8 +162,26 @@ Unit tests
    * - ``unit/walk/test_walk_stage.py``
      - one walk stage against a Python model of the table step, five stage and build variants
    * - ``unit/walk/test_walk.py``
-     - root stage, 14 stages and real banks against a longest-prefix search, exact cycle 30 for
-       both families, ECC stops, commits under traffic, maintenance round trips, reset
+     - root stage, 14 stages and real banks against a longest-prefix search, the result exactly
+       at the result read (cycle 33, three cycles after stage 14) for both families, ECC stops,
+       commits under traffic, maintenance round trips, reset
+   * - ``unit/ext/test_anchor_table.py``
+     - the anchor probe with its two way banks and stash against an anchor reference, entries
+       written through the maintenance ports: a hit in every slot of both ways and in every stash
+       entry and misses for near keys, IPv4 and bad VRFs, inline prefixes of length 65, 96 and 127
+       covering exactly the addresses that share their bits, a trie entry's first node stepped for
+       every nibble into extension bank 2, a double-bit error in either home bucket trapping the
+       lookup and a single-bit error corrected, staged words and stash entries seen by exactly the
+       lookups behind their token, and reset in mid-traffic
+   * - ``unit/ext/test_ext_stage.py``
+     - one extension stage with its bank against a model of the table step, for stages 2, 9 and 16
+       on the small build: node steps on the stage's nibble, token commits, double-bit errors and
+       a reset in mid-traffic, with no children at stage 16
+   * - ``unit/ext/test_extension.py``
+     - the anchor probe and all 15 extension stages together against a longest match over each
+       /64's prefixes, inline and trie /64s answered at the result read (cycle 33), and extension
+       nodes broken by injection one at a time, trapping the lookups that read them until each is
+       written back
    * - ``unit/result/test_result_stage.py``
      - every outcome of the precedence, ECMP buckets of 64 and 256, groups of 1, 3, 64 and 256
        members with flow hashes that differ only in ignored bits, ECC in each table, commits of
@@ -172,14 +190,19 @@ Unit tests
      - command and completion windows, queue full, dispatch checks, absent engines, commit order
        across engines, holds on a full completion queue and on the epoch, full order and
        dispatcher queues behind a held commit, fence, registers, interrupts, error log, an access
-       in the first cycle after reset
+       in the first cycle after reset. The dispatch checks include the depths, lanes and owner of
+       tables 44 to 61, and the register test reads the free counts of allocators 17 to 31 and
+       starts injections into allocators 17 and 31 (``test_injection``)
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
        words, epoch unit release rule with an empty epoch, full deferred-free queue (in the epoch
        unit bench by a held allocator, and in the allocator set bench behind a held rule ID release,
-       with every rule ID released in filing order), an allocation
-       that meets the release of the only block that can serve it at every offset (Pending or Ok,
-       never Full)
+       with every rule ID released in filing order), an allocation that meets the release of the
+       only block that can serve it at every offset (Pending or Ok, never Full). The allocator set
+       bench covers the extension bank allocators 17 to 31 beside the others on the small and
+       default builds: the reset counts of all 31 block allocators, a block of each filed and
+       released through the epochs with the extension banks' pending flags, and a double-bit
+       error injected into allocator 31 and logged by it alone (``extension_injection``)
    * - ``unit/acl/test_acl_lookup.py``
      - the ACL lookup path against a linear priority scan of the rules, every group and both
        tables, overflow entries, priority ties, equal priorities across groups and the overflow
@@ -210,7 +233,7 @@ Unit tests
    * - ``unit/host/test_host_table.py``
      - the host table lookup unit against an independent Python model of the hashes, the way
        compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and
-       near keys, a result in exactly cycle 30, staged commits of each way and the stash visible
+       near keys, a result in exactly cycle 33, staged commits of each way and the stash visible
        to exactly the lookups behind their token, a double-bit error trapping the lookups that
        read the bucket and logged with it, scrub of a single-bit error, audit reads of every word,
        reset in mid-traffic and a request in the first cycle after init
@@ -304,7 +327,8 @@ Top-level tests
        the same cycle. In every cycle with the output ready, ``s_axis_req_tready`` must be high and
        a request must be taken, and a request must have been offered in every cycle of the
        pulses. After the output is handed back held ready, 32 lookups of both families are sent one
-       at a time, and each must show its first valid result 41 cycles after its request. Every
+       at a time, and each must show its first valid result at the build's latency (44 cycles)
+       after its request. Every
        result is checked by the scoreboard for order, loss and the model's answer. On the small
        build alone, ``ResetLeavingTest`` takes a one-cycle and a three-cycle reset in a cycle in
        which a result leaves with all 64 credits taken, once with ``m_axis_res_tready`` held high
@@ -476,6 +500,32 @@ Top-level tests
        the command runner above) with one stage-3 node broken. A /128 that
        needs no move is not run, because its word is staged at once and an injection waits for a
        staged word's commit
+   * - ``top/test_top_long.py``
+     - IPv6 prefixes of 65 to 127 bits at the top level under lookups at 83% load, with the
+       model's anchor placement compared by audit reads of every lane of both anchor ways and the
+       stash. ``test_top_long_small`` runs four cases: /128, /127, /65 and /64 routes on one key in
+       every insert and delete order (``LongPrecedenceTest``), covering routes re-exposed across
+       the /64 boundary (``LongReexposureTest``), /64s moved between inline and trie form and back,
+       one held in the stash (``LongFormTest``), and equal latency, at most 64 cycles and equal to
+       ``BUILD_LATENCY``, for IPv4, /64, /65, /96, /127 and /128 keys (``LongLatencyTest``).
+       ``test_top_long_hundreds_small`` takes 200 /127 links under one /64 from inline to trie form
+       and back to inline and gone, with every block found back. ``test_top_long_anchor_full_small``
+       fills fresh /64s until the anchor table answers TABLE_FULL, checks that refused inserts
+       change no free count or anchor word, and places a refused prefix once a stash entry is
+       freed. ``test_top_long_moves_small`` lays out a chain of eight anchor moves and runs it with
+       lookups on every moved entry. ``test_top_long_delete_all_small`` deletes walk, host and long
+       routes of every form in two orders, with every free count at its reset value after each.
+       ``test_top_long_errors_small`` breaks both anchor ways and every extension bank while eight
+       anchors sit in the stash, which keep answering (``StashErrorTest``), and breaks a lane of an
+       anchor bucket that straddles two entries, checking trap results, the logged address,
+       ECC_ERROR for the commands that read it, a repair that leaves every entry invalid and the
+       prefixes added again (``AnchorWordErrorTest``). ``test_top_long_churn_scale16`` runs random
+       route commands with a large long-prefix share on the 1/16-scale build.
+       ``test_top_long_ext0_small`` runs the small build with extension depth 0: UNSUPPORTED_LENGTH
+       for every long-prefix command, BAD_COMMAND for audits of tables 44 to 61, no injection
+       started there, and a latency of 41. Six model checks run the anchor word layout, the
+       long-prefix model's statuses and precedence, the trie shape, the churn, the small-build
+       fills and the eight-move chain without the design (``test_*_on_model``)
    * - ``top/test_top_handshake.py``
      - the route churn with random gaps on the AW, W and AR channels of both AXI ports and ready
        low on their B and R channels in about 60% of cycles, with every descriptor written in
@@ -669,14 +719,19 @@ with override defines, passed by ``dv/tests/top/build_variants.py``.
    * - ECMP buckets per group
      - 64 (``min``, ``small``)
      - 256 (``small_groups8``, ``max``, ``scale16``)
+   * - Extension depth
+     - 0 (``min``, ``small_ext0``)
+     - 256 (``scale16``)
 
-``small_vrf1024`` sets ``APL_VRF_COUNT=1024`` and ``APL_NODE_DEPTH_14=131072``, and
-``small_groups8`` sets ``APL_ACL_GROUPS=8`` and ``APL_ECMP_MAX_BUCKETS=256``. A 1,024-VRF build
-sweeps 524,288 root words after reset, and the testbench samples every cycle of it. Both
-1,024-VRF builds (``small_vrf1024`` and ``max``, which combines both variants) therefore run only
-with ``pytest -m long dv/tests/top/test_top_builds.py``, outside ``make test``. On tree
-``68a12f3`` that run took 941 seconds on one core for both builds, of which the ``max`` model build
-took 370 seconds and its run 188 seconds.
+``small_vrf1024`` sets ``APL_VRF_COUNT=1024`` and ``APL_NODE_DEPTH_14=131072``, ``small_groups8``
+sets ``APL_ACL_GROUPS=8`` and ``APL_ECMP_MAX_BUCKETS=256``, and ``small_ext0`` sets
+``APL_EXT_DEPTH=0``. The default build's extension depth of 4,096 runs at the top level only outside
+``make test``, in ``test_top_default.py`` and ``make capacity-full``. A 1,024-VRF build sweeps
+524,288 root words after reset, and the testbench samples every cycle of it. Both 1,024-VRF builds
+(``small_vrf1024`` and ``max``, which combines both variants) therefore run only with ``pytest -m
+long dv/tests/top/test_top_builds.py``, outside ``make test``. On tree ``68a12f3`` that run took 941
+seconds on one core for both builds, of which the ``max`` model build took 370 seconds and its run
+188 seconds.
 
 Checks shown to fail
 ~~~~~~~~~~~~~~~~~~~~
@@ -937,22 +992,25 @@ entry width besides the depth, and each ``apl_queue_fill_chk`` has its own depth
      - ``apl_intake_chk``, ``apl_control_chk``
      - ``cover_reset_in_traffic``, ``cover_reset_with_command``
 
-The deferred-free queue cannot fill at the top level, so its full point there is excluded. A
-freeing commit enters only when the epoch after the current one has no lookups and no pending
-frees. The sequencer files a commit's frees before the commit waits, so frees wait under at most
-four epochs, and each of those holds the frees of one commit. A route command files at most 15
-blocks, and the other engines file one per commit, so the queue holds at most 60 of its 64
-entries. ``u_deferred_top_fill_chk`` (``apl_queue_fill_chk`` bound in
-``apl_top``) asserts that level and that no free is offered to a full queue. The epoch unit test
-fills the queue by holding back an allocator, which covers ``cover_deferred_full`` and
-``cover_free_stalled``.
+Without long prefixes the deferred-free queue cannot fill at the top level, so its full point there
+is excluded. A freeing commit enters only when the epoch after the current one has no lookups and no
+pending frees. The sequencer files a commit's frees before the commit waits, so frees wait under at
+most four epochs, and each of those holds the frees of one commit. A command on a prefix of up to 64
+bits files at most 15 blocks, and the other engines file one per commit, so the queue then holds at
+most 60 of its 64 entries. ``u_deferred_top_fill_chk`` (``apl_queue_fill_chk`` bound in ``apl_top``)
+asserts that level and that no free is offered to a full queue. A long-prefix command files up to 16
+blocks, and the change of a trie back to inline form up to 31, so in a build with the extension this
+argument no longer keeps the level at 60 or the queue from filling. The sequencer holds a freeing
+commit until the queue has room for its frees, so a full queue would stall commands only. Neither
+the checker's level nor the exclusion in ``doc/coverage_waivers.txt`` allows for this yet, and no
+run recorded here takes the queue past 60. The epoch unit test fills the queue by holding back an
+allocator, which covers ``cover_deferred_full`` and ``cover_free_stalled``.
 
-The heaviest filing the engines produce is one route delete's 15 frees followed by a rule delete
-and a group delete, 17 entries in all, and the deferred-free case of ``test_top_queues.py``
-reaches it. The route engine starts its next command only after its commit is written, and in that
-case no second route delete committed before the first one's frees had left the queue (the rounds
-with route deletes back to back peaked at 16). The top-level bound is therefore exercised at 17,
-well short of 60.
+The heaviest filing of ``test_top_queues.py`` is one route delete's 15 frees followed by a rule
+delete and a group delete, 17 entries in all, and its deferred-free case reaches it. The route
+engine starts its next command only after its commit is written, and in that case no second route
+delete committed before the first one's frees had left the queue (the rounds with route deletes
+back to back peaked at 16). The top-level bound is therefore exercised at 17, well short of 60.
 
 Mutants
 -------
@@ -1406,3 +1464,6 @@ this document rests on them:
   IDs allow.
 * ``make netlist-sim`` and ``make netlist-reset`` on the 1/16-scale netlist. Both have run on the
   small netlist only (see :doc:`implementation`).
+* ``make capacity`` and ``make capacity-full`` with the long-prefix share of the data-center mix.
+  The figures under Capacity at 1/16 scale and Full-size capacity come from trees before the
+  long-prefix extension, whose mix had no long prefixes.
