@@ -385,12 +385,13 @@ Top-level tests
        counts after everything is deleted and a FENCE, the route-change rate, and (selected with
        ``-m capacity``) the 1/16-scale capacity run on the generated mix in
        ``dv/tests/cases/dc_prefix_mix.py``, whose IPv6 share holds 30% /128 host routes that the
-       run places through the host table, followed by the changes at full occupancy described
-       under Capacity at 1/16 scale. Three fast checks go with it: the mix's demand per node
-       bank and result table against the 1/16-scale depths (at most 1/1.4 of each depth), the
-       mix's /128 routes placed by the host table model at 128 buckets per way with none refused,
-       and a replay of the mix in the capacity test's order through the buddy allocator and host
-       table models, which must place every prefix at the 1/16-scale depths.
+       run places through the host table and, of the rest, 11% long prefixes, followed by the
+       changes at full occupancy described under Capacity at 1/16 scale. Three fast checks go with
+       it: the mix's demand per node bank, extension bank and result table against the 1/16-scale
+       depths (at most 1/1.4 of each depth) with every anchor of its /64s placed, the mix's /128
+       routes placed by the host table model at 128 buckets per way with none refused, and a
+       replay of the mix in the capacity test's order through the buddy allocator, host table and
+       anchor table models, which must place every prefix at the 1/16-scale depths.
        ``test_trie_shape_on_model`` checks the trie arrays that the command runner counts for
        TABLE_FULL against that replay, for 2,111 random routes
    * - ``top/test_top_mixed.py``
