@@ -4,10 +4,10 @@ Antipolo-LPM architecture
 Antipolo-LPM is a route and ACL lookup engine with one clock (360 MHz on ASAP7), one synchronous
 active-low reset and a lookup pipeline that takes one request per cycle and, while the result port
 is ready, returns every result 44 cycles after its request (41 in a build without the long-prefix
-extension). Three update engines change the tables
-between lookups. They use only the bank cycles that lookups leave free, and every change that a
-lookup can observe reaches the pipeline as a single commit that travels with the lookups. The
-ports, registers, command formats and statuses are specified in :doc:`interface`.
+extension). Three update engines change the tables between lookups. They use only the bank cycles
+that lookups leave free, and every change that a lookup can observe reaches the pipeline as a single
+commit that travels with the lookups. The ports, registers, command formats and statuses are
+specified in :doc:`interface`.
 
 .. code-block:: text
 
