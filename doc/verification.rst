@@ -48,6 +48,11 @@ the specification, a linear priority scan of ACL rules, the miss and default ACL
 outcome precedence. It records a version at every completed command. ``dv/model/host_table.py``
 places /128 routes in the two ways and the stash by the rule placement procedure and the host
 hashes, so the tests predict TABLE_FULL and every stored bucket and stash word that an audit reads.
+``dv/model/anchor_table.py`` does the same for the anchor entries of the /64s that hold long
+prefixes, over the anchor hashes, and gives the words that audits of the anchor ways and stash
+read. The model finds long prefixes by the same longest-match search as every other route. It uses
+the number of long prefixes under a /64 only to tell which anchor, extension and result words a
+lookup reads, so that an uncorrectable word traps exactly the lookups that read it.
 The model shares nothing with the trie: ``dv/model/trie_image.py`` builds table images only as
 stimulus for the lookup tests that load tables by backdoor.
 
