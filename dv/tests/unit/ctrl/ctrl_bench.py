@@ -53,7 +53,7 @@ BUILDS = {
         "acl_overflow": 128,
         "node_depth": [16384] * 4 + [131072, 32768] + [16384] * 4 + [32768] + [16384] * 3,
         "ext_depth": 4096,
-        "anchor_buckets": 512,
+        "anchor_buckets": 2048,
         "init_depth": 262144,
         "ext_depth": 4096,
         "anchor_buckets": 512,

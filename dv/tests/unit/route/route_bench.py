@@ -16,7 +16,7 @@ BUILD = os.environ.get("APL_BUILD", "small")
 
 # Long prefixes: anchor ways and stash, and extension banks 2 to 16 after the walk's tables
 EXT_DEPTHS = {"small": 64, "min": 32, "max": 64, "scale16": 256, "default": 4096}
-ANCHOR_BUCKET_COUNTS = {"small": 16, "min": 16, "max": 16, "scale16": 32, "default": 512}
+ANCHOR_BUCKET_COUNTS = {"small": 16, "min": 16, "max": 16, "scale16": 128, "default": 2048}
 EXT_DEPTH = int(os.environ.get("APL_EXT_DEPTH", EXT_DEPTHS[BUILD]))
 EXTENSION = EXT_DEPTH != 0
 ANCHOR_BUCKETS = ANCHOR_BUCKET_COUNTS[BUILD]
