@@ -237,7 +237,7 @@ module apl_host_update
 
   // Hash the new key into both ways
   apl_host_hash #(
-      .ADDR_W (ADDR_W),
+      .KEY_W  (ADDR_W),
       .BUCKETS(BUCKETS)
   ) u_item_home (
       .vrf  (VrfFieldWidth'(command.vrf)),
@@ -500,7 +500,7 @@ module apl_host_update
 
   for (genvar slot = 0; slot < Slots; slot++) begin : gen_probe
     apl_host_hash #(
-        .ADDR_W (ADDR_W),
+        .KEY_W  (ADDR_W),
         .BUCKETS(BUCKETS)
     ) u_home (
         .vrf  (probe_word[slot][KEY_LSB+ADDR_W+:VrfFieldWidth]),
