@@ -43,6 +43,7 @@ BLOCK_ADDR_WIDTH = 20
 TAG_WIDTH = 8
 SIZE_CLASS_WIDTH = 3
 BANK_READ_LATENCY = 2
+MAINT_IN_FLIGHT = BANK_READ_LATENCY + 1
 LAST_READ_CYCLE = 36
 NODE_TOP_CLASS = 4
 ANCHOR_MAINT_LANES = 24
@@ -364,6 +365,7 @@ class RouteBench:
         self.corrected = set()
         self.staged = [None] * BANKS
         self.held = [None] * BANKS
+        self.in_flight = [0] * BANKS
         self.responses = deque()
         self.busy_until = [0] * BANKS
         self.forced_busy = {}
@@ -527,6 +529,7 @@ class RouteBench:
             node_width = self.width(trie.node_table(1))
             for table in ROUTE_TABLES:
                 if accept >> table & 1:
+                    self.in_flight[table] += 1
                     request = (
                         field_of(ops, table, 2),
                         field_of(addrs, table, TABLE_ADDR_WIDTH),
@@ -543,11 +546,17 @@ class RouteBench:
         node_width = self.width(trie.node_table(1))
         while self.responses and self.responses[0][0] <= self.cycle:
             _, table, op, tag, data, ecc = self.responses.popleft()
+            self.in_flight[table] -= 1
             rsp_valid |= 1 << table
             rsp_op |= op << (2 * table)
             rsp_tag |= tag << (TAG_WIDTH * table)
             rsp_data |= data << (node_width * table)
             rsp_ecc |= ecc << (2 * table)
+
+        # Bound the requests each port has accepted and not yet seen answered
+        for table in ROUTE_TABLES:
+            if self.in_flight[table] > MAINT_IN_FLIGHT:
+                raise BankError(f"table {table}: more than {MAINT_IN_FLIGHT} requests accepted and not answered")
 
         staged = 0
         for table in range(BANKS):
@@ -697,7 +706,7 @@ class RouteBench:
             raise BankError(f"table {table}: address {address:#x} beyond depth")
         if data >> width and op != MAINT_READ:
             raise BankError(f"table {table}: data {data:#x} wider than {width} bits")
-        due = self.cycle + BANK_READ_LATENCY + 1
+        due = self.cycle + BANK_READ_LATENCY
         if op == MAINT_READ:
             ecc = ECC_CLEAN
             if (table, address) in self.corrected:
@@ -818,7 +827,7 @@ class RouteBench:
                 self.stats["anchor stages"] += 1
             elif op == MAINT_READ:
                 self.stats["anchor reads"] += 1
-            self.anchor_responses[port].append((self.cycle + BANK_READ_LATENCY + 1, op, tag, answer, ecc, lanes))
+            self.anchor_responses[port].append((self.cycle + BANK_READ_LATENCY, op, tag, answer, ecc, lanes))
 
     def write_anchor(self, port, address, data):
         self.anchor_words[port][address] = data
