@@ -80,11 +80,15 @@ class NodeErrorCommitTest(CornerTest):
         broken = model.word_node(0, IPV4, BROKEN_STAGE, CHAIN >> 16)
         self.logger.info(f"stage {BROKEN_STAGE} node of {route_text(chain[1])} at table {table} address {address}")
 
-        # Break the node while commands elsewhere are being committed, with lookups walking through it
+        # Break the node while commands elsewhere run, with lookups walking through it
+        # Start the injection ahead of the inserts, so that its version precedes theirs. A lookup in
+        # flight while it lands may show the error or not, and the model can offer that choice only
+        # when no open command is numbered before the injection.
         busy = [chain_route(24, 0xC0A80200 + 0x100 * step) for step in range(6)]
+        injection = cocotb.start_soon(runner.inject(table, address, 0, 2, broken))
+        await self.cycles(2)
         tickets = [runner.submit(insert(*route, 20 + step), strict=True) for step, route in enumerate(busy)]
-        await self.cycles(40)
-        await runner.inject(table, address, 0, 2, broken)
+        await injection
         await runner.settle()
         if any(ticket.status != STATUS_OK for ticket in tickets):
             runner.fail("inserts in another /8 while the node broke", "OK", str([ticket.status for ticket in tickets]))
