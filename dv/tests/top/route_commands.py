@@ -576,6 +576,19 @@ def reset_free_counts(build):
     return counts
 
 
+def group_free_counts(build, groups):
+    """Free counts after reset and the creation of groups, each taking one pool block of class 3
+    (64 buckets) or 5 (256 buckets) from the smallest free class that fits"""
+    counts = reset_free_counts(build)
+    for group in groups:
+        size_class = 5 if group.wide else 3
+        found = next(found for found in range(size_class, SIZE_CLASSES) if counts[(BUCKET_ALLOCATOR, found)])
+        counts[(BUCKET_ALLOCATOR, found)] -= 1
+        for split in range(size_class, found):
+            counts[(BUCKET_ALLOCATOR, split)] += 1
+    return counts
+
+
 async def read_free_counts(registers, build):
     counts = {}
     for allocator in allocators(build):

@@ -90,12 +90,12 @@ class LongTest(HostTest):
         if self.build.ext_depth:
             await long.audit_anchors(self, "after every route was deleted")
 
-    async def check_free_counts(self, when):
+    async def check_free_counts(self, when, expected=None, expected_text="the reset values"):
         """Compare the free counts with their reset values, or the free words with the depths less the
         blocks that invalidated anchor entries left allocated"""
         lost = self.model.lost
         if not any(lost.values()):
-            return await super().check_free_counts(when)
+            return await super().check_free_counts(when, expected, expected_text)
         seen = await commands.read_free_counts(self.env.registers, self.build)
         for allocator, depth in commands.allocator_depths(self.build).items():
             free = commands.free_words(seen, allocator)
@@ -559,7 +559,14 @@ class LongDeleteAllTest(LongTest):
             for first in range(0, len(present), 16):
                 await self.runner.run_all([delete(*route) for route in present[first : first + 16]], strict=True)
             await self.runner.run(fence(), strict=True)
-            await self.check_free_counts(f"after round {round_number} deleted every route and a fence completed")
+
+            # Expect the reset counts but for the pool blocks that the groups still hold
+            groups = [group for group in self.model.tables().groups.values() if group is not None]
+            await self.check_free_counts(
+                f"after round {round_number} deleted every route and a fence completed",
+                commands.group_free_counts(self.build, groups),
+                f"the reset values, less the pool blocks of {len(groups)} groups",
+            )
             await long.audit_anchors(self, f"after round {round_number}")
 
     def population(self, rng):
@@ -859,9 +866,9 @@ class NoExtensionTest(LongTest):
             value = host.INJECT_GO | 2 << host.INJECT_BITS_SHIFT | table << host.INJECT_TARGET_SHIFT
             await registers.write("ECC_INJECT", value)
             state = await registers.read("ECC_INJECT")
-            if state & host.INJECT_GO or not state & host.INJECT_SKIPPED:
+            if state & (host.INJECT_GO | host.INJECT_SKIPPED):
                 text = f"ECC_INJECT into table {table}, absent from the build"
-                runner.fail(text, "GO 0 and SKIPPED 1 at once", f"{state:#x}")
+                runner.fail(text, "nothing started, GO 0 and SKIPPED 0", f"{state:#x}")
         probes = [cover] + [long.long_route(0, upper, rng.getrandbits(64), 127) for _ in range(4)]
         await self.host_lookups(probes, each=4)
         latency = self.scoreboard.figures.idle_latency.get(IPV6)

@@ -192,14 +192,14 @@ class RouteTest(commands.CaseReport, AplTest):
         if differences:
             self.runner.fail(stimulus_text, "free counts unchanged", "; ".join(differences[:6]))
 
-    async def check_free_counts(self, when):
+    async def check_free_counts(self, when, expected=None, expected_text="the reset values"):
         seen = await commands.read_free_counts(self.env.registers, self.build)
-        differences = commands.count_differences(self.reset_counts, seen)
+        differences = commands.count_differences(expected or self.reset_counts, seen)
         lost = await self.env.registers.read("ALLOC_LOST")
         if differences:
             self.runner.fail(
                 f"read every FREE_COUNT {when} (ALLOC_LOST {lost:#x})",
-                "the reset values",
+                expected_text,
                 f"{len(differences)} differ: " + "; ".join(differences[:8]),
             )
         else:
