@@ -37,8 +37,6 @@ BUILDS = {
         "ext_depth": 64,
         "anchor_buckets": 16,
         "init_depth": 1024,
-        "ext_depth": 64,
-        "anchor_buckets": 16,
     },
     "default": {
         "vrf_count": 256,
@@ -55,8 +53,6 @@ BUILDS = {
         "ext_depth": 4096,
         "anchor_buckets": 2048,
         "init_depth": 262144,
-        "ext_depth": 4096,
-        "anchor_buckets": 512,
     },
 }
 PARAMS = BUILDS[BUILD]
