@@ -83,16 +83,18 @@ bind apl_top apl_queue_fill_chk #(
 // Deferred-free queue at the top level
 // Frees wait under at most four epochs, one freeing commit each. The sequencer files a commit's
 // frees before the commit waits for the next epoch to empty, so the commit that waits adds a
-// fourth epoch to the three already pending. One commit files at most 15 blocks (a route
-// command), so the queue never holds more than 60 of its 64 entries.
+// fourth epoch to the three already pending. A route command files at most 15 blocks, so without
+// the extension the queue never holds more than 60 of its 64 entries. A long-prefix reduction
+// back to inline files up to 31 blocks, so with the extension the queue can fill and a free then
+// waits at its input.
 bind apl_top apl_queue_fill_chk #(
     .DEPTH   (apl_pkg::DeferredFreeDepth),
-    .CAN_FILL(1'b0),
-    .LIMIT   (apl_pkg::Epochs * 15)
+    .CAN_FILL(apl_pkg::ExtensionPresent),
+    .LIMIT   (apl_pkg::Epochs * (apl_pkg::ExtensionPresent ? 31 : 15))
 ) u_deferred_top_fill_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .count     (u_alloc_set.u_epoch_unit.deferred_level),
-    .push_valid(u_alloc_set.u_epoch_unit.free_valid),
+    .push_valid(u_alloc_set.u_epoch_unit.push),
     .waiting   (u_alloc_set.u_epoch_unit.free_valid)
 );
