@@ -193,5 +193,15 @@ ifneq ($(APL_LONG_CLOCK),)
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
 endif
 
+# Repair hold once more on the routed parasitics of a long-clock unit
+# Hold repair before detailed routing sees the clock wires only as estimated, and the routed clock
+# load left the macros of node bank 5 late enough that it missed hold by 16.6 ps at the slow corner
+# in spite of the 60 ps margin. The hook does nothing where the routed hold slack already reaches
+# the margin. APL_ROUTED_HOLD=1 applies it to any other unit.
+ifneq ($(APL_LONG_CLOCK)$(APL_ROUTED_HOLD),)
+  export POST_DETAIL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/routed_hold.tcl
+  export APL_ROUTED_HOLD_MARGIN ?= 10
+endif
+
 # Report slack per corner and unrouted nets
 export POST_FINAL_REPORT_TCL = $(APL_ROOT)/syn/pnr/signoff.tcl
