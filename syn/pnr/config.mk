@@ -100,10 +100,12 @@ APL_DENSE_PIN_EDGE := 0.0549
 # edges.
 APL_TRACK_PIN_EDGE := 0.0274
 
-# Keep the ACL group's pins two tracks apart
-# With a pin on every track its 3,589 pins took a 37 µm die, and detailed routing still had one
-# violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm.
-ifeq ($(APL_UNIT),acl_group)
+# Keep the pins of the ACL group and the ACL engine's sequencer two tracks apart
+# With a pin on every track the group's 3,589 pins took a 37 µm die, and detailed routing still had
+# one violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm. The
+# sequencer's 8,511 pins on every track of a 73 µm die left 37 violations after eight passes, and
+# two tracks apart they take a 147 µm die.
+ifneq ($(filter acl_group acl_engine_sequencer,$(APL_UNIT)),)
   APL_TRACK_PIN_EDGE :=
 endif
 
