@@ -533,6 +533,16 @@ drove four macros of its bucket pool across the core (183 fF, 1,989 ps of slew a
 routing), and the late macro clock failed setup and hold by hundreds of picoseconds. A cluster
 size of 1 is not used, because it stops clock tree synthesis with a crash.
 
+A unit with the 60 ps margin also repairs hold once more after detailed routing
+(`syn/pnr/routed_hold.tcl`). The hook extracts the routed parasitics with OpenRCX, and where the
+worst hold slack at either corner is below 10 ps it inserts hold buffers to that margin, legalizes
+them, routes their nets again incrementally and extracts once more, in two rounds at most. Hold
+repair before routing sees the clock wires only as estimated, and the routed clock load of node
+bank 5 made its macro clock late enough to miss hold in spite of the 60 ps margin. Where the routed
+slack already reaches 10 ps the hook changes nothing. You can apply it to another unit with
+`APL_ROUTED_HOLD=1` on the make command line. On the completion queue it inserted 6 buffers and
+raised the fast-corner hold slack from 4.8 ps to 11.0 ps in 3 minutes, with no DRC violation.
+
 Results
 ~~~~~~~
 
@@ -542,7 +552,7 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
 did not finish or left out a report.
 
-The layout units routed so far, as `make pnr-report` prints them, with the two that fail (slack in
+The layout units routed so far, as `make pnr-report` prints them, with the one that fails (slack in
 ps, runtime and peak memory summed and taken over the flow's steps, on two cores of a shared 8-core
 machine, at a load of 15 to 27 for the runs before `39d2ce0` and of about 8 to 10 for the later
 ones). The tree column names the commit of the run.
@@ -582,8 +592,8 @@ ones). The tree column names the commit of the run.
    `completion_queue`, "`b31c099`, one core", "2,253", "1,093", 33.8%, 868.7, 44.6, "1,002.8", 4.8, 0, 9 min, 1.6 GB, pass
    `acl_group`, "`7fcfedf`, die sized for pins", "7,434", 763, 21.3%, 466.5, 84.1, 777.6, 43.6, 0, 20 min, 4.0 GB, pass
    `src_range`, `7fcfedf`, "27,553", "3,703", 41.0%, 243.8, 94.2, 650.3, 44.7, 0, 47 min, 8.2 GB, pass
+   `node_bank_5`, "`124b6ca`, four cores", "9,873", "27,771", 40.5%, 607.9, 14.7, 906.8, 10.4, 0, 46 min, 9.0 GB, pass
    `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
-   `node_bank_5`, `3551a68`, "9,889", "27,772", 40.5%, 604.1, -16.6, 905.8, -2.9, 0, 78 min, 8.4 GB, fails hold
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
 of `7168429`, which do not touch the walk stage module, and the root stage on a tree shortly before
@@ -621,7 +631,7 @@ violations after the first pass. It was slow rather than stuck, because pin acce
 minutes there, 11 minutes at a load of about 20 and 2 minutes 41 seconds at a load of about 12.
 
 Detailed routing of a unit on a large die needs more memory than its cell count suggests, for
-example 7.5 GB for the root bank (4,428 cells on a 187 µm die) and 8.4 GB for node bank 5 (264 µm).
+example 7.5 GB for the root bank (4,428 cells on a 187 µm die) and 9.0 GB for node bank 5 (264 µm).
 
 Single units
 ~~~~~~~~~~~~
@@ -630,18 +640,20 @@ The units below fail, have not been run to the end, or passed after earlier runs
 Release 1.0 does not wait for the units that fail or have not finished, and each of them is a
 known issue of the release.
 
-Node bank 5 misses hold after two attempts, and its best run stands in the table. With the
-10 ps repair margin on `7168429` it missed by 24.8 ps at the fast corner and 15.3 ps at the slow
-one. With the 60 ps margin on `3551a68` it misses by 16.6 ps at the slow corner and 2.9 ps at the
-fast one, where global routing had estimated +56.9 ps. The failing path runs from the input
-`slot.addr[3]`, whose minimum input delay is 20 ps, through one gate to the address of a
-`fakeram7_2048x39`. Clock tree synthesis balanced the macros against the register tree with nine
-delay buffers and then drove four macros from one buffer (108 fF, 97 ps slew), so their clock
-arrived 125 ps after that of the registers in the routed design, and the macro's hold time is
-50 ps. Hold repair runs only before detailed routing, so it does not see the routed clock load.
-The 40 µm clustering of macro clock pins (Port delays) came after this run, and node bank 5 has
-not been laid out with it. A clock buffer per macro or a hold repair after routing has not been
-tried.
+Node bank 5 passes on `124b6ca` with the hold repair after detailed routing (Port delays), after
+two runs that missed hold. With the 10 ps repair margin on `7168429` it missed by 24.8 ps at the
+fast corner and 15.3 ps at the slow one. With the 60 ps margin on `3551a68` it missed by 16.6 ps at
+the slow corner and 2.9 ps at the fast one, where global routing had estimated +56.9 ps. The
+failing path runs from the input `slot.addr[3]`, whose minimum input delay is 20 ps, through one
+gate to the address of a `fakeram7_2048x39`. Clock tree synthesis balanced the macros against the
+register tree with nine delay buffers and then drove four macros from one buffer (108 fF, 97 ps
+slew), so their clock arrived 125 ps after that of the registers in the routed design, and the
+macro's hold time is 50 ps. On `124b6ca`, with the macro clock pins clustered within 40 µm, the
+first detailed routing still left hold 19.3 ps short at the slow corner and 4.9 ps at the fast one,
+on the same macro address inputs. The first round of the hook inserted 19 hold buffers (+6.5 ps and
++5.5 ps) and the second 5 more (+14.7 ps and +10.4 ps), and each incremental detailed routing ended
+with no violation. The hook took 26 of the 41 minutes of the routing step, on four cores at a peak
+of 9.0 GB. A clock buffer per macro was not needed and has not been tried.
 
 The result stage misses setup after two attempts, and its run on `eebbd16` (whose result stage
 RTL is that of `86036e8`) is its best figure. On `b0ce9e3` it failed on one endpoint, the path from `rst_n` to
