@@ -323,9 +323,9 @@ the die edges.
 
 The extracted units of `66b0e92` count these pins: `acl_engine` 9,362, `acl_engine_sequencer`
 8,511, `control` 8,196, `acl_lookup` 6,053, `route_engine` 4,924, `acl_bucket_bank` 4,192,
-`host_update` 3,496 and `ecmp_manager` 2,022. The sequencer gets a 73 µm die with pins on every
-track, in place of 147 µm. The ACL engine (34,359 cells) and the route engine (36,073 cells) get
-dies set by their cells.
+`host_update` 3,496 and `ecmp_manager` 2,022. The sequencer keeps its pins two tracks apart on M4
+to M7 and gets a 147 µm die, like the ACL group (Single units). The ACL engine (34,359 cells) and
+the route engine (36,073 cells) get dies set by their cells.
 
 A unit with macros also gets a die that fits them. The die side is at least the longer side of
 any macro with its 2 µm halo and 10 µm of rows beside it, and at least the side at which the macros
@@ -593,6 +593,7 @@ ones). The tree column names the commit of the run.
    `acl_group`, "`7fcfedf`, die sized for pins", "7,434", 763, 21.3%, 466.5, 84.1, 777.6, 43.6, 0, 20 min, 4.0 GB, pass
    `src_range`, `7fcfedf`, "27,553", "3,703", 41.0%, 243.8, 94.2, 650.3, 44.7, 0, 47 min, 8.2 GB, pass
    `node_bank_5`, "`124b6ca`, four cores", "9,873", "27,771", 40.5%, 607.9, 14.7, 906.8, 10.4, 0, 46 min, 9.0 GB, pass
+   `acl_engine_sequencer`, "`124b6ca`, four cores, die sized for pins", "25,149", "2,519", 12.0%, 492.5, 53.0, 824.2, 14.4, 0, 72 min, 14.6 GB, pass
    `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
@@ -673,20 +674,20 @@ the next step and has not been tried.
 Note that the unit and chip timing runs leave `rst_n` untimed, so the paths by which `rst_n` gates
 the valid and ready outputs are timed only in layout.
 
-The ACL engine's sequencer misses layout after two attempts on a die sized for its pins, and
-37 violations on its 73 µm die are its best figure. On `3551a68` it had a 252 µm die, because the
-arguments of the multiplexer functions in its extracted netlist were counted as pins (14,644 for
-its 8,511). Its detailed routing there was stopped by the kernel at 10.1 GB in one run, and it
-passed 19.9 GB at 10% of its first pass in the next, where it was stopped. On its 73 µm die the
-flow's `grt` target (run after the extraction of `make pnr`, on `66b0e92`, and again on `53a91d2`)
-ends with no overflow, 56.6% of the routing resources in use and +567.3 ps setup and +38.2 ps hold
-slack estimated. Its detailed routing on four cores left 17,695 violations after the first pass
-(10 minutes, 7.4 GB), 6,525 after the second and 5,726 open at 80% of the third (7.8 GB), where
-it was stopped 35 minutes in. Detailed routing was run again from that global route, with the RTL
-and configuration of `68a12f3`, on four cores. Its passes left 17,695, 6,525, 5,942, 509, 84, 59,
-37 and 37 violations in 56 minutes at a peak of 9.1 GB. In the ninth pass, the first that takes
-the stubborn tiles, memory rose from 8.1 GB to 19.8 GB in 8 minutes, and the kernel stopped the run
-at 40% of that pass.
+The ACL engine's sequencer passes on `124b6ca` with its 8,511 pins two tracks apart on M4 to M7,
+on a 147 µm die at 12% utilization, after two attempts that missed. On `3551a68` it had a 252 µm
+die, because the arguments of the multiplexer functions in its extracted netlist were counted as
+pins (14,644 for its 8,511). Its detailed routing there was stopped by the kernel at 10.1 GB in one
+run, and it passed 19.9 GB at 10% of its first pass in the next, where it was stopped. With a pin
+on every track it got a 73 µm die, on which global routing ended with no overflow and 56.6% of the
+routing resources in use. Detailed routing from that global route, with the RTL and configuration
+of `68a12f3`, on four cores, left 17,695, 6,525, 5,942, 509, 84, 59, 37 and 37 violations in
+56 minutes at a peak of 9.1 GB. In the ninth pass, the first that takes the stubborn tiles, memory
+rose from 8.1 GB to 19.8 GB in 8 minutes, and the kernel stopped the run at 40% of that pass. On
+the 147 µm die global routing ends with no overflow, 25.8% of the routing resources in use and
+521 mm of wire, and detailed routing took eight passes (9,747, 2,484, 1,820, 57, 5, 4, 4 and 0
+violations) in 36 minutes at a peak of 14.6 GB, so no other large layout can run beside it on a
+23 GB machine.
 
 The ACL overflow array (38,848 cells on a 121 µm die) was stopped on `ed7199a` in the first
 optimization pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB

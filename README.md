@@ -175,7 +175,7 @@ implementation document give the detail of each run.
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints (2,718,896 cells, 247,725 flops), credit bypass +1,551.9 ps. The worst path runs inside the ACL engine from its rule directory to the rule table update. 21 minutes with `SYNTH_JOBS=3` | `make synth` (`synth-default`), `86036e8` |
-| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 31 of the 39 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, and `completion_queue`, `acl_group`, `src_range` and `node_bank_5` on trees with its RTL. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
+| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 32 of the 39 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, and `completion_queue`, `acl_group`, `src_range`, `node_bank_5` and `acl_engine_sequencer` on trees with its RTL. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `66b2427` and `86036e8` |
@@ -193,8 +193,6 @@ layout detail.
   release 1.0 does not wait for them. The implementation document (Layout) gives their detail.
 - `result_stage` misses setup at the slow corner by 262.8 ps on three endpoints after two attempts
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
-- `acl_engine_sequencer` ends its best detailed routing with 37 violations on its 73 µm die, and
-  the ninth pass ran out of memory (19.8 GB).
 - `command_queue` misses layout after two attempts. Its 1,024 macro write inputs come straight
   from its ports, hold repair needs 2,955 buffers for them, and global routing then ends with
   6,794 overflows on its 101 µm die. A register on the write data inside the queue would remove it.
