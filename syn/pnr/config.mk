@@ -100,10 +100,12 @@ APL_DENSE_PIN_EDGE := 0.0549
 # edges.
 APL_TRACK_PIN_EDGE := 0.0274
 
-# Keep the ACL group's pins two tracks apart
-# With a pin on every track its 3,589 pins took a 37 µm die, and detailed routing still had one
-# violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm.
-ifeq ($(APL_UNIT),acl_group)
+# Keep the pins of the ACL group and the ACL engine's sequencer two tracks apart
+# With a pin on every track the group's 3,589 pins took a 37 µm die, and detailed routing still had
+# one violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm. The
+# sequencer's 8,511 pins on every track of a 73 µm die left 37 violations after eight passes, and
+# two tracks apart they take a 147 µm die.
+ifneq ($(filter acl_group acl_engine_sequencer,$(APL_UNIT)),)
   APL_TRACK_PIN_EDGE :=
 endif
 
@@ -191,6 +193,16 @@ endif
 # limited instead.
 ifneq ($(APL_LONG_CLOCK),)
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
+endif
+
+# Repair hold once more on the routed parasitics of a long-clock unit
+# Hold repair before detailed routing sees the clock wires only as estimated, and the routed clock
+# load left the macros of node bank 5 late enough that it missed hold by 16.6 ps at the slow corner
+# in spite of the 60 ps margin. The hook does nothing where the routed hold slack already reaches
+# the margin. APL_ROUTED_HOLD=1 applies it to any other unit.
+ifneq ($(APL_LONG_CLOCK)$(APL_ROUTED_HOLD),)
+  export POST_DETAIL_ROUTE_TCL = $(APL_ROOT)/syn/pnr/routed_hold.tcl
+  export APL_ROUTED_HOLD_MARGIN ?= 10
 endif
 
 # Report slack per corner and unrouted nets
