@@ -36,15 +36,15 @@ Synthesis
 A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000 cells
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
-only the paths that stay outside them. The figures below were printed by `make synth-units` on
-`86036e8` in 8 minutes with two units at a time (worst setup slack at the slow corner against the
-port budget of the unit timing script). Every one of the 76 units is under 40,000 cells, and 75
-meet 360 MHz. `top` has no timed path, because with its parts black boxes its own logic (the
-error-injection fan-out and the answer gathers of the walk and the chip) runs only between part
-pins, so the timing script stops at the missing path report and the target exits non-zero. The
-whole-chip run times that logic. The front end's worst path runs from the returned credit to the
-commit token's taken output, and the result stage's is the bypass arc from `m_axis_res_tready` to
-the returned credit against its 250 ps budget.
+only the paths that stay outside them. The figures below were printed by `make synth-unit-<unit>`
+for each of the 83 units on `b44d1d9`, two units at a time (worst setup slack at the slow corner
+against the port budget of the unit timing script). Every unit is under 40,000 cells and meets
+360 MHz. `top` (260 cells, 181 flops) holds the walk's result delay, which keeps the walk's answer
+until the extension is done, and its timed paths are the one-gate paths of that delay (+2,634.3
+ps). The rest of its logic runs only between part pins, and the whole-chip run times it. The front
+end's worst path runs from the returned credit to the commit token's taken output, and the result
+stage's is the bypass arc from `m_axis_res_tready` to the returned credit against its 250 ps
+budget.
 
 .. list-table::
    :header-rows: 1
@@ -57,9 +57,9 @@ the returned credit against its 250 ps budget.
      - Worst setup slack (ps)
    * - `front_end`
      - `u_src_range`, `u_dst_range`
-     - 2,214
+     - 2,208
      - 993
-     - 610.6
+     - 623.4
    * - `src_range` (`dst_range` is the same module)
      -
      - 22,452
@@ -70,36 +70,81 @@ the returned credit against its 250 ps budget.
      - 532
      - 220
      - 686.1
-   * - `walk_stage_8` (the walk stage with the least margin)
+   * - `walk_stage_8`
      -
-     - 646
+     - 672
      - 252
-     - 100.8
+     - 200.8
+   * - `walk_stage_6`
+     -
+     - 655
+     - 252
+     - 263.4
+   * - `walk_stage_5`
+     -
+     - 566
+     - 252
+     - 692.0
    * - `node_bank_5`
      -
-     - 2,429
+     - 2,816
      - 257
-     - 905.8
+     - 872.7
    * - `result_stage`
      -
-     - 11,052
-     - 1,849
-     - 188.9
+     - 12,133
+     - 2,148
+     - 195.0
    * - `host_table`
      - `u_way0_bank`, `u_way1_bank`
-     - 14,885
-     - 2,540
-     - 1,402.7
+     - 14,950
+     - 2,564
+     - 1,437.6
    * - `host_way_0` (`host_way_1` is the same module)
      -
-     - 13,787
+     - 13,771
      - 1,406
-     - 871.4
+     - 877.0
+   * - `extension`
+     - `u_anchor_table`, 15 stages and 15 banks
+     - 624
+     - 540
+     - 1,842.9
+   * - `anchor_table`
+     - `gen_way[0].u_bank`, `gen_way[1].u_bank`
+     - 15,597
+     - 2,273
+     - 792.2
+   * - `anchor_way_0` (the other way bank is the same module)
+     -
+     - 14,339
+     - 1,468
+     - 897.6
+   * - `ext_stage_2`
+     -
+     - 565
+     - 252
+     - 681.3
+   * - `ext_stage_9` (stages 3 to 15)
+     -
+     - 567
+     - 252
+     - 699.4
+   * - `ext_stage_16`
+     -
+     - 637
+     - 252
+     - 165.7
+   * - `ext_bank_2` (each of 15)
+     -
+     - 1,818
+     - 230
+     - 908.9
    * - `acl_lookup`
      - groups, overflow array, priority unit, rule bank
-     - 1,604
-     - 1,259
-     - 828.6
+     - 1,633
+     - 1,283
+     - 804.9
    * - `acl_group` (each of 8)
      - `u_table0`, `u_table1`
      - 3,438
@@ -112,9 +157,9 @@ the returned credit against its 250 ps budget.
      - 1,529.0
    * - `acl_bucket_bank` (SECDED bank, each of 16)
      -
-     - 39,053
+     - 39,119
      - 3,707
-     - 888.1
+     - 847.1
    * - `acl_overflow`
      -
      - 38,079
@@ -127,74 +172,74 @@ the returned credit against its 250 ps budget.
      - 756.8
    * - `acl_rule_bank`
      -
-     - 2,070
+     - 2,036
      - 246
-     - 842.6
+     - 892.9
    * - `route_engine`
      - `u_host`
-     - 33,363
+     - 33,506
      - 5,555
-     - 1,114.5
+     - 1,104.3
    * - `host_update`
      -
-     - 38,433
+     - 38,317
      - 4,430
-     - 724.0
+     - 746.1
    * - `acl_engine`
      - `u_sequencer`
-     - 30,651
+     - 30,592
      - 5,995
-     - 655.8
+     - 477.7
    * - `acl_engine_sequencer`
      -
-     - 12,882
+     - 12,692
      - 1,306
-     - 819.7
+     - 808.1
    * - `ecmp_manager`
      -
-     - 34,564
+     - 35,041
      - 6,137
-     - 937.1
+     - 920.1
    * - `alloc_set` (with the epoch unit)
      - 16 allocators
-     - 11,102
+     - 11,151
      - 2,087
-     - 766.3
+     - 647.1
    * - `alloc_node_1`
      -
-     - 5,592
+     - 5,495
      - 743
-     - 470.4
+     - 459.2
    * - `alloc_node_5`
      -
-     - 7,164
+     - 7,176
      - 979
-     - 351.7
+     - 469.0
    * - `alloc_result`
      -
-     - 9,717
+     - 9,824
      - 1,351
-     - 414.6
+     - 424.5
    * - `alloc_bucket`
      -
-     - 4,480
+     - 4,560
      - 537
-     - 428.8
+     - 411.8
    * - `epoch_unit` (inside `alloc_set`)
      -
-     - 11,115
-     - 2,094
-     - 757.4
+     - 11,862
+     - 2,199
+     - 558.2
    * - `control`
      - `u_command_queue`, `u_completion_queue`, `u_registers`
-     - 10,840
+     - 10,858
      - 1,813
-     - 729.5
+     - 740.8
    * - `command_queue`
      -
-     - 242
-     - 40
-     - 1,461.5
+     - 1,269
+     - 1,070
+     - 1,496.7
    * - `completion_queue`
      -
      - 232
@@ -202,20 +247,29 @@ the returned credit against its 250 ps budget.
      - 1,015.4
    * - `registers`
      - `u_error_log`
-     - 4,261
+     - 4,275
      - 275
      - 1,597.5
    * - `error_log`
      -
-     - 23,410
-     - 2,950
-     - 614.3
+     - 30,221
+     - 3,588
+     - 509.7
 
 The rows not printed here stand for units of the same logic (walk stages, node banks and node
-allocators of other depths, `dst_range`, `host_way_1`), which the same run printed with figures like those shown, and the default-build
-node bank 5 (10,256 cells, +857.7 ps). The least margins are walk stage 8 (+100.8 ps, to an output budgeted at
-30% of the period), walk stage 12 (+128.3 ps) and walk stages 9 and 11 (+143.3 ps). The unit timing
-checks a path that crosses a unit port only against the port budget.
+allocators of other depths, `dst_range`, `host_way_1`), which the same runs printed with figures
+like those shown, and the default-build node bank 5 (10,265 cells, +876.7 ps). The least margins
+are walk stages 9, 11 and 12 and extension stage 16 (+165.7 ps each, from the bank's read data to
+the best match, an output budgeted at 30% of the period), then walk stages 7, 8, 10 and 14 (+200.0
+to +200.8 ps). The unit timing checks a path that crosses a unit port only against the port
+budget.
+
+The anchor probe drives the way macro addresses in cycle 0 from the CRC hash of the VRF and the
+upper 64 address bits, but the way banks are parts of `anchor_table`, so its own run does not time
+that path. A run of the anchor table with its way banks kept in (44,286 cells, the same port
+budget, entry inputs at 30% of the period) times it: the worst path into a way macro address
+starts at the commit token (+1,170.6 ps), and the hashed address bits reach it with
++1,403.7 ps.
 
 Whole-chip timing
 -----------------
@@ -355,7 +409,8 @@ Layout units
      - Stands for
    * - `top`
      - the logic of `apl_top` and of the walk wrapper outside their units (error-injection fan-out,
-       its answer gather and the init-done gather)
+       its answer gather, the init-done gather, the walk's result delay and the idle long-prefix
+       maintenance ports)
    * - `front_end`
      - the front end without its two range matchers
    * - `src_range`
@@ -382,6 +437,20 @@ Layout units
      - the host table without its two way banks
    * - `host_way_0`
      - both host way banks
+   * - `extension`
+     - the extension without its anchor table, stages and banks (error-injection fan-out and the
+       inline-hit delay)
+   * - `anchor_table`
+     - the anchor table without its two way banks (hash, probe compare, first extension step and
+       stash)
+   * - `anchor_way_0`
+     - both anchor way banks
+   * - `ext_stage_2`, `ext_stage_16`
+     - themselves
+   * - `ext_stage_9`
+     - extension stages 3 to 15
+   * - `ext_bank_2`
+     - extension banks 2 to 16 (256-node banks)
    * - `acl_lookup`
      - the ACL lookup wrapper's own logic (delay lines, key delay RAM, error-injection fan-out, slot
        request decode and ready select)
@@ -414,13 +483,14 @@ Layout units
    * - `alloc_node_5`, `alloc_result`, `alloc_bucket`
      - themselves
 
-A walk stage differs from another of the same bank depth only in the key nibble it reads and in
-its last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node
-banks of one depth, node allocators of one depth, the 16 ACL bucket banks and the two host way
-banks differ only in the table number that error injection compares. The eight ACL groups are the
-same logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in
-`syn/units.txt`, so that `make synth-units` and a layout run can take it apart from the allocator
-set.
+A walk stage differs from another of the same bank depth only in the key nibble it reads and in its
+last-stage flag, which is constant in stages 1 to 4 and 14, so stage 8 stands for them. Node banks
+of one depth, node allocators of one depth, the 16 ACL bucket banks and the two host way banks
+differ only in the table number that error injection compares. The extension stages and banks share
+one bank depth at 1/16 scale, so `syn/units.txt` lists only stages 2, 9 and 16 and bank 2 of the
+extension, and the two anchor way banks are represented by way 0. The eight ACL groups are the same
+logic, and so are the 16 bucket tables. The epoch unit also has a row of its own in `syn/units.txt`,
+so that `make synth-units` and a layout run can take it apart from the allocator set.
 
 The ACL engine and the ACL lookup meet on one slot port (request and answer) and one rule port.
 The lookup wrapper decodes a slot request to the 16 bucket tables and the overflow array and
