@@ -664,6 +664,7 @@ ones). The tree column names the commit of the run.
    `src_range`, `7fcfedf`, "27,553", "3,703", 41.0%, 243.8, 94.2, 650.3, 44.7, 0, 47 min, 8.2 GB, pass
    `node_bank_5`, "`124b6ca`, four cores", "9,873", "27,771", 40.5%, 607.9, 14.7, 906.8, 10.4, 0, 46 min, 9.0 GB, pass
    `acl_engine_sequencer`, "`124b6ca`, four cores, die sized for pins", "25,149", "2,519", 12.0%, 492.5, 53.0, 824.2, 14.4, 0, 72 min, 14.6 GB, pass
+   `command_queue`, "`4379546`, four cores", "8,052", "3,222", 33.0%, "1,258.6", 10.7, "1,605.4", 7.3, 0, 13 min, 5.1 GB, pass
    `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
 
 Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
@@ -770,6 +771,9 @@ The ACL bucket bank (a 198 µm die, whose global route had no overflow at 36% us
 at 15.2 GB, to keep memory for the full-size capacity run and `make ci` beside it. The ACL engine (a 112 µm
 die, whose global route had no overflow at 29% use) was stopped the same way on `7f733c1`, 19
 minutes into detailed routing, 90% through its first pass with 10,797 violations open at 11.3 GB.
+The ACL bucket bank ran again on `df544f8` on four cores and was killed by the kernel for memory
+at 21.6 GB, 80% through its first detailed routing pass with 15,031 violations open, so it does not
+fit this machine's 23 GB as one run.
 The route engine and the host update unit have not been laid out. The trees `b31c099`, `7fcfedf`
 and `7f733c1` differ from `86036e8` only in layout configuration, tests and documents. The large units route one at a time within
 the machine's 23 GB, and they came after the units above.
@@ -788,7 +792,7 @@ buffers) with 26.5 ps left. With the cap lifted on `b31c099`, repair met hold wi
 and global routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34%
 use. The queue now writes its register files from a register of write enable, address and data
 inside the unit, which costs one cycle from push to head (architecture, Commits, tokens and
-epochs). The unit has not been laid out again with it.
+epochs). With it the unit passes on `4379546` in 13 minutes at 5.1 GB.
 
 The source range matcher passes on `7fcfedf` on a 97 µm die, with detailed routing in four
 passes (5,717, 527, 263 and 0 violations) at 8.2 GB. Its earlier runs were stopped, once for time

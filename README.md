@@ -3,8 +3,8 @@
 Antipolo-LPM is a route and ACL lookup engine in SystemVerilog. It answers one lookup per cycle at a
 fixed latency of 44 cycles, with a tree-bitmap route walk per VRF, hashed ACL groups with an
 overflow array, an IPv6 host table and a long-prefix extension read beside the walk, ECMP groups
-with resilient buckets and a next-hop table, while commands rewrite the tables without dropping, stalling or wrongly answering
-a lookup. The target is 360 MHz on ASAP7.
+with resilient buckets and a next-hop table, while commands rewrite the tables without dropping,
+stalling or wrongly answering a lookup. The target is 360 MHz on ASAP7.
 
 ```
  s_axis_req ─► front end ─► root stage ─► walk stages 1..14 ─► result stage ─► output FIFO ─► m_axis_res
@@ -42,8 +42,8 @@ name a later tree were measured there.
 ## Features
 
 - One lookup per cycle, 44 cycles from request handshake to result for both families (41 in a
-  build without the long-prefix extension), results in request order. Intake runs on credits against a 64-entry output FIFO, so output backpressure
-  stops intake and never loses a lookup. A result returns its credit in the cycle it leaves, so
+  build without the long-prefix extension), results in request order. Intake runs on credits
+  against a 64-entry output FIFO, so output backpressure stops intake and never loses a lookup. A result returns its credit in the cycle it leaves, so
   `s_axis_req_tready` is high in every cycle after init in which `m_axis_res_tready` is high.
 - Route trie per VRF: a 256-entry root block on the first 8 address bits, short nodes for /0 to
   /7 and 14 stride-4 stages with popcount addressing, one node bank each. IPv4 uses stages 1 to 6
@@ -61,6 +61,11 @@ name a later tree were measured there.
   bits (two hashed ways and a flop stash, read from the intake register in cycle 0) holds one
   prefix inline or the first node of an extension trie, whose stages 2 to 16 each have a node bank
   of their own. Its match beats the walk and loses to a host hit, before the one result read.
+  The route engine inserts, replaces and deletes /65 to /127 under traffic: the first long prefix
+  of a /64 takes an inline anchor entry through bounded cuckoo moves, a second one builds the trie
+  and rewrites the anchor in place, later changes are copy-on-write in the extension banks, and a
+  delete back to one prefix rewrites the anchor inline. Fifteen extension bank allocators
+  (allocators 17 to 31) have the walk's reserve and epoch reclamation.
 - Result stage with the result table, ECMP groups of 64 or 256 buckets selected by the flow hash,
   the next-hop table and the outcome merge.
 - Every table RAM sits in a SECDED table bank with a fixed-timing lookup slot, maintenance in free
@@ -174,12 +179,13 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | all 76 units, largest the ACL bucket bank at 39,053, host update at 38,433 and the overflow array at 38,079. The control unit's five units have at most 23,410 (the error log) | `make synth-units`, `86036e8` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | 75 of 76 units meet it, least walk stage 8 at +100.8 ps (to an output budgeted at 30% of the period) and the result stage at +188.9 ps on the credit bypass arc. `top` has no timed path with its parts as black boxes, so the target exits non-zero, and the whole-chip run times it | `make synth-units`, `86036e8` |
+| Cells per layout unit, 1/16 scale | under 40,000 | all 83 units, largest the ACL bucket bank at 39,119. The anchor table has 15,597 cells, an anchor way bank 14,339, an extension stage at most 637 and an extension bank 1,818 | `make synth-unit-<unit>` for every unit, two at a time, `b44d1d9` (the lookup side of the extension, without the route engine's long-prefix paths) |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | all 83 units meet it, least walk stages 9, 11 and 12 and extension stage 16 at +165.7 ps and the result stage at +195.0 ps on the credit bypass arc. `top` now has a timed path (the walk's result delay) at +2,634.3 ps. The anchor probe's path from the hash to the way macro address has +1,403.7 ps with the way banks kept in | `make synth-unit-<unit>`, `b44d1d9` |
+| Command queue layout with its write register, 1/16 scale | every net routed, no DRC violation, no negative slack | 8,052 cells, setup +1,258.6 and +1,605.4 ps, hold +10.7 and +7.3 ps (slow and fast corners), 0 DRC, 13 minutes, 5.1 GB | `make pnr-unit-command_queue`, `4379546` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
 | The same, default build | 0 or more | +448.9 ps, 0 failing endpoints (2,718,896 cells, 247,725 flops), credit bypass +1,551.9 ps. The worst path runs inside the ACL engine from its rule directory to the rule table update. 21 minutes with `SYNTH_JOBS=3` | `make synth` (`synth-default`), `86036e8` |
-| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 32 of the 39 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, and `completion_queue`, `acl_group`, `src_range`, `node_bank_5` and `acl_engine_sequencer` on trees with its RTL. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
+| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 33 of the 46 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, `completion_queue`, `acl_group` and `src_range` on trees with its RTL, `node_bank_5` (hold repair after detailed routing) and `acl_engine_sequencer` (pins two tracks apart) on `124b6ca`, and `command_queue` on `4379546`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `66b2427` and `86036e8` |
@@ -198,12 +204,17 @@ layout detail.
 - `result_stage` missed setup at the slow corner by 262.8 ps on three endpoints in two attempts
   (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
   Its four banks now register the maintenance request, and the unit has not been laid out again.
-- `acl_engine` (11.3 GB in its first detailed routing pass) and `acl_bucket_bank` (15.2 GB in its
-  first pass) were stopped to keep memory for the release checks. `acl_overflow` was stopped at
-  13.4 GB on `ed7199a`. `route_engine` and `host_update` have not been laid out.
+- `acl_bucket_bank` does not fit this machine as one layout run. On `df544f8` the kernel stopped it
+  for memory at 21.6 GB, 80% through its first detailed routing pass with 15,031 violations open.
+- `acl_engine` was stopped at 11.3 GB in its first detailed routing pass and `acl_overflow` at
+  13.4 GB on `ed7199a`, to keep memory for other runs, and neither has been run to the end since.
+- `route_engine`, `host_update` and the seven long-prefix units (`extension`, `anchor_table`,
+  `anchor_way_0`, `ext_stage_2`, `ext_stage_9`, `ext_stage_16`, `ext_bank_2`) have not been laid
+  out.
 - `acl_lookup` passes with the slot decode, but with 8.6 ps of hold slack at the fast corner.
 - `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
-  on M4 to M7. Counted on its ports, they now go on M4 and M5, and that layout has not been run.
+  on M4 to M7. With its command fields narrowed and its pins counted on its ports, they now go on
+  M4 and M5, and that layout has not finished.
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
   and the answers pass through the eight groups in a chain. Each group times its own arc, and only
   the whole-chip run times the fan-out and the chain, without wire delay.
@@ -216,10 +227,6 @@ layout detail.
   ECMP unit test and the member proof. At the top level it is seen through random flow hashes.
 - The route change rate is not measured at the top level on the default build, and the rule
   change rate not with the 1/16-scale or default tables full.
-- Every engine takes the whole 1,024-bit command descriptor, of which the route engine reads 194
-  bits, so 830 of its pins and 191 of the ECMP manager's connect to nothing.
-- `make synth-units` exits non-zero on `top`, whose logic runs only between black-box part pins
-  and so has no timed path. The whole-chip run times it.
 - `make elab` reads the design flat, so a module output that a module leaves undriven while another
   drives the same interface net shows only where synthesis keeps the hierarchy. `make synth`,
   `make synth-units` and the layout extraction stop on such a net driven by x. The slice index of
@@ -231,8 +238,10 @@ layout detail.
   (implementation document, Netlist checks).
 - `make netlist-reset` never fills the 64 credits, so the credit return with every credit taken is
   not checked at gate level. The 541 UNOPTFLAT warnings of 10 library logs are not looked into.
-- The deferred-free queue holds at most 60 of its 64 entries at the top level, so its full point
-  there is excluded and asserted. The engines reach 17 (verification plan, Cover points).
+- A delete that takes a long-prefix trie back to inline form files up to 31 blocks with one commit,
+  so the deferred-free queue can fill at the top level in a build with the extension, and a full
+  queue holds the commit. No top-level test fills it, so its full point there is excluded. The
+  epoch unit test fills the queue.
 - No top-level test makes a commit wait for the epoch (`EPOCH.HOLD` read clear in 516 and 148 reads
   on `f0ab74e`), so a prefix replaced faster than epochs drain leaves frees pending but holds no
   commit. The epoch unit and commit sequencer tests and the reclamation proof cover the hold.
@@ -259,14 +268,18 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Five rows left the table (verification plan, Mutants).
-- The route engine does not write the anchor table or the extension banks yet, and the long-prefix
-  maintenance ports are tied idle at the top level, so route commands for /65 to /127 still
-  complete with UNSUPPORTED_LENGTH. The lookup path is tested in unit tests of the anchor table,
-  an extension stage and the whole extension, not at the top level.
-- The allocator set builds no allocators for extension banks 2 to 16 (allocators 17 to 31). It
-  answers their releases without freeing anything, and the register file reports no free counts
-  for them.
-- An audit write or repair of an anchor way word must commit the word with every entry's valid bit
-  clear. The merged word is formed in the route engine's host-table update logic, which does not
-  take anchor tables yet.
-- The anchor table and the extension banks have not been synthesized, timed or laid out.
+- The capacity runs have not been run with the long-prefix share of the data-center mix. The
+  figures of `make capacity` and `make capacity-full` above are from `86036e8`, before the
+  extension, and the extension bank depths are still the plan's starting point (4K nodes, 256 at
+  1/16 scale).
+- `make synth` of both builds has not been run with the extension. The unit synthesis of
+  `b44d1d9` has the lookup side of the extension but not the route engine's long-prefix paths, so
+  `route_engine`, `host_update`, `alloc_set`, `registers` and `control` have not been synthesized
+  with them.
+- No mutant row sits on the long-prefix lines (anchor compare, inline compare, precedence,
+  extension step, form change, anchor bucket invalidation).
+- The make-before-break proof covers the shared mover at its proof sizes. No proof takes the
+  anchor table's entry layout or the extension allocators.
+- The netlist checks have not been run since the extension was added.
+- The node-error corner test now starts its injection before the inserts it overlaps, so the
+  inserts' commits probably land after the injection has finished.
