@@ -135,6 +135,7 @@ module apl_registers
   localparam logic [WordWidth-1:0] AddrExtDepth = WordWidth'(12'h0F8 >> 2);
   localparam logic [WordWidth-1:0] AddrAnchorBuckets = WordWidth'(12'h0FC >> 2);
   localparam logic [WordWidth-1:0] AddrFreeCount = WordWidth'(12'h400 >> 2);
+  localparam int unsigned AllocatorSlots = 2 ** AllocatorIdWidth;
   localparam logic [WordWidth-1:0] AddrFreeCountEnd = AddrFreeCount + WordWidth'(8 * BlockAllocators);
 
   // Interrupt bits
@@ -167,9 +168,11 @@ module apl_registers
     return deepest;
   endfunction
 
-  // Size classes each allocator has, eight bits per allocator
-  function automatic logic [BlockAllocators-1:0][7:0] class_masks();
-    logic [BlockAllocators-1:0][7:0] masks;
+  // Size classes each allocator has, eight bits per allocator id
+  // Ids past the build's allocators have no classes, so the word decode never selects past the
+  // arrays in a build without the extension allocators.
+  function automatic logic [AllocatorSlots-1:0][7:0] class_masks();
+    logic [AllocatorSlots-1:0][7:0] masks = '0;
     for (int allocator = 0; allocator < BlockAllocators; allocator++) begin
       if (allocator == RuleAllocator) masks[allocator] = 8'b0000_0000;
       else if (allocator == BucketAllocator) masks[allocator] = 8'b0011_1000;
@@ -185,7 +188,7 @@ module apl_registers
     return words;
   endfunction
 
-  localparam logic [BlockAllocators-1:0][7:0] ClassMask = class_masks();
+  localparam logic [AllocatorSlots-1:0][7:0] ClassMask = class_masks();
   localparam logic [15:0][31:0] NodeDepthWords = node_depth_words();
 
   function automatic logic [31:0] with_strobes(input logic [31:0] value, input logic [31:0] data,
@@ -209,7 +212,7 @@ module apl_registers
   logic [WordWidth-1:0] ar_word;
   logic r_valid;
   logic [31:0] read_data;
-  logic [BlockAllocators-1:0][7:0][FreeCountWidth-1:0] free_words;
+  logic [AllocatorSlots-1:0][7:0][FreeCountWidth-1:0] free_words;
   logic [AllocatorIdWidth-1:0] free_allocator;
 
   logic init_seen;
