@@ -267,7 +267,7 @@ layout detail.
 - The whole-walk test does not run on the default build (its init sweep takes 131,072 cycles), and
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
-  outside `make ci`. Five rows left the table (verification plan, Mutants).
+  outside `make ci`. Seven rows left the table (verification plan, Mutants).
 - The capacity runs have not been run with the long-prefix share of the data-center mix. The
   figures of `make capacity` and `make capacity-full` above are from `86036e8`, before the
   extension, and the extension bank depths are still the plan's starting point (4K nodes, 256 at
