@@ -146,7 +146,7 @@ implementation document give the detail of each run.
 
 | Figure | Target | Measured | Make target, test and tree |
 |---|---|---|---|
-| Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 41 cycles for IPv4 and IPv6 on every result taken with the output idle | `make test` (`test_top_lookup.py`), `a89a319` |
+| Lookup latency, request handshake to result | at most 64 cycles, equal for both families | 44 cycles on all 8,438 results of the latency test (IPv4, /64, /65, /96, /127 and /128 keys, output held ready), 0 lost, 0 mismatches, at most 43 in flight. 41 cycles in the build without the extension | `make test` (`test_top_long.py`, `test_top_long_small` and `test_top_long_ext0_small`), `3272ae1` (the RTL of `489addd`) |
 | Lookups lost at 83% offered load with random output backpressure | 0 | 0 of 24,000 (small) and 0 of 12,000 (1/16 scale) | `make test` (`test_top_lookup.py`), `b7e00ad` |
 | Cycles with `s_axis_req_tready` low while `m_axis_res_tready` is high | 0 | 0 in every phase of the lookup test (random and heavy backpressure, output held ready) and in every top-level churn test with backpressure. `apl_flow_chk` asserts it in every top-level test | `make test` (`test_top_lookup.py` and the churn tests), `b7e00ad` |
 | Requests taken on output pulses after intake stopped with all 64 credits taken | one in every cycle the output is ready | 200 of 200 one-cycle pulses, 400 of 400 two-cycle pulse cycles and 1,005 of 1,005 random ready cycles at both builds, then 1,706 lookups with 0 lost and 0 mismatches. The RTL before the credit bypass took 39, 35 and 502 | `make test` (`test_top_backpressure.py`), `b7e00ad` |
@@ -157,6 +157,7 @@ implementation document give the detail of each run.
 | Route changes at 83% load on full child arrays (724 IPv4 routes on four paths, every node full), 1/16 scale | at least 1 per 1,800 cycles, at most 1,800 cycles for one change | 10.41 per 1,800 cycles with 16 queued. One at a time, mean 187 and max 328 cycles to completion. 0 lost, 0 mismatches | `make test` (`test_top_rate.py`, `test_top_rate_dense_scale16`), `04a171d` |
 | Rule changes at 83% load with every insert needing a cuckoo chain (60 inserts, chains of 2 to 5 moves) and route changes running | at least 1 per 18,000 cycles | 79.7 per 18,000 cycles sustained, at most 601 cycles for one change alone, every rule's location audited as the placement model gives it. 0 lost, 0 mismatches | `make test` (`test_top_rate.py`, `test_top_rate_acl_chains_small`), `04a171d` |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles | mean 105, max 215 cycles over 400 changes | `make test` (`test_route_engine.py`, rate), `a89a319` |
+| Long-prefix route change, command to completion, in the route engine's testbench | at most 1,800 cycles | mean 181, max 493 cycles | `make test` (`test_route_engine.py`, `test_long_rate`), `e78bd58` |
 | ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 in 29,342), mean 617 and max 901 cycles to completion with up to 8 queued | `make test` (`test_top_acl.py`, `test_top_acl_small`), `a89a319` |
 | Route and rule changes with an ECMP member command per 20 route and 5 rule changes in the same queue, up to 16 queued, 1/16 scale | 1 route change per 1,800 and 1 rule change per 18,000 cycles, 0 lost | 12.52 and 31.3 with the output ready 70% of cycles (160 and 40 in 23,000 cycles), 11.99 and 30.0 with it held ready (160 and 40 in 24,028, tready never low). At most 2,621 cycles for a route change, 2,673 for a member command and 1,721 between route completions. 0 lost of 41,185, all inside their window, 3,733 from 256-bucket groups | `make test` (`test_top_mixed.py`, `test_top_mixed_scale16`), `a89a319` |
 | ACL rule change, command to completion, one at a time at 83% load | none stated | mean 74, max 192 cycles over 160 changes | `make test` (`test_acl_engine.py`, `acl_change_rate`), `a89a319` |
@@ -181,6 +182,7 @@ implementation document give the detail of each run.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
 | Cells per layout unit, 1/16 scale | under 40,000 | all 83 units, largest the ACL bucket bank at 39,119. The anchor table has 15,597 cells, an anchor way bank 14,339, an extension stage at most 637 and an extension bank 1,818 | `make synth-unit-<unit>` for every unit, two at a time, `b44d1d9` (the lookup side of the extension, without the route engine's long-prefix paths) |
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | all 83 units meet it, least walk stages 9, 11 and 12 and extension stage 16 at +165.7 ps and the result stage at +195.0 ps on the credit bypass arc. `top` now has a timed path (the walk's result delay) at +2,634.3 ps. The anchor probe's path from the hash to the way macro address has +1,403.7 ps with the way banks kept in | `make synth-unit-<unit>`, `b44d1d9` |
+| Cells and setup slack of the route engine's units with the long-prefix paths, 1/16 scale | under 40,000 cells, slack 0 or more | `alloc_set` 11,914 cells (+666.5 ps), `alloc_ext_2` 5,408 (+494.7 ps), `registers` 7,419 (+1,636.5 ps) and `control` 10,858 (+740.8 ps) meet both. `route_engine` has 68,473 cells (+737.6 ps), `anchor_update` 41,631 (+719.2 ps) and `host_update` 41,599 (+733.3 ps), over the cell bound (Known issues) | `make synth-unit-<unit>`, `3272ae1` |
 | Command queue layout with its write register, 1/16 scale | every net routed, no DRC violation, no negative slack | 8,052 cells, setup +1,258.6 and +1,605.4 ps, hold +10.7 and +7.3 ps (slow and fast corners), 0 DRC, 13 minutes, 5.1 GB | `make pnr-unit-command_queue`, `4379546` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
 | The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
@@ -188,9 +190,10 @@ implementation document give the detail of each run.
 | Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 33 of the 46 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, `completion_queue`, `acl_group` and `src_range` on trees with its RTL, `node_bank_5` (hold repair after detailed routing) and `acl_engine_sequencer` (pins two tracks apart) on `124b6ca`, and `command_queue` on `4379546`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
-| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `66b2427` and `86036e8` |
+| Line and branch coverage of `rtl/` | 90% each | 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension. 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `489addd`, `66b2427` and `86036e8` |
 | Mutants | 30 rows or more, at most two waived | 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `66b2427` and `86036e8` |
 | `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts and the full-size capacity run at a load of about 5 to 8 | about half an hour | passed in 49 minutes and 95 CPU-minutes (lint, elaboration and formal 275 s, `make test` 1,954 s with 140 passed and 7 skipped, coverage 22 s, mutants 681 s) on `66b2427`. `86036e8` passed in 49 minutes the same way, with 135 tests | `.ci/run`, `66b2427` and `86036e8` |
+| `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone, and those rows then left the table | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
 ## Known issues
@@ -268,6 +271,16 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Seven rows left the table (verification plan, Mutants).
+- `route_engine` (68,473 cells), `anchor_update` (41,631) and `host_update` (41,599) are over the
+  40,000-cell bound of a layout unit on `3272ae1`, so they cannot be laid out as they stand. The
+  route engine's long-prefix modules need to be layout units of their own, and the host table
+  update, which both table updates instantiate, has to shrink.
+- `make ci` has not been measured on two cores with the extension. On `66b2427` it took 49
+  minutes there, and the suite has since grown from 140 to 162 tests.
+- The min build has no extension, so no test builds a small nonzero extension depth other than
+  the small build's 64 nodes.
+- The anchor table, anchor update and extension stage testbenches repeat parts of the host table,
+  host update and walk stage testbenches rather than share them.
 - The capacity runs have not been run with the long-prefix share of the data-center mix. The
   figures of `make capacity` and `make capacity-full` above are from `86036e8`, before the
   extension, and the extension bank depths are still the plan's starting point (4K nodes, 256 at
