@@ -191,9 +191,9 @@ implementation document give the detail of each run.
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension. 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `489addd`, `66b2427` and `86036e8` |
-| Mutants | 30 rows or more, at most two waived | 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `66b2427` and `86036e8` |
+| Mutants | 30 rows or more, at most two waived | 50 rows, 49 killed, 1 waived (m010, proved equivalent) on `e36e3bb` (rows m028 and m052 left the table when their lines went). 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `e36e3bb`, `66b2427` and `86036e8` |
 | `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts and the full-size capacity run at a load of about 5 to 8 | about half an hour | passed in 49 minutes and 95 CPU-minutes (lint, elaboration and formal 275 s, `make test` 1,954 s with 140 passed and 7 skipped, coverage 22 s, mutants 681 s) on `66b2427`. `86036e8` passed in 49 minutes the same way, with 135 tests | `.ci/run`, `66b2427` and `86036e8` |
-| `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone, and those rows then left the table | `.ci/run`, `489addd` |
+| `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone. Those rows then left the table, and `make mutants` on the table of `e36e3bb` passed in that clone | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
 ## Known issues
