@@ -117,6 +117,10 @@ Units and interfaces
 Every bank also drives an error sideband (``apl_bank_error_t``) to the error log and an
 ``init_done`` flag.
 
+Among the shared modules, ``apl_skid`` is a two-entry skid buffer with a registered ``in_ready``
+that passes one transfer per cycle at full rate and is emptied by reset, and ``apl_top`` does not
+use it.
+
 Lookup pipeline
 ---------------
 
@@ -1740,13 +1744,14 @@ Init and scrub
 After reset the bank writes zero data with valid check bits to address k in cycle k, then raises
 ``init_done``.
 
-The scrubber reads one address every ``SCRUB_INTERVAL`` cycles (0 turns it off), stepping through
-the bank, in a cycle that no one else uses. When a lane has a single-bit error it writes the word
-back in a later free cycle with every such lane corrected, and lanes with a double-bit error are
-written back unchanged. The write-back is dropped when any write reached that address after the
-scrub read, and deferred as described above when the register is taken. A word whose only errors
-are double-bit errors is reported and never written. The scrubber waits while an injection is in
-progress. Allocator bitmap words are not scrubbed.
+The scrubber steps through the bank one address at a time. A counter raises a read request every
+``SCRUB_INTERVAL`` cycles (0 turns it off), and the scrubber issues the read in the next cycle that
+no one else uses once its previous read and any write-back are done. When a lane has a single-bit
+error it writes the word back in a later free cycle with every such lane corrected, and lanes with
+a double-bit error are written back unchanged. The write-back is dropped when any write reached
+that address after the scrub read, and deferred as described above when the register is taken. A
+word whose only errors are double-bit errors is reported and never written. The scrubber waits
+while an injection is in progress. Allocator bitmap words are not scrubbed.
 
 The error sideband (``apl_bank_error_t``) carries one event per word read with an error, with its
 source (lookup, maintenance or scrub) and address. A double-bit error seen by a lookup also sets

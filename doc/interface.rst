@@ -225,8 +225,9 @@ are zero and the overflow array and both stashes are empty.
    * - AXI4-Lite
      - accepted from cycle 0
    * - AXI4 command and completion windows
-     - accepted from cycle 0. Up to 32 descriptors are queued, and the dispatcher starts none until
-       init is done
+     - AW and AR accepted from cycle 0, and the W beats of a burst from the cycle after its AW
+       handshake. Up to 32 descriptors are queued, and the dispatcher starts none until init is
+       done
    * - ``s_axis_req``
      - ``s_axis_req_tready`` is first high in cycle D + 1, where D is the depth of the deepest table
        RAM (262,144 in the default build, 16,384 at 1/16 scale, 1,024 in the small build, and
@@ -368,6 +369,12 @@ A request accepted in cycle h gives a result whose ``m_axis_res_tvalid`` is firs
 h + 44 when the output FIFO is empty and ``m_axis_res_tready`` is high. In a build whose
 ``BUILD_EXT_DEPTH`` reads 0 the latency is 41 cycles instead, and ``BUILD_LATENCY`` reads the
 latency of the build. Results leave in request order, one per cycle at most.
+
+Every result reaches the output FIFO one cycle before it can first be shown (cycle h + 43 at a
+latency of 44). A result that reaches the FIFO while another is still in it is shown on
+``m_axis_res`` in the cycle after that one leaves, with one exception. When it reached the FIFO in
+the cycle before that one left, and that one had been read from the FIFO's RAM two cycles before it
+left, it is shown one cycle later.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
@@ -674,7 +681,7 @@ Route commands
      - next-hop index or group, insert and replace only
    * - 22
      - kind
-     - 0 next hop, 1 ECMP group, insert and replace only
+     - one-bit field in bit 0, 0 next hop and 1 ECMP group, insert and replace only
    * - 32 to 47
      - prefix
      - address in the request layout (IPv4 in bits [31:0]). Bits beyond the length are ignored
@@ -797,6 +804,17 @@ of other members, and s = floor(N / (m + 1)).
      - 6N + N/8 + s × max(m, 3) + 120
    * - ``OpMemberRemove``
      - N + 5n + N/8 + 120, plus N + m when m is at least 3, or 3t when m is 1 or 2
+
+Acceptance and the commit request do not show at the ports, but each is a fixed number of cycles
+from a cycle that does. After init, a command pushed into an empty command queue while no command
+is in progress is accepted 3 cycles after its pushing beat (the beat at offset 0x78). A commit
+request made while the command has its turn, the completion queue is not full and the epoch can
+advance (Antipolo-LPM architecture, section Commits, tokens and epochs) is granted in its own cycle.
+Its completion is then counted in ``CPL_COUNT`` 2 cycles after the request when ``s_axis_req``
+accepts no request in the cycle after it, and one cycle later for each cycle that the token waits
+for an idle entry cycle. Under these conditions the completion of a command in the table is counted
+in ``CPL_COUNT`` at most the table's value plus 5 cycles after its pushing beat. A member remove
+that takes the pool reserve is the exception, because it commits twice.
 
 A member command on a 256-bucket group takes at most about 2,200 cycles, so route and ACL commands
 queued behind it commit that much later.
@@ -1297,7 +1315,8 @@ extension.
      - ``CPL_NEXT_SEQ``
      - RO
      - 0
-     - [15:0] sequence number of the next completion to be posted
+     - [15:0] sequence number of the next completion to be posted. It advances in the cycle the
+       record is counted in ``CPL_COUNT``
    * - 0x0A0
      - ``IRQ_STATUS``
      - W1C
@@ -1369,7 +1388,7 @@ extension.
      - ``SCRUB_INTERVAL``
      - RW
      - 0
-     - [15:0] cycles between scrub reads of each bank, 0 off
+     - [15:0] cycles between scrub reads of each bank, 0 off. Values 1 and 2 act as 3
    * - 0x0E4
      - ``ACL_RULES_USED``
      - RO
@@ -1390,7 +1409,8 @@ extension.
      - ``ECC_INJECT_ADDR``
      - RW
      - 0
-     - [19:0] word address
+     - [19:0] word address, for an allocator {size class [19:17], word index [16:0]} as in the
+       error log
    * - 0x0F8
      - ``BUILD_EXT_DEPTH``
      - RO
@@ -1436,19 +1456,25 @@ clears the dropped count. A write of 3 to ``MISS_ACTION`` leaves the register un
      - ALLOC_LOST
      - an allocator loses a bitmap word
 
-Writing 1 to a bit clears it. A source event in the cycle in which the write is applied sets the
-bit again, and an event in an earlier cycle is cleared by the write.
-``irq`` is high while (``IRQ_STATUS`` AND ``IRQ_ENABLE``) is not zero.
+An event sets its bit in the cycle after the event, which is the cycle the event shows in the
+other registers. COMPLETION is set in the cycle the record is counted in ``CPL_COUNT``, INIT_DONE
+with ``STATUS.INIT_DONE``, ECC_SINGLE, ECC_DOUBLE and LOG_DROP with their counts, and ALLOC_LOST
+with the ``ALLOC_LOST`` register. Writing 1 to a bit clears it. A written value of ``IRQ_STATUS``
+or ``IRQ_ENABLE`` holds from the cycle in which ``s_axil_bvalid`` rises, and a bit that an event
+sets in that same cycle stays set. ``irq`` follows both registers in the same cycle.
 
 Error log
 ~~~~~~~~~
 
 The error log holds 16 entries, one per uncorrectable error, with the table id, the address and the
 source (0 lookup, 1 maintenance, 2 scrub, 3 allocator). An allocator entry holds the allocator id
-in the table field and {size class [19:17], word index [16:0]} in the address field. An error that
-equals the newest entry in the log (table, address and source) is not logged again. Errors of one
-cycle are logged in ascending table id order, allocator errors last. An error that finds the log
-full is dropped and counted. Corrected errors are counted only.
+in the table field and {size class [19:17], word index [16:0]} in the address field. Errors of one
+cycle are logged in ascending table id order, allocator errors last. Only the first error of a
+cycle is compared with the newest entry in the log (table, address and source), and it is not
+logged again when it equals that entry. Any other error that finds the log full is dropped and
+counted. For example, a root word and a short-B word with double-bit errors, both read by every
+lookup, fill the log with 16 entries in 8 lookups, and each later lookup adds 2 to the dropped
+count. Corrected errors are counted only.
 
 Error injection
 ~~~~~~~~~~~~~~~

@@ -101,6 +101,7 @@
 #define APL_ERRLOG_HEAD_VALID           (1u << 31)
 #define APL_ERRLOG_POP_GO               (1u << 0)
 
+/* Allocator word address */
 #define APL_ALLOC_WORD_CLASS_SHIFT      17u
 #define APL_ALLOC_WORD_INDEX_MASK       0x0001FFFFu
 
