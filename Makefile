@@ -89,7 +89,7 @@ export APL_MACRO_LIBS = $(MACROS:%=$(ASAP7_LIB)/%.lib)
 ASAP7_LEF = $(FLOW_HOME)/platforms/asap7/lef
 export APL_LEFS = $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
 	$(MACROS:%=$(ASAP7_LEF)/%.lef)
-export APL_PERIOD_PS = 2780
+export APL_PERIOD_PS = 2777
 export APL_SYNTH_DIR = build/synth
 
 synth: $(SYNTH_BUILDS:%=synth-%)

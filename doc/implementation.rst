@@ -3,7 +3,7 @@ Antipolo-LPM implementation
 
 .. default-role:: literal
 
-The block is implemented on ASAP7 at one clock of 360 MHz (2,780 ps). Each layout unit is
+The block is implemented on ASAP7 at one clock of 360 MHz (2,777 ps). Each layout unit is
 synthesized and timed alone at 1/16 scale, the whole chip is synthesized module by module and
 timed flop to flop at the small, 1/16-scale and default builds, and the 1/16-scale build is laid
 out unit by unit with the stock OpenROAD flow. The synthesis scripts, the port budget of the unit
@@ -555,39 +555,65 @@ synthesizes it to 11,948 cells, of which 35 are its fakeram macros.
 Port delays
 ~~~~~~~~~~~
 
-The clock is 2,780 ps. Every port gets a maximum and a minimum delay outside the unit:
+The clock period is 2,777 ps (360 MHz, rounded down), set once as ``APL_PERIOD_PS`` in the
+`Makefile`, which every synthesis, timing and layout run reads. A unit run times each port against
+a share of the period outside the unit, and the shares of the two units at a crossing and the wire
+between them add up to at most the period. `syn/budget.tcl` holds the rule, and the unit
+synthesis, the module runs of `make synth` and the layout SDC all apply it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 24 24
 
-   * - Port
-     - Maximum delay
-     - Minimum delay
-   * - Input driven through logic in the neighbouring unit
-     - 834 ps (30%)
-     - 20 ps
-   * - Input driven straight from a flop (per unit in `syn/units.txt`, and part outputs that leave a flop)
-     - 278 ps (10%)
-     - 20 ps
-   * - Output
-     - 834 ps (30%)
-     - 0
+   * - Signal at a crossing
+     - Producer's output deadline
+     - Consumer's input arrival
+   * - Driven through logic (the default)
+     - 1,388.5 ps (0.5)
+     - 1,666.2 ps (0.6)
+   * - Leaving a flop through buffers and inverters alone
+     - 194.4 ps (0.07)
+     - 277.7 ps (0.1)
+   * - Chip port (``s_axis_req_*``, ``m_axis_res_*``, ``s_axi_*``, ``s_axil_*``, ``irq``)
+     - 2,221.6 ps (0.8)
+     - 555.4 ps (0.2)
+   * - Walk and extension stage step (``node_addr_out``, ``node_valid_out``, ``context_out`` to the next stage's ``_in`` ports)
+     - 1,527.4 ps (0.55)
+     - 1,721.7 ps (0.62)
+   * - Lookup slot of a table bank (``slot.read``, ``slot.addr``, ``slot.commit``)
+     - 1,943.9 ps (0.7)
+     - 2,110.5 ps (0.76)
+   * - Credit bypass (``credit.release_credit``)
+     - 805.4 ps
+     - 1,083.4 ps
 
-The credit bypass from ``m_axis_res_tready`` to ``s_axis_req_tready`` is the one path that runs
-through two units without a flop. The result stage times ``m_axis_res_tready`` from the chip's
-input delay (556 ps, 20%) and must deliver ``credit.release_credit`` 250 ps later. The front end
-times its credit input from 1,084 ps, which leaves 278 ps of wire between the two units, and its
-own arc keeps the rest of the period before its 834 ps output budget. The chip constraints of `make
-synth` time the whole path from the same 556 ps to the same delay on ``s_axis_req_tready``. The
-arc had 100 ps at first, but in the result stage's layout the input and output buffers that the
-flow puts on the ports took 75 ps of it and the two gates 28 ps, before any wire.
+The producer must deliver a signal by its deadline and the consumer may use it from its arrival,
+so the difference is the wire between the two units, with the clock skew between them. Every
+consumer takes the arrival of its row, and every producer the deadline of its row. A unit knows
+which of its outputs leave a flop from its own netlist, but an input counts as flop-driven only
+where `syn/units.txt` lists its prefix (``registered=``) or, for a unit with parts, where the part
+output leaves a flop at extraction. The last three rows are the signals that pass through logic in
+more than one unit within the cycle, each split along its whole path. A walk stage steps through
+its node from the bank's registered word and delivers the next address by 0.55 of the period, the
+next stage passes it and its read through buffers to its bank and compares the commit token of
+the context by 0.7, and the bank has the rest of the period to the RAM pins. The credit bypass
+enters the result stage as the chip input ``m_axis_res_tready`` (555.4 ps), takes 250 ps there,
+crosses 278 ps of wire and leaves the front end as ``s_axis_req_tready`` against the chip's output
+share. The arc had 100 ps at first, but in the result stage's layout the port buffers took 75 ps
+of it and its two gates 28 ps.
 
-The port delays are measured from the clock pin of one flop of the unit, because the flops of the
-neighbouring units sit on the same balanced clock tree. From an ideal clock, every input would
-miss hold by the whole insertion delay, which is about 120 ps at the fast corner. The 20 ps
-minimum on inputs is below the clock-to-output delay of the smallest ASAP7 flop at the fast corner
-(about 32 ps). Hold is repaired to a 10 ps margin, because the routed parasitics of the first walk
+Any other arc from an input through logic to an output of one unit gets a negative budget from
+these rows, so the unit fails its timing until the RTL registers the signal on one side of the
+crossing or the signal gets a split row of its own. The units that fail this way are listed under
+Results.
+
+Hold takes a skew budget of 20 ps between the clocks of two neighbouring units, which the top
+clock tree must meet. An output must hold for 40 ps after its unit's clock (a minimum output
+delay of -40 ps), so an input changes no sooner than 20 ps after its own unit's clock (its minimum
+input delay). The port delays of a layout are measured from the clock pin of one flop of the unit,
+because its neighbours' flops sit on the same clock tree within that skew. From an ideal clock,
+every input would miss hold by the whole insertion delay, which is about 120 ps at the fast
+corner. Hold is repaired to a 10 ps margin, because the routed parasitics of the first walk
 stage left it 2.5 ps short at the slow corner without one. A unit with a macro whose cells and
 macros fill a die over 100 µm on a side at 40% is repaired to 60 ps instead, because its clock
 reaches the macros through long wires and delay buffers, and routing took about 35 ps of the hold

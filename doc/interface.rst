@@ -390,8 +390,8 @@ at the latency or less.
 ``m_axis_res_tready`` reaches ``s_axis_req_tready`` through a few gates (the leaving result's
 credit in the result stage, then the intake's ready). Apart from ``rst_n``, which gates every
 valid and ready output, this is the block's only combinational path from an input to an output.
-The chip constraints give it the period less the input and output delays of the two ports (1,668
-ps at 360 MHz with 556 ps on each side), and the layout units split it as described in
+The chip constraints give it the period less the input and output delays of the two ports (1,666
+ps at 360 MHz with 555 ps on each side), and the layout units split it as described in
 :doc:`implementation` (section Port delays). The consumer's ``m_axis_res_tready`` must not depend
 combinationally on ``s_axis_req_tready``, because the two would then form a loop.
 

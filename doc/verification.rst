@@ -1363,7 +1363,7 @@ also run with the default build's depth. The units, their instances in ``apl_top
 builds are listed in ``syn/units.txt``. Yosys elaborates each build once through its slang front
 end with one module per instance and saves the result under ``build/synth``. Every unit is then
 flattened, the fakeram macros stay black boxes from their Liberty files, and ABC maps the logic
-to the ASAP7 RVT cells of the slow corner (SS) with a 2780 ps delay target. ABC is given a
+to the ASAP7 RVT cells of the slow corner (SS) with the clock period as delay target. ABC is given a
 driving cell and an output load and buffers the high-fanout nets inside the logic. The cells
 that the platform keeps out of use (fractional drive strengths, scan flops and clock gates) are
 left out. Three units run at once under ``nice`` (``UNIT_JOBS``), and each tool run is stopped
@@ -1373,26 +1373,12 @@ platform files.
 OpenROAD then reads the netlist with the platform's LEF and Liberty files and buffers every net
 with a fanout over 16 (``repair_design -pre_placement``). This matters for the nets that reach
 many macro pins, such as the enable and address of a 128-macro bank, which ABC does not see as
-loads. Its timer times every unit at 360 MHz (2780 ps) with ideal clocks and without wire load.
-Because a unit is timed without its neighbours, each port is given a share of the period outside
-the unit:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25
-
-   * - Port
-     - Delay outside the unit
-   * - Input driven through logic in the neighbouring unit
-     - 834 ps (30%)
-   * - Input driven straight from a flop (listed per unit in ``syn/units.txt``)
-     - 278 ps (10%)
-   * - Output
-     - 834 ps (30%)
-
-Inputs are driven by a ``BUFx2`` cell, and every output carries 2 fF. Paths from ``rst_n`` are
-not timed, because the reset tree is built at placement. Note that a path which has logic in two units on both sides of a port is checked only
-against these shares, and not as a whole.
+loads. It then sizes and buffers failing paths (``repair_timing``), as the module runs of ``make
+synth`` and the layout flow do. Its timer times every unit at 360 MHz with ideal clocks and
+without wire load, each port against its share of the period outside the unit, given in
+:doc:`implementation` (section Port delays). Inputs are driven by a ``BUFx2`` cell, and every
+output carries 2 fF. Paths from ``rst_n`` are not timed, because the reset tree is built at
+placement.
 
 For each unit the target prints the cell count after Yosys (before OpenROAD adds buffers), the flop
 count and the worst setup slack with the start and end of its path and its logic levels. It marks a
@@ -1442,7 +1428,7 @@ children are done. Three module runs go at once under ``nice`` (``SYNTH_JOBS``),
 stopped after 60 minutes (``SYNTH_TIMEOUT``).
 
 OpenSTA links the buffered module netlists into the whole chip with the ASAP7 slow-corner and
-fakeram Liberty files and times it at 2780 ps with ``syn/constraints.sdc``, which leaves 556 ps
+fakeram Liberty files and times it at 2,777 ps with ``syn/constraints.sdc``, which leaves 555 ps
 (20%) outside the chip on every top port. Paths from ``rst_n`` are not timed, as in the unit runs.
 A path that crosses a unit port is timed here as a whole, from flop to flop. The linked netlist is
 written to ``build/synth/<build>.v``. With ``SYNTH_STA_VIEW=models`` every module run also writes

@@ -38,7 +38,7 @@ if {$name eq "apl_top"} {
       set registered [dict get $fields registered]
     }
   }
-  set_port_budget $period_ps $registered
+  apl_port_budget $period_ps $registered {} 0
 }
 set_false_path -from [get_ports -quiet rst_n]
 source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl

@@ -16,7 +16,7 @@ read_verilog $out/$unit.v
 link_design apl_unit_$unit
 
 # Clock and port budget
-set_port_budget $period_ps [dict get $fields registered]
+apl_port_budget $period_ps [dict get $fields registered] {} 0
 
 # Buffer high-fanout nets before timing
 # Yosys leaves the nets that fan out to many macro pins unbuffered, and placement would buffer them.
@@ -27,6 +27,10 @@ repair_design -pre_placement -buffer_gain 4.0
 # Time data pins only
 # Reset timing is left to placement, which builds its buffer tree.
 set_false_path -from [get_ports rst_n]
+
+# Size and buffer failing paths, as the module runs of make synth and the layout flow do
+source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
+repair_timing -setup -repair_tns 0 -skip_last_gasp
 
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -format end
 with_output_to_variable worst {

@@ -24,6 +24,13 @@ export DESIGN_NAME = $(word 3,$(APL_ROW))
 export DESIGN_NICKNAME = $(APL_UNIT)
 export VERILOG_FILES = $(APL_UNIT_DIR)/$(DESIGN_NAME).v
 export SDC_FILE = $(APL_ROOT)/syn/pnr/constraint.sdc
+export APL_BUDGET = $(APL_ROOT)/syn/budget.tcl
+
+# Take the period from the project Makefile
+ifeq ($(APL_PERIOD_PS),)
+  $(error APL_PERIOD_PS is not set, run the flow through make pnr)
+endif
+export ABC_CLOCK_PERIOD_IN_PS := $(APL_PERIOD_PS)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
