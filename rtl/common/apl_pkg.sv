@@ -279,6 +279,7 @@ package apl_pkg;
   localparam int unsigned Stride = 4;
   localparam int unsigned InternalBits = 15;
   localparam int unsigned ExternalBits = 16;
+  localparam int unsigned ResultOffsetWidth = $clog2(InternalBits + ExternalBits + 1);
   localparam int unsigned RootSpan = 256;
 
   // Extension geometry: the anchor's node covers /64 to /67, stage k covers 64+4(k-1) to 64+4(k-1)+3
@@ -714,13 +715,15 @@ package apl_pkg;
   } apl_walk_result_t;
 
   // Extension hand-off to the result stage, beside the walk
-  // An inline anchor hit carries its route, a trie match the pointer into the result table.
+  // An inline anchor hit carries its route, a trie match the base and offset of its result, which
+  // the result stage adds.
   typedef struct packed {
-    logic                      inline_hit;
-    apl_route_word_t           route;
-    logic                      trie_hit;
-    logic [ResultPtrWidth-1:0] result_ptr;
-    logic                      ecc_error;
+    logic                         inline_hit;
+    apl_route_word_t              route;
+    logic                         trie_hit;
+    logic [ResultPtrWidth-1:0]    result_base;
+    logic [ResultOffsetWidth-1:0] result_offset;
+    logic                         ecc_error;
   } apl_ext_result_t;
 
   // Side results that meet the walk at the result stage

@@ -88,7 +88,8 @@ module apl_anchor_table
   logic                                                              inline_match;
   logic                                                              trie_usable;
   logic                                                              node_match;
-  logic                    [     ResultPtrWidth-1:0]                 node_result_ptr;
+  logic                    [     ResultPtrWidth-1:0]                 node_result_base;
+  logic                    [        OffsetWidth-1:0]                 node_result_offset;
   logic                                                              node_child_valid;
 
   // Hash {vrf, upper 64 address bits} for both ways
@@ -209,19 +210,21 @@ module apl_anchor_table
   assign trie_usable  = hit_q && found_q.form == AnchorTrie;
 
   apl_node_step u_node_step (
-      .node       (anchor_node(found_q.payload)),
-      .nibble     (key_nibble(context_q.key, 0)),
-      .last       (1'b0),
-      .match      (node_match),
-      .result_ptr (node_result_ptr),
-      .child_valid(node_child_valid),
-      .child_addr (node_addr_out)
+      .node         (anchor_node(found_q.payload)),
+      .nibble       (key_nibble(context_q.key, 0)),
+      .last         (1'b0),
+      .match        (node_match),
+      .result_base  (node_result_base),
+      .result_offset(node_result_offset),
+      .child_valid  (node_child_valid),
+      .child_addr   (node_addr_out)
   );
 
   always_comb begin
     context_out = context_q;
     context_out.best_valid = trie_usable && node_match;
-    context_out.best_ptr = node_result_ptr;
+    context_out.best_base = node_result_base;
+    context_out.best_offset = node_result_offset;
     context_out.ecc_error = ecc_error_q;
   end
 

@@ -139,7 +139,8 @@ module apl_extension
           inline_hit: inline_out.hit,
           route: inline_out.route,
           trie_hit: ext_context[ExtLastStage].best_valid,
-          result_ptr: ext_context[ExtLastStage].best_ptr,
+          result_base: ext_context[ExtLastStage].best_base,
+          result_offset: ext_context[ExtLastStage].best_offset,
           ecc_error: ext_context[ExtLastStage].ecc_error
       };
 

@@ -67,9 +67,10 @@ module apl_route_read
   end
 
   // Drive the result table slot
-  assign slot.read   = launch.route_read;
+  assign slot.read = launch.route_read;
   assign slot.commit = commits(route.token, TableResult);
-  assign slot.addr   = ext.trie_hit ? ext.result_ptr : walk.result_ptr;
+  assign slot.addr   = ext.trie_hit ? ext.result_base + ResultPtrWidth'(ext.result_offset) :
+      walk.result_ptr;
 
   // Hold the lookup while the bank reads
   apl_step_delay #(

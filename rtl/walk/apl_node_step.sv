@@ -10,7 +10,8 @@ module apl_node_step
     input logic                        last,
 
     output logic                      match,
-    output logic [ResultPtrWidth-1:0] result_ptr,
+    output logic [ResultPtrWidth-1:0] result_base,
+    output logic [   OffsetWidth-1:0] result_offset,
     output logic                      child_valid,
     output logic [  NodePtrWidth-1:0] child_addr
 );
@@ -22,7 +23,6 @@ module apl_node_step
   logic [ExternalCountWidth-1:0] external_offset;
   logic external_hit;
   logic leaf_hit;
-  logic [OffsetWidth-1:0] result_offset;
 
   // Match the internal bitmap
   apl_internal_match u_internal_match (
@@ -57,9 +57,9 @@ module apl_node_step
   assign leaf_hit = last && external_hit;
 
   // Index the node's result array
+  assign result_base = node.result_base;
   assign result_offset = leaf_hit ? OffsetWidth'(internal_total) + external_offset :
       OffsetWidth'(internal_offset);
-  assign result_ptr = node.result_base + ResultPtrWidth'(result_offset);
   assign match = leaf_hit || internal_hit;
 
   // Point at the child in the next bank

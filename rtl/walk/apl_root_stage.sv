@@ -35,8 +35,6 @@ module apl_root_stage
   logic short_b_hit;
   logic [InternalCountWidth-1:0] short_a_offset;
   logic [InternalCountWidth-1:0] short_b_offset;
-  logic [ResultPtrWidth-1:0] short_a_ptr;
-  logic [ResultPtrWidth-1:0] short_b_ptr;
 
   // Take the lookup from the intake register
   always_comb begin
@@ -108,14 +106,12 @@ module apl_root_stage
       .offset  (short_b_offset)
   );
 
-  assign short_a_ptr = short_a_word.result_base + ResultPtrWidth'(short_a_offset);
-  assign short_b_ptr = short_b_word.result_base + ResultPtrWidth'(short_b_offset);
-
   // Form the best result and the stage-1 pointer in cycle 2
   always_comb begin
     context_out = context_b;
     context_out.best_valid = words_usable && (short_a_hit || short_b_hit);
-    context_out.best_ptr = short_b_hit ? short_b_ptr : short_a_ptr;
+    context_out.best_base = short_b_hit ? short_b_word.result_base : short_a_word.result_base;
+    context_out.best_offset = OffsetWidth'(short_b_hit ? short_b_offset : short_a_offset);
     context_out.ecc_error = double_error;
   end
 

@@ -199,7 +199,8 @@ module apl_walk
     walk_result.bad_vrf = walk_context[Stages].bad_vrf;
     walk_result.flow_hash = walk_context[Stages].flow_hash;
     walk_result.route_hit = walk_context[Stages].best_valid;
-    walk_result.result_ptr = walk_context[Stages].best_ptr;
+    walk_result.result_ptr = walk_context[Stages].best_base +
+        ResultPtrWidth'(walk_context[Stages].best_offset);
     walk_result.ecc_error = walk_context[Stages].ecc_error;
   end
 

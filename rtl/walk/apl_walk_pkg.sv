@@ -10,7 +10,7 @@ package apl_walk_pkg;
   localparam int unsigned Levels = Stride;
   localparam int unsigned InternalCountWidth = $clog2(InternalBits + 1);
   localparam int unsigned ExternalCountWidth = $clog2(ExternalBits + 1);
-  localparam int unsigned OffsetWidth = $clog2(InternalBits + ExternalBits + 1);
+  localparam int unsigned OffsetWidth = ResultOffsetWidth;
 
   // Banks of the walk, indexed by table id
   localparam int unsigned WalkTables = Stages + 3;
@@ -19,6 +19,8 @@ package apl_walk_pkg;
   localparam int unsigned NodeWordWidth = $bits(apl_node_word_t);
 
   // Lookup state carried from stage to stage
+  // The best match is carried as its node's result base and the offset into that node's results.
+  // The add is left to the walk's end, to keep it off the path from a bank to the next stage.
   typedef struct packed {
     logic                      valid;
     logic [EpochWidth-1:0]     epoch;
@@ -28,7 +30,8 @@ package apl_walk_pkg;
     logic [FlowHashWidth-1:0]  flow_hash;
     logic                      bad_vrf;
     logic                      best_valid;
-    logic [ResultPtrWidth-1:0] best_ptr;
+    logic [ResultPtrWidth-1:0] best_base;
+    logic [OffsetWidth-1:0]    best_offset;
     logic                      ecc_error;
     apl_token_t                token;
   } apl_walk_context_t;

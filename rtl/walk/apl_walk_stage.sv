@@ -41,7 +41,8 @@ module apl_walk_stage
   logic node_usable;
   logic last;
   logic node_match;
-  logic [ResultPtrWidth-1:0] result_ptr;
+  logic [ResultPtrWidth-1:0] result_base;
+  logic [OffsetWidth-1:0] result_offset;
   logic child_valid;
 
   // Drive the bank slot
@@ -76,21 +77,23 @@ module apl_walk_stage
 
   // Step through the node
   apl_node_step u_node_step (
-      .node       (node),
-      .nibble     (nibble),
-      .last       (last),
-      .match      (node_match),
-      .result_ptr (result_ptr),
-      .child_valid(child_valid),
-      .child_addr (node_addr_out)
+      .node         (node),
+      .nibble       (nibble),
+      .last         (last),
+      .match        (node_match),
+      .result_base  (result_base),
+      .result_offset(result_offset),
+      .child_valid  (child_valid),
+      .child_addr   (node_addr_out)
   );
 
   // Update the best match two cycles after the read
   always_comb begin
     context_out = context_b;
     if (node_usable && node_match) begin
-      context_out.best_valid = 1'b1;
-      context_out.best_ptr   = result_ptr;
+      context_out.best_valid  = 1'b1;
+      context_out.best_base   = result_base;
+      context_out.best_offset = result_offset;
     end
     context_out.ecc_error = context_b.ecc_error || double_error;
   end

@@ -127,7 +127,7 @@ module apl_anchor_table_tb
   assign step_bad_vrf = step.bad_vrf;
   assign step_key = step.key;
   assign step_best_valid = step.best_valid;
-  assign step_best_ptr = step.best_ptr;
+  assign step_best_ptr = step.best_base + ResultPtrWidth'(step.best_offset);
   assign step_ecc_error = step.ecc_error;
   assign step_token_valid = step.token.valid;
   assign step_token_table = step.token.table_id;

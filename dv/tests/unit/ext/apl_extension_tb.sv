@@ -110,7 +110,7 @@ module apl_extension_tb
   assign ext_inline_hit = route.ext.inline_hit;
   assign ext_route = route.ext.route;
   assign ext_trie_hit = route.ext.trie_hit;
-  assign ext_result_ptr = route.ext.result_ptr;
+  assign ext_result_ptr = route.ext.result_base + ResultPtrWidth'(route.ext.result_offset);
   assign ext_ecc_error = route.ext.ecc_error;
 
   // Drive writes into the maintenance ports

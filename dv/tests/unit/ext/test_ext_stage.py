@@ -17,7 +17,7 @@ from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 import anchor_model  # noqa: E402
 import apl_sim  # noqa: E402
 import trie_image as trie  # noqa: E402
-from walk_bench import CLOCK_NS, STEP_CYCLES, TOKEN, context_struct  # noqa: E402
+from walk_bench import CLOCK_NS, OFFSET_BITS, STEP_CYCLES, TOKEN, context_struct  # noqa: E402
 
 MAINT_READ, MAINT_WRITE, MAINT_STAGE = 0, 1, 2
 ECC_CLEAN, ECC_CORRECTED, ECC_UNCORRECTABLE = 0, 1, 2
@@ -35,7 +35,6 @@ class ExtStageModel:
     def __init__(self, stage, geometry):
         self.stage = stage
         self.geometry = geometry
-        self.result_mask = (1 << geometry.result_ptr_width) - 1
         self.node_mask = (1 << geometry.node_ptr_width) - 1
 
     def step(self, context, read, word, double_error):
@@ -61,7 +60,8 @@ class ExtStageModel:
             offset = bin(internal).count("1") + below
         if offset is not None:
             out["best_valid"] = 1
-            out["best_ptr"] = (result_base + offset) & self.result_mask
+            out["best_base"] = result_base
+            out["best_offset"] = offset
         if external_hit and not last:
             return out, True, (child_base + below) & self.node_mask
         return out, False, None
@@ -159,7 +159,8 @@ class ExtStageBench:
             flow_hash=0,
             bad_vrf=0,
             best_valid=rng.getrandbits(1),
-            best_ptr=rng.getrandbits(self.geometry.result_ptr_width),
+            best_base=rng.getrandbits(self.geometry.result_ptr_width),
+                best_offset=rng.getrandbits(OFFSET_BITS),
             ecc_error=int(rng.random() < 0.05),
             token=0,
         )
@@ -224,7 +225,8 @@ class ExtStageBench:
             for name in ("key", "best_valid", "ecc_error"):
                 assert actual[name] == expected[name], f"{where}: {name} {actual[name]:#x}, expected {expected[name]:#x}"
             if expected["best_valid"]:
-                assert actual["best_ptr"] == expected["best_ptr"], f"{where}: best {actual['best_ptr']}"
+                for name in ("best_base", "best_offset"):
+                    assert actual[name] == expected[name], f"{where}: {name} {actual[name]}"
             self.stats["checked"] += 1
         assert int(dut.node_valid_out.value) == int(child_valid), f"{where}: node valid"
         if child_valid:
@@ -232,7 +234,7 @@ class ExtStageBench:
             self.stats["children"] += 1
         self.stats["reads"] += int(read)
         self.stats["ecc"] += int(read and double)
-        self.stats["matches"] += int(read and not double and expected["best_valid"] and expected["best_ptr"] != context["best_ptr"])
+        self.stats["matches"] += int(read and not double and expected["best_valid"] and (expected["best_base"], expected["best_offset"]) != (context["best_base"], context["best_offset"]))
 
     def collect(self):
         dut = self.dut

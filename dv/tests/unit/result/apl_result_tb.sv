@@ -160,7 +160,8 @@ module apl_result_tb
           inline_hit: ext_inline_hit,
           route: '{kind: apl_route_kind_e'(ext_route_kind), index: ext_route_index},
           trie_hit: ext_trie_hit,
-          result_ptr: ext_result_ptr,
+          result_base: ext_result_ptr - ResultPtrWidth'(ext_result_ptr[2:0]),
+          result_offset: ResultOffsetWidth'(ext_result_ptr[2:0]),
           ecc_error: ext_ecc_error
       };
   assign side.host = '{

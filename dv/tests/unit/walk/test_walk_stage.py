@@ -15,7 +15,7 @@ from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
 
 import apl_sim  # noqa: E402
 import trie_image as trie  # noqa: E402
-from walk_bench import STEP_CYCLES, TOKEN, context_struct, start_clock  # noqa: E402
+from walk_bench import OFFSET_BITS, STEP_CYCLES, TOKEN, context_struct, start_clock  # noqa: E402
 
 CYCLES = 6000
 WATCHDOG_CYCLES = CYCLES + 100
@@ -27,7 +27,6 @@ class StageModel:
     def __init__(self, stage, geometry):
         self.stage = stage
         self.geometry = geometry
-        self.result_mask = (1 << geometry.result_ptr_width) - 1
         self.node_mask = (1 << geometry.node_ptr_width) - 1
 
     def step(self, context, read, word, double_error):
@@ -56,7 +55,8 @@ class StageModel:
             offset = bin(internal).count("1") + below
         if offset is not None:
             out["best_valid"] = 1
-            out["best_ptr"] = (result_base + offset) & self.result_mask
+            out["best_base"] = result_base
+            out["best_offset"] = offset
 
         if external_hit and not last:
             return out, True, (child_base + below) & self.node_mask
@@ -103,7 +103,8 @@ class StageBench:
                 flow_hash=rng.getrandbits(16),
                 bad_vrf=0,
                 best_valid=rng.getrandbits(1),
-                best_ptr=rng.getrandbits(self.geometry.result_ptr_width),
+                best_base=rng.getrandbits(self.geometry.result_ptr_width),
+                best_offset=rng.getrandbits(OFFSET_BITS),
                 ecc_error=int(rng.random() < 0.05),
                 token=0,
             )
@@ -183,15 +184,18 @@ class StageBench:
                     f"cycle {self.cycle}: {name} {actual[name]:#x}, expected {expected[name]:#x}"
                 )
             if expected["best_valid"]:
-                assert actual["best_ptr"] == expected["best_ptr"], (
-                    f"cycle {self.cycle}: best pointer {actual['best_ptr']}, expected {expected['best_ptr']}"
-                )
+                for name in ("best_base", "best_offset"):
+                    assert actual[name] == expected[name], (
+                        f"cycle {self.cycle}: {name} {actual[name]}, expected {expected[name]}"
+                    )
             self.stats["checked"] += 1
         assert int(dut.node_valid_out.value) == int(child_valid), f"cycle {self.cycle}: node valid"
         if child_valid:
             assert int(dut.node_addr_out.value) == child, f"cycle {self.cycle}: child address"
             self.stats["children"] += 1
-        self.stats["best"] += int(expected["best_ptr"] != context["best_ptr"] and expected["best_valid"])
+        best = ("best_base", "best_offset")
+        changed = any(expected[name] != context[name] for name in best)
+        self.stats["best"] += int(changed and expected["best_valid"])
         self.stats["ecc"] += int(read and double_error)
 
 

@@ -41,6 +41,9 @@ class Packed:
         return values
 
 
+# Offset of a match within its node's result array
+OFFSET_BITS = (trie.INTERNAL_BITS + trie.EXTERNAL_BITS).bit_length()
+
 TOKEN = Packed(("valid", 1), ("table_id", 6), ("epoch_advance", 1))
 
 
@@ -80,7 +83,8 @@ def context_struct(geometry):
         ("flow_hash", 16),
         ("bad_vrf", 1),
         ("best_valid", 1),
-        ("best_ptr", geometry.result_ptr_width),
+        ("best_base", geometry.result_ptr_width),
+        ("best_offset", OFFSET_BITS),
         ("ecc_error", 1),
         ("token", TOKEN.width),
     )
