@@ -20,8 +20,9 @@ audit reads queued right behind their commits, and finding 38 comes from the rev
 Findings 39 to 43 come from the review of the command queue's write register and the maintenance
 input register of the result stage's banks. Findings 44 to 47 come from the review of the plan for
 IPv6 prefixes of 65 to 127 bits, by a reviewer who had the requirements, the architecture and that
-plan, findings 48 to 53 from the review of the concrete long-prefix design, and finding 54 from the
-review of the per-engine command fields. Every fix is part of :doc:`architecture` and
+plan, findings 48 to 53 from the review of the concrete long-prefix design, finding 54 from the
+review of the per-engine command fields, and findings 55 and 56 from the review of carrying the
+walk's best match as a result base and offset. Every fix is part of :doc:`architecture` and
 :doc:`interface`. The last column names the test or run that covers each finding (paths below
 ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
 cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
@@ -649,3 +650,21 @@ sound.
      - ``unit/ctrl/test_ctrl_command.py`` (``test_descriptor_bursts``),
        ``unit/route/test_route_engine.py``, ``unit/ecmp/test_ecmp_*.py``,
        ``unit/acl_engine/test_acl_engine.py``
+   * - 55
+     - The walk's best-match add moved to the result stage's route read for the extension, but the
+       result testbench split each pointer into a base with its three low bits clear and an offset
+       of 0 to 7, and top-level tries take their result arrays from the buddy allocator, so no
+       test carried out of the offset. The add replaced by an OR passed every test.
+     - medium
+     - The result testbench drives the base and offset apart, with a random offset over its whole
+       range and the base that sums to the pointer, wrapping below zero, and the random test fails
+       unless some pointers carried and wrapped. Mutant m058 plants the OR.
+     - ``unit/result/test_result_stage.py`` (``random_backpressure``), mutant m058
+   * - 56
+     - The change was described as one offset field per stage context, but each walk and extension
+       stage holds two context registers over its bank's latency.
+     - low
+     - None needed. Each stage grows by 10 flops (252 to 262 in unit synthesis), 290 flops in a
+       build with the extension. The root stage and the anchor table keep their counts, because
+       their best fields enter as constants.
+     - ``make synth-units`` (walk and extension stage rows)

@@ -1085,6 +1085,13 @@ soon as a range swap's commit is granted, before the front end has copied the ta
 right behind a swap, which returns the old entry. It was run through the runner's own functions,
 and the test passed on the unchanged design.
 
+Row m058 is placed by hand on the result stage's add of the extension's result base and offset.
+It ORs the two, which differs from the sum only where the offset carries into the base, and
+``unit/result/test_result_stage.py`` (``random_backpressure``) kills it at the first trie match
+whose base and offset carry. The testbench splits each extension pointer into a random offset and
+the base that sums to it, wrapping below zero, and the test fails unless some pointers carried and
+wrapped. It was run by hand on a copy with the pytest node and cocotb filter of the runner.
+
 Formal proofs
 -------------
 

@@ -25,7 +25,8 @@ module apl_result_tb
     input  logic                                     ext_route_kind,
     input  logic            [      NextHopWidth-1:0] ext_route_index,
     input  logic                                     ext_trie_hit,
-    input  logic            [    ResultPtrWidth-1:0] ext_result_ptr,
+    input  logic            [    ResultPtrWidth-1:0] ext_result_base,
+    input  logic            [ ResultOffsetWidth-1:0] ext_result_offset,
     input  logic                                     ext_ecc_error,
     input  logic                                     acl_hit,
     input  logic            [       RuleIdWidth-1:0] acl_rule_id,
@@ -160,8 +161,8 @@ module apl_result_tb
           inline_hit: ext_inline_hit,
           route: '{kind: apl_route_kind_e'(ext_route_kind), index: ext_route_index},
           trie_hit: ext_trie_hit,
-          result_base: ext_result_ptr - ResultPtrWidth'(ext_result_ptr[2:0]),
-          result_offset: ResultOffsetWidth'(ext_result_ptr[2:0]),
+          result_base: ext_result_base,
+          result_offset: ext_result_offset,
           ecc_error: ext_ecc_error
       };
   assign side.host = '{

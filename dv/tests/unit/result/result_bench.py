@@ -142,6 +142,8 @@ class ResultBench:
         self.credit_stalls = 0
         self.max_outstanding = 0
         self.latencies = set()
+        self.ext_carries = 0
+        self.ext_wraps = 0
 
     # Start-up
 
@@ -308,7 +310,14 @@ class ResultBench:
         dut.ext_route_kind.value = ext.kind if ext else rng.getrandbits(1)
         dut.ext_route_index.value = ext.index if ext else rng.getrandbits(16)
         dut.ext_trie_hit.value = int(ext.trie_hit) if ext else rng.getrandbits(1)
-        dut.ext_result_ptr.value = ext.result_ptr if ext else rng.randrange(self.result_depth)
+        # Split the extension's pointer into a node base and an offset, the base wrapping below zero
+        pointer = ext.result_ptr if ext else rng.randrange(self.result_depth)
+        offset = rng.randrange(1 << len(dut.ext_result_offset))
+        dut.ext_result_base.value = (pointer - offset) % (1 << len(dut.ext_result_base))
+        dut.ext_result_offset.value = offset
+        if ext and ext.trie_hit:
+            self.ext_carries += int(pointer % 32 < offset)
+            self.ext_wraps += int(pointer < offset)
         dut.ext_ecc_error.value = int(ext.ecc_error) if ext else rng.getrandbits(1)
         dut.token_valid.value = int(token is not None)
         dut.token_table_id.value = token if token is not None else rng.getrandbits(6)
@@ -518,6 +527,10 @@ class ResultBench:
             f"{TABLE_NAMES[table]} {count}" for table, count in self.broken_reads.items()
         )
         self.log.info(f"reads of double-bit words: {broken}")
+        self.log.info(
+            f"extension pointers with a carry out of the offset {self.ext_carries}, "
+            f"wrapped below zero {self.ext_wraps}"
+        )
         self.log.info(
             f"most results outstanding {self.max_outstanding}, "
             f"slots held for credit {self.credit_stalls}"

@@ -479,6 +479,7 @@ async def random_backpressure(dut):
     bench.report()
     assert bench.received == bench.issued
     assert bench.max_outstanding == 64, "the FIFO never reached its last credit"
+    assert bench.ext_carries and bench.ext_wraps, "no extension pointer carried out of its offset"
     for reason, count in enumerate(bench.reasons):
         assert count, f"no {model.REASON_NAMES[reason]} result"
 
