@@ -36,240 +36,344 @@ Synthesis
 A layout unit is a module of the design, listed in `syn/units.txt`. A unit larger than 40,000 cells
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
-only the paths that stay outside them. The figures below were printed by `make synth-unit-<unit>`
-for each of the 83 units on `b44d1d9`, two units at a time (worst setup slack at the slow corner
-against the port budget of the unit timing script). Every unit is under 40,000 cells and meets
-360 MHz. `top` (260 cells, 181 flops) holds the walk's result delay, which keeps the walk's answer
-until the extension is done, and its timed paths are the one-gate paths of that delay (+2,634.3
-ps). The rest of its logic runs only between part pins, and the whole-chip run times it. The front
-end's worst path runs from the returned credit to the commit token's taken output, and the result
-stage's is the bypass arc from `m_axis_res_tready` to the returned credit against its 250 ps
-budget.
+only the paths that stay outside them. The figures below were printed by `make synth-units` for
+all 85 units on `b8e7903`, two units at a time, with the worst setup slack at the slow corner
+against the port budgets of Port delays (Layout). The table gives the layout units. The units that
+each stands for print the same figures within a few ps, and the default-build node bank 5 has
+10,265 cells and -856.8 ps.
+
+26 units meet 360 MHz: the root stage, the 14 walk stages and the three extension stages, the
+host table, the anchor table, the extension wrapper, the ACL bucket table, the command queue, the
+register file, `top` and the route engine. The least margin is +80.6 ps in walk stages 5, 9, 11 and
+12, on the commit compare of the context passed in from the previous stage. The ACL priority unit
+missed by 85.5 ps on `b8e7903`, on 34 logic levels from its candidates input, which the bucket
+tables and the overflow array drive from flops. With that input listed as flop-driven on
+`c952f42` it meets 360 MHz at +1,249.3 ps. On `f4e4522` the front end's range audit read and commit token
+inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
+as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
+registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
+ECMP manager at +276.0 ps, which makes 31 units. The route engine
+(68,473 cells), the anchor update (41,631) and the host update (41,599) are over the 40,000-cell
+bound of a layout unit.
+
+The other 54 units miss, each on a signal that enters the unit and leaves it again through logic
+in the same cycle, for which the shares of its two crossings leave a negative budget. They fall
+into these groups:
+
+- every table bank, whose maintenance ready depends on whether the lookup slot reads or commits
+  in that cycle (``slot.read`` or ``slot.commit`` to ``maint.req_ready``), and the result stage,
+  whose banks are inside it, from the walk's hand-off to the same ready
+- every buddy allocator, whose ready depends on the error-injection address compare
+  (``inject.addr`` to ``alloc.free_ready``), and the epoch unit and the allocator set, whose
+  release outputs depend on the current epoch input
+- the command engines, whose requests depend on a bank's status in the same cycle (the host and
+  anchor updates, the ACL engine and its sequencer), and the control unit, whose
+  commit ready depends on the frees pending
+- the ACL lookup's slot request decode and ready select, the overflow array's commit to its maintenance ready, the
+  ACL groups' answer chain, the completion queue's post and the error log's pop
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 10 10 10
+   :widths: 20 24 9 8 11 28
 
    * - Layout unit
      - Parts laid out apart
      - Cells
      - Flops
      - Worst setup slack (ps)
-   * - `front_end`
+     - Failing path
+   * - `top`
+     - every other unit
+     - 290
+     - 181
+     - 2,631.3
+     -
+   * - `front_end` (`f4e4522`)
      - `u_src_range`, `u_dst_range`
      - 2,208
      - 993
-     - 623.4
-   * - `src_range` (`dst_range` is the same module)
+     - 66.5
+     -
+   * - `src_range` (`f4e4522`)
      -
      - 22,452
      - 4,304
-     - 602.0
+     - 441.9
+     -
    * - `root_stage`
      -
-     - 532
+     - 471
      - 220
-     - 686.1
+     - 649.0
+     -
    * - `walk_stage_8`
      -
-     - 672
-     - 252
-     - 200.8
+     - 640
+     - 262
+     - 91.2
+     -
    * - `walk_stage_6`
      -
-     - 655
-     - 252
-     - 263.4
+     - 634
+     - 262
+     - 91.2
+     -
    * - `walk_stage_5`
      -
-     - 566
-     - 252
-     - 692.0
+     - 549
+     - 262
+     - 80.6
+     -
+   * - `root_bank`
+     -
+     - 1,259
+     - 167
+     - -871.0
+     - ``slot.commit`` to ``maint.req_ready``
+   * - `short_a_bank`
+     -
+     - 6,265
+     - 1,344
+     - -847.9
+     - ``slot.commit`` to ``maint.req_ready``
+   * - `short_b_bank`
+     -
+     - 1,524
+     - 178
+     - -849.0
+     - ``slot.read`` to ``maint.req_ready``
+   * - `node_bank_8`
+     -
+     - 2,677
+     - 242
+     - -831.8
+     - ``slot.commit`` to ``maint.req_ready``
+   * - `node_bank_6`
+     -
+     - 1,941
+     - 245
+     - -872.8
+     - ``slot.read`` to ``maint.req_ready``
    * - `node_bank_5`
      -
      - 2,816
      - 257
-     - 872.7
+     - -863.8
+     - ``slot.commit`` to ``maint.req_ready``
    * - `result_stage`
      -
-     - 12,133
+     - 12,183
      - 2,148
-     - 195.0
+     - -762.2
+     - ``route.walk[51]`` to ``result_maint.req_ready``
    * - `host_table`
      - `u_way0_bank`, `u_way1_bank`
-     - 14,950
+     - 14,940
      - 2,564
-     - 1,437.6
-   * - `host_way_0` (`host_way_1` is the same module)
+     - 578.4
+     -
+   * - `host_way_0`
      -
      - 13,771
      - 1,406
-     - 877.0
+     - -870.7
+     - ``slot.read`` to ``maint.req_ready``
    * - `extension`
      - `u_anchor_table`, 15 stages and 15 banks
      - 624
      - 540
-     - 1,842.9
+     - 1,285.4
+     -
    * - `anchor_table`
      - `gen_way[0].u_bank`, `gen_way[1].u_bank`
-     - 15,597
+     - 16,344
      - 2,273
-     - 792.2
-   * - `anchor_way_0` (the other way bank is the same module)
+     - 443.9
+     -
+   * - `anchor_way_0`
      -
      - 14,339
      - 1,468
-     - 897.6
+     - -861.8
+     - ``slot.read`` to ``maint.req_ready``
    * - `ext_stage_2`
      -
-     - 565
-     - 252
-     - 681.3
-   * - `ext_stage_9` (stages 3 to 15)
+     - 549
+     - 262
+     - 110.4
      -
-     - 567
-     - 252
-     - 699.4
+   * - `ext_stage_9`
+     -
+     - 551
+     - 262
+     - 127.9
+     -
    * - `ext_stage_16`
      -
-     - 637
-     - 252
-     - 165.7
-   * - `ext_bank_2` (each of 15)
+     - 644
+     - 262
+     - 110.4
+     -
+   * - `ext_bank_2`
      -
      - 1,818
      - 230
-     - 908.9
+     - -898.8
+     - ``slot.commit`` to ``maint.req_ready``
    * - `acl_lookup`
      - groups, overflow array, priority unit, rule bank
      - 1,633
      - 1,283
-     - 804.9
-   * - `acl_group` (each of 8)
+     - -558.0
+     - ``slot.req_bank[2]`` to ``slot.req_ready``
+   * - `acl_group`
      - `u_table0`, `u_table1`
      - 3,438
      - 330
-     - 1,055.7
-   * - `acl_bucket_table` (compare, each of 16)
+     - -334.0
+     - ``answer_in[0]`` to ``answer_out[0]``
+   * - `acl_bucket_table`
      - `u_bank`
      - 3,316
      - 122
-     - 1,529.0
-   * - `acl_bucket_bank` (SECDED bank, each of 16)
+     - 693.8
      -
-     - 39,119
+   * - `acl_bucket_bank`
+     -
+     - 38,858
      - 3,707
-     - 847.1
+     - -940.9
+     - ``slot.commit`` to ``maint.req_ready``
    * - `acl_overflow`
      -
      - 38,079
      - 6,973
-     - 1,021.7
-   * - `acl_priority`
+     - -363.3
+     - ``commit`` to ``maint.req_ready``
+   * - `acl_priority` (`c952f42`)
      -
-     - 12,296
+     - 12,378
      - 792
-     - 756.8
+     - 1,249.3
+     -
    * - `acl_rule_bank`
      -
      - 2,036
      - 246
-     - 892.9
-   * - `route_engine`
-     - `u_host`
-     - 33,506
-     - 5,555
-     - 1,104.3
-   * - `host_update`
-     -
-     - 38,317
-     - 4,430
-     - 746.1
-   * - `acl_engine`
-     - `u_sequencer`
-     - 30,592
-     - 5,995
-     - 477.7
-   * - `acl_engine_sequencer`
-     -
-     - 12,692
-     - 1,306
-     - 808.1
-   * - `ecmp_manager`
-     -
-     - 35,041
-     - 6,137
-     - 920.1
-   * - `alloc_set` (with the epoch unit)
-     - 16 allocators
-     - 11,151
-     - 2,087
-     - 647.1
-   * - `alloc_node_1`
-     -
-     - 5,495
-     - 743
-     - 459.2
-   * - `alloc_node_5`
-     -
-     - 7,176
-     - 979
-     - 469.0
-   * - `alloc_result`
-     -
-     - 9,824
-     - 1,351
-     - 424.5
-   * - `alloc_bucket`
-     -
-     - 4,560
-     - 537
-     - 411.8
-   * - `epoch_unit` (inside `alloc_set`)
-     -
-     - 11,862
-     - 2,199
-     - 558.2
+     - -858.9
+     - ``slot.read`` to ``maint.req_ready``
    * - `control`
      - `u_command_queue`, `u_completion_queue`, `u_registers`
      - 10,858
      - 1,813
-     - 740.8
+     - -633.0
+     - ``frees_pending`` to ``ecmp_commit.req_ready``
    * - `command_queue`
      -
      - 1,269
      - 1,070
-     - 1,496.7
+     - 661.5
+     -
    * - `completion_queue`
      -
      - 232
      - 44
-     - 1,015.4
+     - -361.2
+     - ``post_valid`` to ``posted``
    * - `registers`
      - `u_error_log`
-     - 4,275
-     - 275
-     - 1,597.5
+     - 7,419
+     - 292
+     - 843.2
+     -
    * - `error_log`
      -
-     - 30,221
-     - 3,588
-     - 509.7
-
-The rows not printed here stand for units of the same logic (walk stages, node banks and node
-allocators of other depths, `dst_range`, `host_way_1`), which the same runs printed with figures
-like those shown, and the default-build node bank 5 (10,265 cells, +876.7 ps). The least margins
-are walk stages 9, 11 and 12 and extension stage 16 (+165.7 ps each, from the bank's read data to
-the best match, an output budgeted at 30% of the period), then walk stages 7, 8, 10 and 14 (+200.0
-to +200.8 ps). The unit timing checks a path that crosses a unit port only against the port
-budget.
+     - 35,412
+     - 4,128
+     - -790.6
+     - ``pop`` to ``drop_seen``
+   * - `route_engine`
+     - `u_host`, `gen_anchor.u_anchor`
+     - 68,473
+     - 8,839
+     - 180.1
+     -
+   * - `host_update`
+     -
+     - 41,599
+     - 4,587
+     - -635.1
+     - way_maint[1].staged to way_maint[1].req_addr[5]
+   * - `anchor_update`
+     -
+     - 41,631
+     - 4,529
+     - -650.5
+     - way_maint[1].staged to way_maint[1].req_addr[0]
+   * - `ecmp_manager` (`f4e4522`)
+     -
+     - 34,841
+     - 6,137
+     - 276.0
+     -
+   * - `acl_engine`
+     - `u_sequencer`
+     - 30,592
+     - 5,995
+     - -878.0
+     - ``slot.staged[16]`` to ``pattern_write_valid``
+   * - `acl_engine_sequencer`
+     -
+     - 12,711
+     - 1,306
+     - -571.3
+     - ``audit_table[1]`` to ``slot_req_valid``
+   * - `alloc_set`
+     - 16 allocators
+     - 11,914
+     - 2,192
+     - -696.4
+     - ``epoch.current[1]`` to ``rule_release_valid``
+   * - `alloc_node_1`
+     -
+     - 5,497
+     - 743
+     - -971.1
+     - ``inject.addr[5]`` to ``alloc.free_ready``
+   * - `alloc_node_6`
+     -
+     - 6,104
+     - 780
+     - -855.1
+     - ``inject.addr[16]`` to ``release_ready``
+   * - `alloc_node_5`
+     -
+     - 7,170
+     - 979
+     - -900.7
+     - ``inject.addr[10]`` to ``alloc.free_ready``
+   * - `alloc_result`
+     -
+     - 9,801
+     - 1,351
+     - -945.1
+     - ``inject.addr[11]`` to ``alloc.free_ready``
+   * - `alloc_bucket`
+     -
+     - 4,500
+     - 537
+     - -991.0
+     - ``inject.addr[17]`` to ``alloc.free_ready``
+   * - `alloc_ext_2`
+     -
+     - 5,408
+     - 713
+     - -856.5
+     - ``inject.addr[8]`` to ``alloc.alloc_ready``
 
 The anchor probe drives the way macro addresses in cycle 0 from the CRC hash of the VRF and the
 upper 64 address bits, but the way banks are parts of `anchor_table`, so its own run does not time
-that path. A run of the anchor table with its way banks kept in (44,286 cells, the same port
-budget, entry inputs at 30% of the period) times it: the worst path into a way macro address
-starts at the commit token (+1,170.6 ps), and the hashed address bits reach it with
-+1,403.7 ps.
+that path. The whole-chip runs time it without wires.
 
 Whole-chip timing
 -----------------
@@ -281,8 +385,9 @@ flop. `make synth-small` does the same for the small build, whose linked netlist
 (`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
 ABC's plain delay mapper gives more cells than the unit runs. The chip report counts a unit with
 every module below it, so its `top` row repeats the chip's count and the `front_end` and
-`acl_lookup` rows include their range matchers and groups. Each row below is a run from scratch on
-the RTL of `86036e8`.
+`acl_lookup` rows include their range matchers and groups. The 1/16-scale and default rows are
+runs from scratch on `b8e7903` at 2,777 ps, and the small row is from `86036e8` at 2,780 ps, before
+the extension.
 
 .. list-table::
    :header-rows: 1
@@ -294,7 +399,7 @@ the RTL of `86036e8`.
      - Failing endpoints
      - Credit bypass slack (ps)
      - Target
-   * - small
+   * - small (`86036e8`)
      - 1,138,720
      - 138,651
      - +706.2
@@ -302,40 +407,34 @@ the RTL of `86036e8`.
      - +1,551.9
      - `make synth-small`
    * - 1/16 scale
-     - 1,602,101
-     - 142,160
-     - +632.4
+     - 1,985,687
+     - 176,985
+     - +638.2
      - 0
-     - +1,551.9
+     - +1,555.6
      - `make synth` (`synth-scale16`)
    * - default
-     - 2,718,896
-     - 247,725
-     - +448.9
+     - 3,152,584
+     - 285,905
+     - +394.9
      - 0
-     - +1,551.9
+     - +1,555.6
      - `make synth` (`synth-default`)
 
-The default build's 153 module runs took 17 minutes three at a time (`SYNTH_JOBS=3`) beside
-layout runs, and OpenSTA timed the linked chip in 3 minutes at 8.7 GB. Its worst path (+448.9 ps,
-69 logic levels) runs inside the ACL engine from its rule directory through the sequencer to the
-rule table update, and the worst path that leaves one unit's logic (+589.6 ps) runs from the
-command queue's register file to its head register. The 1/16-scale build took 22 minutes with
-`SYNTH_JOBS=2`, and its worst path (+632.4 ps) is that command queue path. Paths from the ACL
-engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps
-at 1/16 scale and at +864.2 ps in the default build.
+The two builds took 54 and 56 minutes two module runs at a time (`SYNTH_JOBS=2`), one after the
+other beside layout runs at a load of about 12. The default build's worst path (+394.9 ps, 70 logic
+levels) runs inside the ACL engine from its rule directory through the sequencer to the rule table
+update, and the worst path of the 1/16-scale build (+638.2 ps, 56 levels) from the command queue's
+register file through the control unit to the queue's head register.
 
 The sequencer drives the slot read and audit requests from registers (the rule location and the
 audit fields), and the slot port in the ACL lookup selects the addressed bank's ready as an
-AND-OR. When the slot request came from the sequencer's next state, the 1/16-scale chip missed by
-445.4 ps at 45,984 endpoints, all on one path of 84 logic levels from a cuckoo planner register
-through a bucket bank's `req_ready` and a 16-way multiplexer chain into the slot request, which
-fans out to every bucket bank.
+AND-OR.
 
 A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
 grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
-across a unit port. The linked chip times that path at +821.5 ps in the default build, from the host update unit through the SECDED encoder of a host-table way to
-the write data of its macro, so it keeps no register of its own.
+across a unit port. The linked chip times that path as a whole, so the bank keeps no register
+of its own for it.
 
 Layout
 ------
@@ -643,203 +742,96 @@ Results
 ~~~~~~~
 
 A unit passes when every net is routed, the detailed router reports no DRC violation, and setup
-and hold slack are 0 or more at both corners. Two units run at a time on two cores each
-(`PNR_JOBS`, `PNR_CORES`), and `PNR_UNITS` selects units. `make pnr-report` prints the table
-below from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass,
-did not finish or left out a report.
+and hold slack are 0 or more at both corners. Two units run at a time on two cores each by default
+(`PNR_JOBS`, `PNR_CORES`), and `PNR_UNITS` selects units. `make pnr-report` prints the table below
+from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass, did not
+finish or left out a report.
 
-The layout units routed so far, as `make pnr-report` prints them, with the one that fails (slack in
-ps, runtime and peak memory summed and taken over the flow's steps, on two cores of a shared 8-core
-machine, at a load of 15 to 27 for the runs before `39d2ce0` and of about 8 to 10 for the later
-ones). The tree column names the commit of the run.
+The units below are those that meet 360 MHz in `make synth-units` against the port budgets above
+(Synthesis), less the route engine, which is over 40,000 cells, and with the front end. They were
+laid out on `b8e7903`,
+three at a time on two cores each beside unit and chip synthesis and `make ci` at a load of about
+10 to 13 on 8 cores. `acl_priority` was laid out on one core on `c952f42`, whose RTL and
+constraints are those of `b8e7903` but for that unit's own `registered=` entry, and `front_end` on
+`f4e4522`, which adds its own entries and those of the range matchers and the ECMP manager. Slack is in ps, and
+runtime and peak memory are summed and taken over the flow's steps.
 
 .. csv-table::
    :header-rows: 1
 
    Layout unit, Tree, Cells, Area (µm²), Utilization, Setup WC, Hold WC, Setup BC, Hold BC, DRC, Runtime, Peak memory, Result
-   `walk_stage_8`, earlier, "1,326", 188, 46.6%, 555.5, 11.1, "1,025.4", 16.3, 0, 14 min, 1.3 GB, pass
-   `walk_stage_6`, earlier, "1,388", 196, 46.1%, 480.3, 12.0, "1,034.3", 17.2, 0, 14 min, 1.3 GB, pass
-   `walk_stage_5`, earlier, "1,261", 180, 46.9%, 766.6, 12.3, "1,023.3", 17.4, 0, 18 min, 1.2 GB, pass
-   `root_stage`, earlier, "1,242", 170, 48.4%, 738.8, 13.7, "1,009.0", 17.2, 0, 26 min, 1.2 GB, pass
-   `acl_rule_bank`, "`603ac63`, die sized for macros", "3,648", "2,483", 36.1%, 746.3, 55.9, 953.8, 7.3, 0, 7 min, 2.6 GB, pass
-   `front_end`, "`dba0fa0`, one core", "3,781", 588, 46.0%, 496.5, 26.6, 705.4, 23.1, 0, 12 min, 1.5 GB, pass
-   `epoch_unit`, `7168429`, "12,344", "1,680", 41.0%, 674.2, 81.3, 911.5, 47.6, 0, 32 min, 4.1 GB, pass
-   `top`, `86036e8`, 193, 12, 12.6%, 767.9, 61.8, 960.9, 38.6, 0, 1 min, 1.0 GB, pass
-   `alloc_bucket`, `39d2ce0`, "5,500", 912, 40.8%, 476.3, 49.6, 819.8, 18.1, 0, 58 min, 3.6 GB, pass
-   `alloc_node_1`, `47c55fa`, "6,732", "1,077", 41.3%, 404.9, 42.0, 803.2, 16.0, 0, 39 min, 3.5 GB, pass
-   `alloc_node_6`, `47c55fa`, "6,850", "1,110", 41.3%, 591.8, 52.4, 885.0, 18.6, 0, 39 min, 2.7 GB, pass
-   `alloc_node_5`, `47c55fa`, "8,396", "2,106", 40.5%, 457.8, 54.5, 819.1, 18.9, 0, 49 min, 3.5 GB, pass
-   `alloc_set`, `47c55fa`, "12,705", "1,699", 41.3%, 630.4, 71.4, 894.0, 40.0, 0, 58 min, 4.5 GB, pass
-   `acl_bucket_table`, "`47c55fa`, die sized for pins", "7,654", 692, 8.2%, "1,169.5", 15.7, "1,574.4", 15.7, 0, 35 min, 5.3 GB, pass
-   `acl_priority`, `47c55fa`, "16,308", "1,798", 44.6%, 665.2, 55.3, "1,365.2", 28.0, 0, 70 min, 4.5 GB, pass
-   `root_bank`, `3551a68`, "4,428", "13,855", 40.5%, 720.0, 89.3, 935.6, 29.3, 0, 42 min, 7.5 GB, pass
-   `acl_lookup`, "`86036e8`, die sized for pins", "11,378", "1,849", 17.5%, 698.9, 43.3, 925.4, 8.6, 0, 21 min, 5.8 GB, pass
-   `short_a_bank`, `b3817d1`, "7,471", "1,060", 41.4%, 618.9, 60.0, 966.6, 36.2, 0, 65 min, 3.1 GB, pass
-   `short_b_bank`, "`603ac63`, die sized for macros", "2,566", "1,721", 39.6%, 745.6, 47.7, 953.5, 12.1, 0, 6 min, 2.0 GB, pass
-   `alloc_result`, `ed7199a`, "11,427", "3,557", 40.0%, 471.4, 52.5, 823.8, 18.5, 0, 29 min, 4.8 GB, pass
-   `host_way_0`, `ed7199a`, "21,087", "6,436", 43.9%, 652.5, 91.1, 897.1, 53.4, 0, 53 min, 7.9 GB, pass
-   `node_bank_8`, "`603ac63`, die sized for macros", "3,958", "3,406", 35.6%, 730.9, 38.2, 936.2, 23.2, 0, 11 min, 3.5 GB, pass
-   `node_bank_6`, "`603ac63`, die sized for macros", "5,512", "7,186", 22.0%, 510.1, 70.5, 807.4, 27.7, 0, 11 min, 3.5 GB, pass
-   `host_table`, `ed7199a`, "18,466", "2,930", 42.1%, 888.6, 10.5, "1,068.3", 8.3, 0, 53 min, 6.3 GB, pass
-   `ecmp_manager`, "`b0ce9e3`, four cores", "50,111", "7,919", 44.8%, 344.5, 114.2, 925.7, 44.6, 0, 90 min, 15.2 GB, pass
-   `control`, `86036e8`, "14,679", "1,801", 43.9%, 341.5, 44.4, 770.0, 29.3, 0, 32 min, 4.6 GB, pass
-   `registers`, `86036e8`, "8,600", 759, 15.6%, 797.6, 58.2, 948.3, 34.0, 0, 16 min, 4.0 GB, pass
-   `error_log`, `86036e8`, "28,926", "3,769", 41.7%, 268.4, 7.1, 735.4, 9.3, 0, 83 min, 9.4 GB, pass
-   `completion_queue`, "`b31c099`, one core", "2,253", "1,093", 33.8%, 868.7, 44.6, "1,002.8", 4.8, 0, 9 min, 1.6 GB, pass
-   `acl_group`, "`7fcfedf`, die sized for pins", "7,434", 763, 21.3%, 466.5, 84.1, 777.6, 43.6, 0, 20 min, 4.0 GB, pass
-   `src_range`, `7fcfedf`, "27,553", "3,703", 41.0%, 243.8, 94.2, 650.3, 44.7, 0, 47 min, 8.2 GB, pass
-   `node_bank_5`, "`124b6ca`, four cores", "9,873", "27,771", 40.5%, 607.9, 14.7, 906.8, 10.4, 0, 46 min, 9.0 GB, pass
-   `acl_engine_sequencer`, "`124b6ca`, four cores, die sized for pins", "25,149", "2,519", 12.0%, 492.5, 53.0, 824.2, 14.4, 0, 72 min, 14.6 GB, pass
-   `command_queue`, "`4379546`, four cores", "8,052", "3,222", 33.0%, "1,258.6", 10.7, "1,605.4", 7.3, 0, 13 min, 5.1 GB, pass
-   `result_stage`, "`eebbd16`, four cores", "37,051", "112,485", 40.6%, -262.8, 89.2, 173.0, 19.2, 0, 116 min, 16.8 GB, fails setup
+   `top`, `b8e7903`, 628, 102, 52.9%, -580.8, 7.0, -409.2, 16.3, 0, 2 min, 1.1 GB, fails setup
+   `walk_stage_8`, `b8e7903`, "1,370", 193, 47.6%, 37.3, 9.3, 136.0, 15.6, 0, 6 min, 1.3 GB, pass
+   `walk_stage_6`, `b8e7903`, "1,429", 200, 47.0%, 52.2, 10.9, 143.4, 16.2, 0, 5 min, 1.3 GB, pass
+   `walk_stage_5`, `b8e7903`, "1,204", 173, 48.2%, 38.5, 13.8, 136.8, 14.8, 0, 5 min, 1.3 GB, pass
+   `root_stage`, `b8e7903`, "1,124", 155, 51.2%, 621.2, 11.7, 959.5, 8.5, 0, 4 min, 1.2 GB, pass
+   `ext_stage_2`, `b8e7903`, "1,176", 172, 47.9%, 65.9, 12.2, 148.0, 15.6, 0, 4 min, 1.3 GB, pass
+   `ext_stage_9`, `b8e7903`, "1,252", 178, 49.3%, 69.7, 8.1, 150.0, 16.0, 0, 4 min, 1.2 GB, pass
+   `ext_stage_16`, `b8e7903`, "1,409", 195, 48.3%, 63.1, 9.8, 146.8, 16.6, 0, 5 min, 1.3 GB, pass
+   `extension`, `b8e7903`, 914, 227, 44.9%, -498.5, -13.4, -374.7, -16.9, 0, 5 min, 1.3 GB, fails setup and hold
+   `host_table`, `b8e7903`, "17,999", "2,915", 41.9%, -367.6, 11.3, -318.7, -2.5, 0, 75 min, 6.4 GB, fails setup and fast-corner hold
+   `anchor_table`, `b8e7903`, "18,832", "2,428", 41.5%, -368.2, 8.9, -318.9, 10.7, 0, 57 min, 5.9 GB, fails setup
+   `acl_bucket_table`, `b8e7903`, "7,674", 693, 8.2%, 333.3, 18.2, 747.3, 14.9, 0, 21 min, 5.8 GB, pass
+   `command_queue`, `b8e7903`, "8,177", "3,231", 33.0%, 481.8, 11.2, 796.9, 8.8, 0, 28 min, 4.2 GB, pass
+   `registers`, `b8e7903`, "14,069", "1,225", 52.2%, 257.5, 56.0, 421.1, 21.1, 0, 66 min, 3.6 GB, pass
+   `acl_priority`, "`c952f42`, one core", "16,306", "1,797", 44.5%, 865.6, 57.7, 991.7, 23.2, 0, 68 min, 4.2 GB, pass
+   `front_end`, `f4e4522`, "3,865", 594, 46.6%, -455.2, 43.4, -359.3, 10.5, 0, 10 min, 1.8 GB, fails setup
 
-Every net of these units is routed. The walk stages were laid out on a tree before the bank changes
-of `7168429`, which do not touch the walk stage module, and the root stage on a tree shortly before
-it. The ACL group, a unit with parts, was laid out on the RTL of `7168429` with the extraction
-described above. The front end was laid out again on `dba0fa0`, which times its credit input from
-the 1,084 ps of the credit bypass split (Port delays), and its worst setup slack fell from +720.1 ps
-on `b621b03` to +496.5 ps. The epoch unit was laid out alone from its own row of `syn/units.txt`,
-although `alloc_set` is the layout unit that contains it. Its detailed routing took seven passes
-(2,438, 214, 78, 3, 2, 2 and 0 violations) and 21 minutes. The ACL lookup wrapper ended global
-routing with no overflow and 107 mm of wire, and its detailed routing took five passes (739, 107,
-94, 3 and 0 violations) at a load of about 13. `top` was laid out on its fixed core. The walk
-wrapper, whose own logic is three OR gates of its banks' error-injection answers, was a layout
-unit of its own and passed on `7168429` (141 cells). Its pins were a merge of status bits whose
-ends `top` holds, so its logic is now part of `top`, whose parts are the walk's stages and banks.
-The RTL changes after `7168429` (the ACL engine's sequencer and port block, and the audit lane count
-of the control unit's command check) touch none of these units, apart from the move of the port
-block into the ACL lookup, which came after the ACL lookup's run on `3fb971f`. From `47c55fa` to the
-trees of the later rows only the credit bypass changed the RTL, in the front end's intake and the
-result stage, and of these units it touches only the front end, which was laid out on it. Taking
-``rst_n`` out of the credit return on `68a12f3` changed the result stage alone. The root bank passes
-with the 60 ps hold margin that the configuration gives a unit with a macro on a die over 100 µm,
-where the 10 ps margin had left it 13.4 ps short at the fast corner on `47c55fa`. The ECMP manager
-ran alone on four cores, beside simulation and synthesis jobs at a load of about 10. Its global
-route had no overflow with 39.2% of M2 and 37.0% of M3 in use, and its detailed routing took seven
-passes (13,838, 2,262, 1,460, 15, 6, 6 and 0 violations) in 52 minutes, and its 15.2 GB peak is the
-unit's. That run counted 3,724 pins, the multiplexer function arguments included, and placed them on
-M4 to M7. Counted on its ports (2,022), its pins now go on M4 and M5 of the same 135 µm die, and
-that layout has not been run.
+Every net of these units is routed with no DRC violation. Eleven pass. The four units with parts
+that fail (`top`, `extension`, `host_table` and `anchor_table`) miss on the error-injection answer,
+which each gathers from its banks' ``inject.done`` outputs by OR and passes on to its parent in the
+same cycle, from the banks up through the wrappers to the register file. A bank's ``inject.done``
+is a compare of its injection state, so extraction counts it as driven through logic, and the
+gather is an arc from an input to an output of each wrapper, which also misses hold in the
+extension wrapper. The host table also misses hold at the fast corner by 2.5 ps, from a key input
+to the write data of its probe register file, whose hold time is 50 ps. The unit synthesis of these four does not show the
+miss, because it keeps the parts as black boxes and so times no path from a part's output. The
+front end meets its unit timing on `f4e4522`, where its range audit read and commit token inputs
+are listed as flop-driven, but its layout misses on the range table write, whose valid the ACL
+engine drives through its commit logic and the front end decodes into the write of a range
+matcher, a part of the unit, in the same cycle.
 
-The epoch unit routes without a change to its floorplan, configuration or RTL. Its global route has
-no overflow with 11.9% of the routing resources in use (28.9% of M2 and 24.8% of M3), and its signal
-pin density per µm² of cell area (24.0) is that of the ACL rule bank (24.6). An earlier run was
-stopped after 90 minutes in detailed routing on two cores of a loaded machine, with the same 2,438
-violations after the first pass. It was slow rather than stuck, because pin access alone took 22
-minutes there, 11 minutes at a load of about 20 and 2 minutes 41 seconds at a load of about 12.
+No other unit has a layout at 2,777 ps against these budgets, because each misses its unit timing
+on an arc from an input through logic to an output, which layout cannot close (Synthesis). Their
+layouts on earlier trees were timed at 2,780 ps against port budgets that did not add up across a
+crossing, and they no longer count.
 
-Detailed routing of a unit on a large die needs more memory than its cell count suggests, for
-example 7.5 GB for the root bank (4,428 cells on a 187 µm die) and 9.0 GB for node bank 5 (264 µm).
+Detailed routing of a unit on a large die needs more memory than its cell count suggests. On
+earlier trees the root bank (4,428 cells on a 187 µm die) took 7.5 GB, node bank 5 (264 µm) 9.0 GB,
+the ACL engine's sequencer (147 µm) 14.6 GB and the ECMP manager 15.2 GB. The ACL bucket bank (a
+198 µm die) was stopped by the kernel at 21.6 GB, 80% through its first detailed routing pass, so
+it does not fit a 23 GB machine as one run. The ACL engine and the overflow array passed 11 and
+13 GB in their first pass.
 
 Single units
 ~~~~~~~~~~~~
 
-The units below fail, have not been run to the end, or passed after earlier runs had stopped.
-Release 1.0 does not wait for the units that fail or have not finished, and each of them is a
-known issue of the release.
-
-Node bank 5 passes on `124b6ca` with the hold repair after detailed routing (Port delays), after
-two runs that missed hold. With the 10 ps repair margin on `7168429` it missed by 24.8 ps at the
-fast corner and 15.3 ps at the slow one. With the 60 ps margin on `3551a68` it missed by 16.6 ps at
-the slow corner and 2.9 ps at the fast one, where global routing had estimated +56.9 ps. The
-failing path runs from the input `slot.addr[3]`, whose minimum input delay is 20 ps, through one
-gate to the address of a `fakeram7_2048x39`. Clock tree synthesis balanced the macros against the
-register tree with nine delay buffers and then drove four macros from one buffer (108 fF, 97 ps
-slew), so their clock arrived 125 ps after that of the registers in the routed design, and the
-macro's hold time is 50 ps. On `124b6ca`, with the macro clock pins clustered within 40 µm, the
-first detailed routing still left hold 19.3 ps short at the slow corner and 4.9 ps at the fast one,
-on the same macro address inputs. The first round of the hook inserted 19 hold buffers (+6.5 ps and
-+5.5 ps) and the second 5 more (+14.7 ps and +10.4 ps), and each incremental detailed routing ended
-with no violation. The hook took 26 of the 41 minutes of the routing step, on four cores at a peak
-of 9.0 GB. A clock buffer per macro was not needed and has not been tried.
-
-The result stage misses setup after two attempts, and its run on `eebbd16` (whose result stage
-RTL is that of `86036e8`) is its best figure. On `b0ce9e3` it failed on one endpoint, the path from `rst_n` to
-the credit output ``credit.release_credit`` (-512.6 ps), which the credit return without `rst_n`
-(design review finding 32) has since removed. On `eebbd16`, on four cores in 116 minutes at
-16.8 GB, every net is routed with no DRC violation, hold is met at both corners (+89.2 ps and
-+19.2 ps) and setup at the fast corner (+173.0 ps). Three endpoints miss setup at the slow corner
-(-262.8 ps worst, -289.7 ps in all). Each path runs from the bucket pool's maintenance input
-(``bucket_maint.req_op``, given the late input budget of 834 ps) through the bank's write decode
-to the address of a `fakeram7_2048x39` on the far side of the 526 µm core. Its last stretch is a
-chain of buffers that ends in a BUFx2 driving 59.6 fF at 357 ps of slew, and 104 nets miss the
-slew limit. Global routing had estimated -121.4 ps after repair. Clock tree synthesis first
-stopped on one clock buffer that the 40 µm macro clusters had put more than 100 rows from a free
-site, and `syn/pnr/long_clock_cts.tcl` now lets detailed placement search 200 µm by 100 µm for it.
-The four banks of the result stage now register the maintenance request (architecture, Table
-bank), which takes the engine inputs out of these paths, and the unit has not been laid out again
-with it. The lookup slots still run from the unit inputs to the RAM pins.
-Note that the unit and chip timing runs leave `rst_n` untimed, so the paths by which `rst_n` gates
-the valid and ready outputs are timed only in layout.
-
-The ACL engine's sequencer passes on `124b6ca` with its 8,511 pins two tracks apart on M4 to M7,
-on a 147 µm die at 12% utilization, after two attempts that missed. On `3551a68` it had a 252 µm
-die, because the arguments of the multiplexer functions in its extracted netlist were counted as
-pins (14,644 for its 8,511). Its detailed routing there was stopped by the kernel at 10.1 GB in one
-run, and it passed 19.9 GB at 10% of its first pass in the next, where it was stopped. With a pin
-on every track it got a 73 µm die, on which global routing ended with no overflow and 56.6% of the
-routing resources in use. Detailed routing from that global route, with the RTL and configuration
-of `68a12f3`, on four cores, left 17,695, 6,525, 5,942, 509, 84, 59, 37 and 37 violations in
-56 minutes at a peak of 9.1 GB. In the ninth pass, the first that takes the stubborn tiles, memory
-rose from 8.1 GB to 19.8 GB in 8 minutes, and the kernel stopped the run at 40% of that pass. On
-the 147 µm die global routing ends with no overflow, 25.8% of the routing resources in use and
-521 mm of wire, and detailed routing took eight passes (9,747, 2,484, 1,820, 57, 5, 4, 4 and 0
-violations) in 36 minutes at a peak of 14.6 GB, so no other large layout can run beside it on a
-23 GB machine.
-
-The ACL overflow array (38,848 cells on a 121 µm die) was stopped on `ed7199a` in the first
-optimization pass of detailed routing, after a first pass that left 13,660 violations, at 13.4 GB
-to keep memory for other runs. The ECMP manager, stopped the same way on that tree, passed later
-on four cores.
-
-The ACL bucket bank (a 198 µm die, whose global route had no overflow at 36% use) was stopped on
-`7fcfedf` 6 minutes into detailed routing, 30% through its first pass with 5,488 violations open
-at 15.2 GB, to keep memory for the full-size capacity run and `make ci` beside it. The ACL engine (a 112 µm
-die, whose global route had no overflow at 29% use) was stopped the same way on `7f733c1`, 19
-minutes into detailed routing, 90% through its first pass with 10,797 violations open at 11.3 GB.
-The ACL bucket bank ran again on `df544f8` on four cores and was killed by the kernel for memory
-at 21.6 GB, 80% through its first detailed routing pass with 15,031 violations open, so it does not
-fit this machine's 23 GB as one run.
-The route engine and the host update unit have not been laid out. The trees `b31c099`, `7fcfedf`
-and `7f733c1` differ from `86036e8` only in layout configuration, tests and documents. The large units route one at a time within
-the machine's 23 GB, and they came after the units above.
-
 The control unit is laid out in five units (`control`, `command_queue`, `completion_queue`,
-`registers` and `error_log`, Synthesis). Four of them pass. The completion queue first stopped in
-clock tree synthesis on `86036e8`, when hold repair of its 256 macro write inputs reached the
-stock cap of 20% of the instances (321 buffers). Its write data, like the command queue's, comes
-straight from its ports. With the cap lifted for every unit with macros
-(`syn/pnr/hold_buffers.tcl`) it passes on `b31c099`, whose RTL is that of `86036e8`.
+`registers` and `error_log`, Synthesis), because the flow synthesized it whole to 47,518 cells.
 
-The command queue missed layout in two attempts on the RTL of `86036e8`. Its 23 register files
-took 1,024 bits of write data from its ports, whose 20 ps hold budget is well below the 50 ps hold
-time of the macros. On `86036e8` hold repair stopped clock tree synthesis at the stock cap (921
-buffers) with 26.5 ps left. With the cap lifted on `b31c099`, repair met hold with 2,955 buffers,
-and global routing then ended with 6,794 overflows on the 101 µm die, spread over M2 to M7 at 34%
-use. The queue now writes its register files from a register of write enable, address and data
+The command queue writes its 23 register files from a register of write enable, address and data
 inside the unit, which costs one cycle from push to head (architecture, Commits, tokens and
-epochs). With it the unit passes on `4379546` in 13 minutes at 5.1 GB.
+epochs). Written straight from its ports, whose hold budget is well below the 50 ps hold time of
+the macros, hold repair needed 2,955 buffers and global routing then overflowed on a 101 µm die.
 
-The source range matcher passes on `7fcfedf` on a 97 µm die, with detailed routing in four
-passes (5,717, 527, 263 and 0 violations) at 8.2 GB. Its earlier runs were stopped, once for time
-in the first pass and once by the kernel for memory in the third, beside the result stage's
-routing at 16.8 GB.
+The completion queue's hold repair of its 256 macro write inputs passes the stock cap of 20% of the
+instances, so the cap is lifted for every unit with macros (`syn/pnr/hold_buffers.tcl`).
 
-The ACL lookup passes on `86036e8` with the slot request decode and ready select, on a 105 µm die,
-with 8.6 ps of hold slack at the fast corner (9.9 ps on `3fb971f` before the change), so its macro
-row and its 30 ps margin still leave routing little hold slack to take.
+The ACL group and the ACL engine's sequencer keep their pins two tracks apart on M4 to M7. With a
+pin on every track the group's 3,589 pins took a 37 µm die, on which detailed routing kept one
+violation from the twelfth pass to the 53rd, and the sequencer's 8,511 pins a 73 µm die, on which
+detailed routing needed more than 19 GB in its ninth pass. Two tracks apart they take dies of about
+62 µm and 147 µm.
 
-The ACL group passes on `7fcfedf` (the group's RTL is that of `86036e8`) with its link of the
-answer chain. Its 3,589 pins first took a 37 µm die with a pin on every track, and detailed
-routing there went from 4,432 violations after the first pass to 1 after the twelfth, where it
-stayed to the 53rd pass. With its pins two tracks apart on M4 to M7 (`syn/pnr/config.mk`) the die
-is 62 µm, and detailed routing ends with no violation in 20 minutes.
+Extraction lowers the `$bwmux` cells that slang cannot read and maps flop arrays over 4,096 bits to
+flops, because the flow's synthesis stopped on the allocator units, the control unit and the ECMP
+manager, and refused the overflow array's 8-entry by 670-bit array as a memory.
 
-The allocator units, the control unit and the ECMP manager first stopped in the flow's first
-synthesis step on `7168429`, because the cut-out netlist held `$bwmux` cell instances that slang
-cannot read. The overflow array stopped after an hour of synthesis at its 8-entry by 670-bit flop
-array (5,360 bits), which the flow refuses as a memory over 4,096 bits. Extraction now lowers those
-multiplexers and maps such arrays to flops, and all five allocator units have passed since.
+Hold repair before routing sees the clock wires only as estimated. `syn/pnr/routed_hold.tcl`
+(Port delays) repairs hold again after detailed routing in a unit with the 60 ps margin, and
+`syn/pnr/long_clock_cts.tcl` lets detailed placement search 200 µm by 100 µm for a clock buffer
+that the 40 µm macro clusters put far from a free site, which stopped clock tree synthesis of the
+result stage once.
 
 Netlist checks
 --------------

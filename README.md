@@ -31,8 +31,10 @@ results. Software sees the block through `sw/apl_regs.h`.
 Release 1.0 is the commit `86036e8` of the main branch. Every release check ran on it and passed:
 `make ci`, `make synth-units` (every unit but `top`, which has no timed path), `make synth`,
 `make synth-small`, `make capacity`, `make capacity-full`, the build range run and both netlist
-checks. The rows of Measured results that name `86036e8` come from those runs. Its layout units
-that fail or have not finished are listed under Known issues.
+checks. The rows of Measured results that name `86036e8` come from those runs. Its synthesis and
+layout runs timed a 2,780 ps clock, and each unit against port budgets that did not add up across
+a crossing between units. Against the budgets of the main branch most of its units miss 360 MHz
+(Known issues).
 
 Release 1.0 has one fault that the main branch fixes: an audit read of a port range table queued
 right behind the table's swap returns the old entry (design review finding 37). Lookups are not
@@ -130,9 +132,9 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make capacity-full` | the full-size capacity run on the default build | 3 to 3.6 hours on one core |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
-| `make synth-units` | each layout unit synthesized alone at 1/16 scale and timed at 360 MHz against its port budget | 8 minutes with two units at a time |
-| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 21 minutes for the default build three module runs at a time, 22 minutes for the 1/16-scale build two at a time |
-| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 14 to 18 minutes for a walk stage on two cores |
+| `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 19 minutes with two units at a time beside layout runs |
+| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 54 minutes for the 1/16-scale build and 56 for the default build, two module runs at a time beside layout runs |
+| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 5 minutes for a walk stage and 57 to 75 for the host and anchor tables, on two cores each |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
@@ -180,19 +182,17 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | all 83 units, largest the ACL bucket bank at 39,119. The anchor table has 15,597 cells, an anchor way bank 14,339, an extension stage at most 637 and an extension bank 1,818 | `make synth-unit-<unit>` for every unit, two at a time, `b44d1d9` (the lookup side of the extension, without the route engine's long-prefix paths) |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale | 0 or more | all 83 units meet it, least walk stages 9, 11 and 12 and extension stage 16 at +165.7 ps and the result stage at +195.0 ps on the credit bypass arc. `top` now has a timed path (the walk's result delay) at +2,634.3 ps. The anchor probe's path from the hash to the way macro address has +1,403.7 ps with the way banks kept in | `make synth-unit-<unit>`, `b44d1d9` |
-| Cells and setup slack of the route engine's units with the long-prefix paths, 1/16 scale | under 40,000 cells, slack 0 or more | `alloc_set` 11,914 cells (+666.5 ps), `alloc_ext_2` 5,408 (+494.7 ps), `registers` 7,419 (+1,636.5 ps) and `control` 10,858 (+740.8 ps) meet both. `route_engine` has 68,473 cells (+737.6 ps), `anchor_update` 41,631 (+719.2 ps) and `host_update` 41,599 (+733.3 ps), over the cell bound (Known issues) | `make synth-unit-<unit>`, `3272ae1` |
-| Command queue layout with its write register, 1/16 scale | every net routed, no DRC violation, no negative slack | 8,052 cells, setup +1,258.6 and +1,605.4 ps, hold +10.7 and +7.3 ps (slow and fast corners), 0 DRC, 13 minutes, 5.1 GB | `make pnr-unit-command_queue`, `4379546` |
-| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` |
-| The same, 1/16-scale build | 0 or more | +632.4 ps, 0 failing endpoints (1,602,101 cells, 142,160 flops), credit bypass +1,551.9 ps. The worst paths from the ACL engine's sequencer through the slot port end in the groups, bucket banks and lookup at +832.4 ps. 22 minutes with `SYNTH_JOBS=2` | `make synth` (`synth-scale16`), `86036e8` |
-| The same, default build | 0 or more | +448.9 ps, 0 failing endpoints (2,718,896 cells, 247,725 flops), credit bypass +1,551.9 ps. The worst path runs inside the ACL engine from its rule directory to the rule table update. 21 minutes with `SYNTH_JOBS=3` | `make synth` (`synth-default`), `86036e8` |
-| Layout units passed, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 33 of the 46 units pass, among them `top`, `acl_lookup`, `control`, `registers` and `error_log` on `86036e8`, `completion_queue`, `acl_group` and `src_range` on trees with its RTL, `node_bank_5` (hold repair after detailed routing) and `acl_engine_sequencer` (pins two tracks apart) on `124b6ca`, and `command_queue` on `4379546`. The others are listed under Known issues | `make pnr`, the tree of each unit (implementation document, Layout) |
+| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,858. `route_engine` (68,473), `anchor_update` (41,631) and `host_update` (41,599) are over (Known issues) | `make synth-units`, `b8e7903` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 26 of 85 units meet it (the root stage, all walk and extension stages, the host and anchor tables, the extension wrapper, the ACL bucket table, the command queue, the register file, `top` and the route engine), least walk stages 5, 9, 11 and 12 at +80.6 ps. The ACL priority unit meets it at +1,249.3 ps on `c952f42` with its flop-driven candidates. The other 58 miss by 334 to 991 ps on arcs through the unit (Known issues) | `make synth-units`, `b8e7903` |
+| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` (2,780 ps, before the extension) |
+| The same, 1/16-scale build | 0 or more | +638.2 ps, 0 failing endpoints (1,985,687 cells, 176,985 flops), credit bypass +1,555.6 ps. The worst path runs from the command queue's register file through the control unit back to the queue's head register (56 logic levels). 54 minutes with `SYNTH_JOBS=2` beside layout runs at a load of about 12 | `make synth` (`synth-scale16`), `b8e7903` |
+| The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
+| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 11 of the 16 units laid out pass: the root stage, walk stages 5, 6 and 8, extension stages 2, 9 and 16, the ACL bucket table, the command queue and the register file on `b8e7903`, and the ACL priority unit on `c952f42`. `top`, `extension`, `host_table` and `anchor_table` miss setup by 318.7 to 580.8 ps on their banks' error-injection answer, gathered through them in the same cycle, and `front_end` by 455.2 ps on the range table write (`f4e4522`). Every net is routed with no DRC violation. The other units were not laid out (Known issues) | `make pnr` (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension. 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `489addd`, `66b2427` and `86036e8` |
 | Mutants | 30 rows or more, at most two waived | 50 rows, 49 killed, 1 waived (m010, proved equivalent) on `e36e3bb` (rows m028 and m052 left the table when their lines went). 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `e36e3bb`, `66b2427` and `86036e8` |
-| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of a machine whose other cores ran layouts and the full-size capacity run at a load of about 5 to 8 | about half an hour | passed in 49 minutes and 95 CPU-minutes (lint, elaboration and formal 275 s, `make test` 1,954 s with 140 passed and 7 skipped, coverage 22 s, mutants 681 s) on `66b2427`. `86036e8` passed in 49 minutes the same way, with 135 tests | `.ci/run`, `66b2427` and `86036e8` |
+| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) of a machine whose other cores ran layouts and chip synthesis at a load of about 11 to 13 | about half an hour | passed in 80 minutes and 141 CPU-minutes (lint, elaboration and formal 360 s, `make test` 3,491 s with 162 passed and 7 skipped, coverage 46 s at 98.9% of lines and 98.6% of branches, mutants 882 s with 50 of 51 rows killed and m010 waived) on `c5fb553`. On `66b2427` and `86036e8` it took 49 minutes the same way, with 140 and 135 tests | `.ci/run`, `c5fb553` |
 | `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone. Those rows then left the table, and `make mutants` on the table of `e36e3bb` passed in that clone | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
@@ -202,25 +202,36 @@ Each entry is a missing feature, a missed or unmeasured target, or a weakness fo
 review, with its reason. The implementation document (Layout, Single units) gives the
 layout detail.
 
-- `make pnr` has not passed every layout unit. The units below fail or have not finished, and
-  release 1.0 does not wait for them. The implementation document (Layout) gives their detail.
-- `result_stage` missed setup at the slow corner by 262.8 ps on three endpoints in two attempts
-  (`eebbd16`), on paths from the bucket pool's maintenance input to a macro across its 526 µm core.
-  Its four banks now register the maintenance request, and the unit has not been laid out again.
-- `acl_bucket_bank` does not fit this machine as one layout run. On `df544f8` the kernel stopped it
-  for memory at 21.6 GB, 80% through its first detailed routing pass with 15,031 violations open.
-- `acl_engine` was stopped at 11.3 GB in its first detailed routing pass and `acl_overflow` at
-  13.4 GB on `ed7199a`, to keep memory for other runs, and neither has been run to the end since.
-- `route_engine`, `host_update` and the seven long-prefix units (`extension`, `anchor_table`,
-  `anchor_way_0`, `ext_stage_2`, `ext_stage_9`, `ext_stage_16`, `ext_bank_2`) have not been laid
-  out.
-- `acl_lookup` passes with the slot decode, but with 8.6 ps of hold slack at the fast corner.
-- `ecmp_manager` passed with its pins counted with the multiplexer function arguments and placed
-  on M4 to M7. With its command fields narrowed and its pins counted on its ports, they now go on
-  M4 and M5, and that layout has not finished.
+- Against port budgets that add up across each unit crossing (implementation document, Port
+  delays), 54 of the 85 units of `make synth-units` miss 360 MHz (on `b8e7903`, and on
+  `f4e4522` for the units whose `registered=` entries it adds). Each miss is a
+  signal that enters a unit and leaves it through logic in the same cycle, so that a handshake runs
+  through three or more units within one cycle: a table bank's maintenance ready from its lookup
+  slot (every bank and the result stage), an allocator's ready from the error-injection address
+  (every allocator), the epoch unit's and allocator set's releases from the current epoch, an
+  engine's request from a bank's status (host and anchor updates, ACL engine and sequencer,
+  control), the ACL slot decode, the overflow array's commit, the ACL groups' answer chain, the completion queue's post
+  and the error log's pop. Each group needs its signal registered on one side of a crossing, an RTL change
+  with its review, and none has been made. These units were not laid out against the new budgets,
+  and their layout rows on earlier trees, timed at 2,780 ps against budgets that did not add up,
+  no longer count.
+- Of the units that meet their unit timing, `top`, `extension`, `host_table` and `anchor_table` miss
+  setup in layout by 318.7 to 580.8 ps on `b8e7903`, and the extension wrapper and host table also
+  miss hold by up to 16.9 ps. Each gathers its banks' error-injection answer (`inject.done`, a
+  compare of the bank's injection state) by OR and passes it up in the same cycle. The host
+  table's 2.5 ps hold miss is on a key input into its probe register file. `front_end` misses by
+  455.2 ps on `f4e4522` on the range table write from the ACL engine's commit logic. The unit
+  synthesis keeps parts as black boxes and so does not time these paths. `route_engine` is over
+  the cell bound and was not laid out.
+- The split rows of the port budgets (the walk step and the banks' lookup slots) were set from the
+  unit runs, and every wire share assumes that the two units of a crossing are neighbours. No
+  top-level floorplan or clock tree checks the wire shares or the 20 ps hold skew budget between
+  units.
+- A unit treats an input as flop-driven where `syn/units.txt` says so (`registered=`). The producer
+  checks only the outputs that its own netlist shows leave a flop, so a wrong `registered=` entry
+  would go unnoticed. No run checks the entries against the producers' netlists.
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
-  and the answers pass through the eight groups in a chain. Each group times its own arc, and only
-  the whole-chip run times the fan-out and the chain, without wire delay.
+  which only the wire share of the budgets and the whole-chip run (without wire delay) time.
 - No top-level test queues a route, ECMP or host-table audit read right behind the commit of
   the same word. Their engines wait for the bank's commit before the next command, which was
   checked by reading the RTL only.
@@ -260,7 +271,8 @@ layout detail.
 - The ECMP element and member register files are per-command scratch without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` takes about 50 minutes on two cores (Measured results), against the half hour it aims at.
+- `make ci` took 80 minutes on two cores of a loaded machine (Measured results), against the half
+  hour it aims at, and 24 minutes of `make test` alone on six workers beside layout runs.
   Each bank, stage and group instance has its own parameters, so Verilator compiles each apart.
   Making them ports would cut the top-level builds (58% of build time) but change layout unit RTL.
 - No test changes the tables with a full ECMP pool or full ACL buckets, because `make capacity`
@@ -272,11 +284,9 @@ layout detail.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Seven rows left the table (verification plan, Mutants).
 - `route_engine` (68,473 cells), `anchor_update` (41,631) and `host_update` (41,599) are over the
-  40,000-cell bound of a layout unit on `3272ae1`, so they cannot be laid out as they stand. The
+  40,000-cell bound of a layout unit on `b8e7903`, so they cannot be laid out as they stand. The
   route engine's long-prefix modules need to be layout units of their own, and the host table
   update, which both table updates instantiate, has to shrink.
-- `make ci` has not been measured on two cores with the extension. On `66b2427` it took 49
-  minutes there, and the suite has since grown from 140 to 162 tests.
 - The min build has no extension, so no test builds a small nonzero extension depth other than
   the small build's 64 nodes.
 - The anchor table, anchor update and extension stage testbenches repeat parts of the host table,
@@ -285,14 +295,14 @@ layout detail.
   figures of `make capacity` and `make capacity-full` above are from `86036e8`, before the
   extension, and the extension bank depths are still the plan's starting point (4K nodes, 256 at
   1/16 scale).
-- `make synth` of both builds has not been run with the extension. The unit synthesis of
-  `b44d1d9` has the lookup side of the extension but not the route engine's long-prefix paths, so
-  `route_engine`, `host_update`, `alloc_set`, `registers` and `control` have not been synthesized
-  with them.
+- The whole-chip runs of `make synth` time the chip flop to flop without wire delay, from netlists
+  sized against the unit budgets, in which the units that miss their budgets are sized for paths
+  that they cannot meet.
 - No mutant row sits on the long-prefix lines (anchor compare, inline compare, precedence,
   extension step, form change, anchor bucket invalidation).
 - The make-before-break proof covers the shared mover at its proof sizes. No proof takes the
   anchor table's entry layout or the extension allocators.
 - The netlist checks have not been run since the extension was added.
+- `make synth-small` has not been run at 2,777 ps or with the extension. Its row is from `86036e8`.
 - The node-error corner test now starts its injection before the inserts it overlaps, so the
   inserts' commits probably land after the injection has finished.
