@@ -385,9 +385,8 @@ flop. `make synth-small` does the same for the small build, whose linked netlist
 (`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
 ABC's plain delay mapper gives more cells than the unit runs. The chip report counts a unit with
 every module below it, so its `top` row repeats the chip's count and the `front_end` and
-`acl_lookup` rows include their range matchers and groups. The 1/16-scale and default rows are
-runs from scratch on `b8e7903` at 2,777 ps, and the small row is from `86036e8` at 2,780 ps, before
-the extension.
+`acl_lookup` rows include their range matchers and groups. The rows are runs from scratch on `b8e7903` at 2,777 ps, as is the small build's, which took 28 minutes after
+them.
 
 .. list-table::
    :header-rows: 1
@@ -399,12 +398,12 @@ the extension.
      - Failing endpoints
      - Credit bypass slack (ps)
      - Target
-   * - small (`86036e8`)
-     - 1,138,720
-     - 138,651
-     - +706.2
+   * - small
+     - 1,822,163
+     - 223,639
+     - +659.1
      - 0
-     - +1,551.9
+     - +1,555.6
      - `make synth-small`
    * - 1/16 scale
      - 1,985,687

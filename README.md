@@ -184,7 +184,7 @@ implementation document give the detail of each run.
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
 | Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,858. `route_engine` (68,473), `anchor_update` (41,631) and `host_update` (41,599) are over (Known issues) | `make synth-units`, `b8e7903` |
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 26 of 85 units meet it (the root stage, all walk and extension stages, the host and anchor tables, the extension wrapper, the ACL bucket table, the command queue, the register file, `top` and the route engine), least walk stages 5, 9, 11 and 12 at +80.6 ps. The ACL priority unit meets it at +1,249.3 ps on `c952f42` with its flop-driven candidates. The other 58 miss by 334 to 991 ps on arcs through the unit (Known issues) | `make synth-units`, `b8e7903` |
-| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +706.2 ps, 0 failing endpoints (1,138,720 cells, 138,651 flops), credit bypass +1,551.9 ps. No path through the ACL slot port is among the 2,000 worst endpoints | `make synth-small`, `86036e8` (2,780 ps, before the extension) |
+| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2` | `make synth-small`, `b8e7903` |
 | The same, 1/16-scale build | 0 or more | +638.2 ps, 0 failing endpoints (1,985,687 cells, 176,985 flops), credit bypass +1,555.6 ps. The worst path runs from the command queue's register file through the control unit back to the queue's head register (56 logic levels). 54 minutes with `SYNTH_JOBS=2` beside layout runs at a load of about 12 | `make synth` (`synth-scale16`), `b8e7903` |
 | The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
 | Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 11 of the 16 units laid out pass: the root stage, walk stages 5, 6 and 8, extension stages 2, 9 and 16, the ACL bucket table, the command queue and the register file on `b8e7903`, and the ACL priority unit on `c952f42`. `top`, `extension`, `host_table` and `anchor_table` miss setup by 318.7 to 580.8 ps on their banks' error-injection answer, gathered through them in the same cycle, and `front_end` by 455.2 ps on the range table write (`f4e4522`). Every net is routed with no DRC violation. The other units were not laid out (Known issues) | `make pnr` (implementation document, Layout) |
@@ -303,6 +303,5 @@ layout detail.
 - The make-before-break proof covers the shared mover at its proof sizes. No proof takes the
   anchor table's entry layout or the extension allocators.
 - The netlist checks have not been run since the extension was added.
-- `make synth-small` has not been run at 2,777 ps or with the extension. Its row is from `86036e8`.
 - The node-error corner test now starts its injection before the inserts it overlaps, so the
   inserts' commits probably land after the injection has finished.
