@@ -385,8 +385,8 @@ flop. `make synth-small` does the same for the small build, whose linked netlist
 (`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
 ABC's plain delay mapper gives more cells than the unit runs. The chip report counts a unit with
 every module below it, so its `top` row repeats the chip's count and the `front_end` and
-`acl_lookup` rows include their range matchers and groups. The rows are runs from scratch on `b8e7903` at 2,777 ps, as is the small build's, which took 28 minutes after
-them.
+`acl_lookup` rows include their range matchers and groups. Each row is a run from scratch on
+`b8e7903` at 2,777 ps.
 
 .. list-table::
    :header-rows: 1
@@ -420,8 +420,9 @@ them.
      - +1,555.6
      - `make synth` (`synth-default`)
 
-The two builds took 54 and 56 minutes two module runs at a time (`SYNTH_JOBS=2`), one after the
-other beside layout runs at a load of about 12. The default build's worst path (+394.9 ps, 70 logic
+The 1/16-scale and default builds took 54 and 56 minutes two module runs at a time
+(`SYNTH_JOBS=2`), one after the other beside layout runs at a load of about 12, and the small build
+28 minutes after them. The default build's worst path (+394.9 ps, 70 logic
 levels) runs inside the ACL engine from its rule directory through the sequencer to the rule table
 update, and the worst path of the 1/16-scale build (+638.2 ps, 56 levels) from the command queue's
 register file through the control unit to the queue's head register.
