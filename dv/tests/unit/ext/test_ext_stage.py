@@ -160,7 +160,7 @@ class ExtStageBench:
             bad_vrf=0,
             best_valid=rng.getrandbits(1),
             best_base=rng.getrandbits(self.geometry.result_ptr_width),
-                best_offset=rng.getrandbits(OFFSET_BITS),
+            best_offset=rng.getrandbits(OFFSET_BITS),
             ecc_error=int(rng.random() < 0.05),
             token=0,
         )

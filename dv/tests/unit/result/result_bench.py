@@ -312,11 +312,12 @@ class ResultBench:
         dut.ext_trie_hit.value = int(ext.trie_hit) if ext else rng.getrandbits(1)
         # Split the extension's pointer into a node base and an offset, the base wrapping below zero
         pointer = ext.result_ptr if ext else rng.randrange(self.result_depth)
-        offset = rng.randrange(1 << len(dut.ext_result_offset))
+        offsets = 1 << len(dut.ext_result_offset)
+        offset = rng.randrange(offsets)
         dut.ext_result_base.value = (pointer - offset) % (1 << len(dut.ext_result_base))
         dut.ext_result_offset.value = offset
         if ext and ext.trie_hit:
-            self.ext_carries += int(pointer % 32 < offset)
+            self.ext_carries += int(pointer % offsets < offset)
             self.ext_wraps += int(pointer < offset)
         dut.ext_ecc_error.value = int(ext.ecc_error) if ext else rng.getrandbits(1)
         dut.token_valid.value = int(token is not None)
