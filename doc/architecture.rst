@@ -1263,8 +1263,10 @@ The route engine hands every IPv6 /128 route command and every audit of tables 1
 ``apl_host_update``, which owns the two way ports and the stash port. The route control decodes
 the command and decides BAD_COMMAND and UNSUPPORTED_LENGTH itself. It then passes the command on
 and forwards the unit's commit request or completion to the commit sequencer, and it takes its next
-command only when the unit reports the command done. Host commands therefore keep command queue
-order with every other route command.
+command only when the unit reports the command done. The unit raises done from a flop in the
+cycle after it returns to idle, so the route engine stays busy one cycle after the last handshake
+of a host command or an anchor audit. Host commands therefore keep command queue order with every
+other route command.
 
 A route command reads both home buckets and all eight stash entries. If either home bucket is
 uncorrectable, the command completes with ECC_ERROR. Otherwise the lowest matching entry (way 0,

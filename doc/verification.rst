@@ -253,8 +253,11 @@ Unit tests
        of every lane of a way word and a stash entry, audit write with and without ZERO_LANES,
        repair (NOT_REPAIRED, then a commit over a lost lane), ECC_ERROR for route commands and
        audit writes that meet a lost bucket, a bucket lost after one and after two moves of a chain
-       (ECC_ERROR, every route then held in exactly one slot), and reset in mid-insert followed by
-       a command in the first cycle after reset
+       (ECC_ERROR, every route then held in exactly one slot), done as a single pulse in the
+       cycle after the completion handshake or the commit token with no request beside it,
+       commands started in the cycle after done with tokens on time and one cycle after the write,
+       reset in mid-insert, and one-cycle resets as the token lands and as the stage answer
+       arrives, each followed by a command in the first cycle after reset
    * - ``unit/host_update/test_anchor_update.py``
      - the same unit in its anchor table instance, driven a step at a time: lookup, place,
        two rewrites in one hold with the bucket's other entries kept, clear, release, ECC_ERROR at

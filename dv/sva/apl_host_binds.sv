@@ -58,7 +58,17 @@ bind apl_host_update apl_host_update_chk #(
     .stash_req_op     (stash_maint.req_op),
     .stash_staged     (stash_maint.staged),
     .stash_commit_done(stash_maint.commit_done),
-    .way_staged       (way_staged)
+    .way_staged       (way_staged),
+    .commit_state     (state == StateCommit),
+    .report_state     (state == StateReport),
+    .hold_state       (state == StateHold),
+    .finish_state     (state == StateFinish),
+    .client           (client),
+    .target_table     (target_stash ? TABLE_STASH : (target_way ? TABLE_WAY1 : TABLE_WAY0)),
+    .finish_status    (finish_status),
+    .held             (held),
+    .staged_valid     (staged_valid),
+    .staged_table     (staged_table)
 );
 
 bind apl_host_update apl_handshake_chk #(

@@ -20,7 +20,18 @@ module apl_host_update_chk
     input apl_maint_op_e       stash_req_op,
     input logic                stash_staged,
     input logic                stash_commit_done,
-    input logic          [1:0] way_staged
+    input logic          [1:0] way_staged,
+
+    input logic        commit_state,
+    input logic        report_state,
+    input logic        hold_state,
+    input logic        finish_state,
+    input logic        client,
+    input apl_table_t  target_table,
+    input apl_status_e finish_status,
+    input logic        held,
+    input logic        staged_valid,
+    input apl_table_t  staged_table
 );
 
   logic [1:0] stash_open;
@@ -51,8 +62,8 @@ module apl_host_update_chk
   assert property (start |-> !busy)
   else $error("host update: command started while busy");
 
-  assert property (done |-> busy)
-  else $error("host update: done while idle");
+  assert property (done |-> !busy && $past(busy))
+  else $error("host update: done not in the cycle after the command ended");
 
   // Request a commit only over a staged word of the named table
   assert property (finish_valid && finish_table == TABLE_STASH |-> stash_staged)
@@ -66,5 +77,25 @@ module apl_host_update_chk
 
   assert property (finish_fire && finish_table != TableNone |=> busy)
   else $error("host update: commit requested but the command ended before its token");
+
+  // Match the registered handshake outputs to the state they stand for
+  assert property (finish_valid == (commit_state || report_state))
+  else $error("host update: finish valid out of step with the state");
+
+  assert property (finish_valid |-> finish_table == (report_state ? TableNone : target_table))
+  else $error("host update: finish table differs from the staged bank");
+
+  assert property (commit_state |-> finish_status == StatusOk)
+  else $error("host update: commit requested without an OK status");
+
+  assert property (held == hold_state)
+  else $error("host update: held out of step with the state");
+
+  assert property (staged_valid == (finish_state && client))
+  else $error("host update: staged valid out of step with the state");
+
+  // Both target registers are loaded at the start, and hold random values before the first command
+  assert property (busy |-> staged_table == target_table)
+  else $error("host update: staged table differs from the staged bank");
 
 endmodule

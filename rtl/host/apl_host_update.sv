@@ -95,11 +95,14 @@ module apl_host_update
   } state_e;
 
   state_e                                                     state;
+  state_e                                                     state_next;
   apl_host_command_t                                          held_command;
   logic                                                       client;
   entry_t                                                     item;
   entry_t                                                     client_entry;
   logic              [       KeyWidth-1:0]                    item_key;
+  logic                                                       command_stash;
+  logic                                                       command_way;
   logic                                                       audit_stash;
   logic                                                       audit_way;
   logic              [           Ways-1:0][   IndexWidth-1:0] item_home;
@@ -201,10 +204,17 @@ module apl_host_update
   apl_ecc_e                                                   reply_ecc;
   logic              [       LaneBits-1:0]                    reply_data;
 
+  // Name a bank by its table
+  function automatic apl_table_t table_of(logic stash, logic way);
+    return stash ? TABLE_STASH : (way ? TABLE_WAY1 : TABLE_WAY0);
+  endfunction
+
   // Name the command
-  assign audit_stash = held_command.table_id == TABLE_STASH;
-  assign audit_way   = held_command.table_id == TABLE_WAY1;
-  assign item_key    = {VrfFieldWidth'(held_command.vrf), held_command.addr[AddrWidth-1-:ADDR_W]};
+  assign command_stash = command.table_id == TABLE_STASH;
+  assign command_way   = command.table_id == TABLE_WAY1;
+  assign audit_stash   = held_command.table_id == TABLE_STASH;
+  assign audit_way     = held_command.table_id == TABLE_WAY1;
+  assign item_key      = {VrfFieldWidth'(held_command.vrf), held_command.addr[AddrWidth-1-:ADDR_W]};
 
   // Build the host entry from the command, or take the client's entry
   always_comb begin
@@ -604,82 +614,88 @@ module apl_host_update
   assign target_read = target_stash ? stash_maint.rsp_valid && stash_rsp_kind == KindAudit :
       way_rsp_valid[target_way] && way_rsp_tag[target_way] == MaintTagWidth'(KindAudit);
   assign target_commit_done = target_stash ? stash_maint.commit_done : way_commit_done[target_way];
-  assign target_table = target_stash ? TABLE_STASH : (target_way ? TABLE_WAY1 : TABLE_WAY0);
 
   // Sequence the command
+  always_comb begin
+    state_next = state;
+    case (state)
+      StateIdle: begin
+        if (start) begin
+          if (command.op == RouteAuditRead || command.op == RouteAuditWrite ||
+              command.op == RouteAuditRepair) begin
+            state_next = StateAuditRead;
+          end else begin
+            state_next = StateLookup;
+          end
+        end
+      end
+
+      StateLookup: if (lookup_done) state_next = StateDecide;
+
+      StateDecide: begin
+        if (client) state_next = StateHold;
+        else if (|home_lost) state_next = StateReport;
+        else if (held_command.op == RouteInsert) state_next = found ? StateReport : StatePlan;
+        else state_next = found ? StateStage : StateReport;
+      end
+
+      StateHold: begin
+        if (action_valid) begin
+          case (action)
+            HostPlace: state_next = StatePlan;
+            HostRewrite: state_next = StateStage;
+            default: state_next = StateIdle;
+          endcase
+        end
+      end
+
+      StatePlan: begin
+        if (plan_done) begin
+          if (plan_error) state_next = client ? StateHold : StateReport;
+          else if (plan_found && plan_moves != '0) state_next = StateMove;
+          else if (plan_found || stash_free) state_next = StateStage;
+          else state_next = client ? StateHold : StateReport;
+        end
+      end
+
+      StateMove: begin
+        if (!mover_busy) begin
+          if (mover_error) state_next = client ? StateHold : StateReport;
+          else state_next = client ? StateFinish : StateCommit;
+        end
+      end
+
+      StateStage:  if (stage_valid && stage_ready) state_next = StateSettle;
+      StateSettle: if (target_staged) state_next = client ? StateFinish : StateCommit;
+      StateCommit: if (finish_ready) state_next = StateFinish;
+      StateFinish: if (target_commit_done) state_next = client ? StateHold : StateIdle;
+      StateReport: if (finish_ready) state_next = StateIdle;
+
+      StateAuditRead: begin
+        if (audit_stash ? stash_maint.req_ready : way_ready[audit_way]) begin
+          state_next = StateAuditWait;
+        end
+      end
+
+      StateAuditWait: if (target_read) state_next = StateAuditDecide;
+
+      StateAuditDecide: begin
+        if (held_command.op == RouteAuditRead || audit_stash) state_next = StateReport;
+        else if (held_command.op == RouteAuditRepair && word_ecc != EccUncorrectable)
+          state_next = StateReport;
+        else if (!held_command.zero_lanes && other_lane_lost) state_next = StateReport;
+        else state_next = StateStage;
+      end
+
+      default: state_next = StateIdle;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StateIdle;
     end else begin
-      case (state)
-        StateIdle: begin
-          if (start) begin
-            if (command.op == RouteAuditRead || command.op == RouteAuditWrite ||
-                command.op == RouteAuditRepair) begin
-              state <= StateAuditRead;
-            end else begin
-              state <= StateLookup;
-            end
-          end
-        end
-
-        StateLookup: if (lookup_done) state <= StateDecide;
-
-        StateDecide: begin
-          if (client) state <= StateHold;
-          else if (|home_lost) state <= StateReport;
-          else if (held_command.op == RouteInsert) state <= found ? StateReport : StatePlan;
-          else state <= found ? StateStage : StateReport;
-        end
-
-        StateHold: begin
-          if (action_valid) begin
-            case (action)
-              HostPlace: state <= StatePlan;
-              HostRewrite: state <= StateStage;
-              default: state <= StateIdle;
-            endcase
-          end
-        end
-
-        StatePlan: begin
-          if (plan_done) begin
-            if (plan_error) state <= client ? StateHold : StateReport;
-            else if (plan_found && plan_moves != '0) state <= StateMove;
-            else if (plan_found || stash_free) state <= StateStage;
-            else state <= client ? StateHold : StateReport;
-          end
-        end
-
-        StateMove: begin
-          if (!mover_busy) begin
-            if (mover_error) state <= client ? StateHold : StateReport;
-            else state <= client ? StateFinish : StateCommit;
-          end
-        end
-
-        StateStage:  if (stage_valid && stage_ready) state <= StateSettle;
-        StateSettle: if (target_staged) state <= client ? StateFinish : StateCommit;
-        StateCommit: if (finish_ready) state <= StateFinish;
-        StateFinish: if (target_commit_done) state <= client ? StateHold : StateIdle;
-        StateReport: if (finish_ready) state <= StateIdle;
-
-        StateAuditRead: begin
-          if (audit_stash ? stash_maint.req_ready : way_ready[audit_way]) state <= StateAuditWait;
-        end
-
-        StateAuditWait: if (target_read) state <= StateAuditDecide;
-
-        StateAuditDecide: begin
-          if (held_command.op == RouteAuditRead || audit_stash) state <= StateReport;
-          else if (held_command.op == RouteAuditRepair && word_ecc != EccUncorrectable)
-            state <= StateReport;
-          else if (!held_command.zero_lanes && other_lane_lost) state <= StateReport;
-          else state <= StateStage;
-        end
-
-        default: state <= StateIdle;
-      endcase
+      state <= state_next;
     end
   end
 
@@ -688,8 +704,9 @@ module apl_host_update
     case (state)
       StateIdle: begin
         if (start) begin
-          target_stash  <= command.table_id == TABLE_STASH;
-          target_way    <= command.table_id == TABLE_WAY1;
+          target_stash  <= command_stash;
+          target_way    <= command_way;
+          target_table  <= table_of(command_stash, command_way);
           target_bucket <= IndexWidth'(command.index);
           target_entry  <= StashIndexWidth'(command.index);
         end
@@ -699,6 +716,7 @@ module apl_host_update
         if (state == StateDecide || (action_valid && action == HostRewrite)) begin
           target_stash  <= found_stash;
           target_way    <= found_way;
+          target_table  <= table_of(found_stash, found_way);
           target_bucket <= home[found_way];
           target_entry  <= found_index;
           if (found_stash) stage_word[0] <= new_entry;
@@ -710,6 +728,7 @@ module apl_host_update
         if (plan_done) begin
           target_stash  <= !plan_found;
           target_way    <= plan_table[0];
+          target_table  <= table_of(!plan_found, plan_table[0]);
           target_bucket <= plan_bucket[0];
           target_entry  <= free_entry;
           if (plan_found) stage_word <= placed_word;
@@ -768,22 +787,41 @@ module apl_host_update
 
       default: ;
     endcase
+
+    // Report success for the whole commit request, over the error that a move step leaves
+    if (state_next == StateCommit) status <= StatusOk;
   end
 
-  // Hand the request to the route control
-  assign finish_valid = state == StateCommit || state == StateReport;
-  assign finish_table = state == StateReport ? TableNone : target_table;
-  assign finish_status = state == StateCommit ? StatusOk : status;
+  // Hand the request and the client steps over from flops
+  // Each flop is loaded from the next state, so it changes in the same cycle as the state.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_valid <= 1'b0;
+      finish_table <= TableNone;
+      held <= 1'b0;
+      staged_valid <= 1'b0;
+    end else begin
+      finish_valid <= state_next == StateCommit || state_next == StateReport;
+      finish_table <= state_next == StateReport ? TableNone : target_table;
+      held <= state_next == StateHold;
+      staged_valid <= state_next == StateFinish && client;
+    end
+  end
+
+  assign finish_status = status;
   assign finish_ecc = reply_ecc;
   assign finish_data = reply_data;
-
-  assign done = (state == StateReport && finish_ready) ||
-      (state == StateFinish && target_commit_done && !client);
-
-  // Show the client the outcome of each step and the word waiting for its commit
-  assign held = state == StateHold;
   assign held_status = status;
-  assign staged_valid = state == StateFinish && client;
   assign staged_table = target_table;
+
+  // Report the end of the command a cycle after the state returns to idle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= (state == StateReport && finish_ready) ||
+          (state == StateFinish && target_commit_done && !client);
+    end
+  end
 
 endmodule

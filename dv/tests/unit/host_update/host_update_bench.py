@@ -55,6 +55,9 @@ class Completion:
 class HostUpdateBench:
     """Both way banks and the stash with read latency, backpressure, staging and commit tokens"""
 
+    # Route commands of a HOLD instance end through the client, not through done
+    HOLD = False
+
     def __init__(self, dut, seed, buckets, entry_bits=ENTRY_BITS, tables=(*host_table.TABLE_WAYS,
                                                                              host_table.TABLE_STASH)):
         self.entry_bits = entry_bits
@@ -66,6 +69,7 @@ class HostUpdateBench:
         self.buckets = buckets
         self.cycle = 0
         self.ready_rate = 0.7
+        self.commit_delay = 0
         self.stats = Counter()
         self.reset_models()
 
@@ -82,6 +86,11 @@ class HostUpdateBench:
         self.changed = False
         self.lose_move_read = None
         self.move_reads = 0
+        self.pending_done = None
+        self.client = False
+        self.ending = False
+        self.stage_answered = False
+        self.after_reset = True
 
     # Ports
 
@@ -101,14 +110,17 @@ class HostUpdateBench:
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         await self.reset()
 
-    async def reset(self, cycles=3):
+    async def reset(self, cycles=3, hold_inputs=False):
+        """Reset the unit and the models; hold_inputs keeps this cycle's inputs for the first edge"""
         self.log.info("cycle %d: reset for %d cycles", self.cycle, cycles)
         self.dut.rst_n.value = 0
-        self.drive_idle()
+        if not hold_inputs:
+            self.drive_idle()
         self.reset_models()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             self.cycle += 1
+            self.drive_idle()
         self.dut.rst_n.value = 1
 
     # Stored words
@@ -150,10 +162,15 @@ class HostUpdateBench:
         # Write the staged word when its token arrives
         dut.way_commit_done.value = 0
         dut.stash_commit_done.value = 0
+        committed = False
+        if self.pending_done is not None:
+            self.signal_commit(self.pending_done)
+            self.pending_done = None
+            committed = True
         if self.token is not None:
             self.token[1] -= 1
             if self.token[1] == 0:
-                self.commit(self.token[0])
+                committed |= self.commit(self.token[0])
                 self.token = None
 
         # Answer in order after the read latency
@@ -176,12 +193,14 @@ class HostUpdateBench:
         dut.way_rsp_ecc.value = rsp_ecc
         dut.way_rsp_lane_ecc.value = rsp_lanes
         queue = self.responses[STASH_PORT]
+        self.stage_answered = MAINT_STAGE in (rsp_op & 3, rsp_op >> 2 & 3)
         if queue and queue[0][0] <= self.cycle:
             _, op, tag, data, _, _ = queue.popleft()
             dut.stash_rsp_valid.value = 1
             dut.stash_rsp_op.value = op
             dut.stash_rsp_tag.value = tag
             dut.stash_rsp_data.value = data
+            self.stage_answered |= op == MAINT_STAGE
         else:
             dut.stash_rsp_valid.value = 0
 
@@ -195,6 +214,21 @@ class HostUpdateBench:
         dut.stash_staged.value = int(self.staged[STASH_PORT] is not None)
         await Timer(1, unit="ps")
 
+        # Start from reset with every handshake output low
+        if self.after_reset:
+            for name in ("done", "finish_valid") + (("held", "staged_valid") if self.HOLD else ()):
+                assert not int(getattr(dut, name).value), f"cycle {self.cycle}: {name} high after reset"
+            self.after_reset = False
+
+        # Expect done alone, in the cycle after the command ends
+        done = bool(int(dut.done.value))
+        assert done == self.ending, f"cycle {self.cycle}: done is {int(done)}, expected {int(self.ending)}"
+        if done:
+            busy = int(dut.way_req_valid.value) or int(dut.stash_req_valid.value) or int(dut.finish_valid.value)
+            assert not busy, f"cycle {self.cycle}: request raised with done"
+        if int(dut.start.value):
+            self.client = self.HOLD and int(dut.command_op.value) in (OP_INSERT, OP_REPLACE, OP_DELETE)
+
         # Grant what meets a ready port at the coming edge
         way_valid = int(dut.way_req_valid.value)
         for way in range(WAYS):
@@ -204,6 +238,7 @@ class HostUpdateBench:
             self.grant(STASH_PORT)
 
         # Take the commit request or completion
+        finished = False
         if int(dut.finish_valid.value) and int(dut.finish_ready.value):
             self.completion = Completion(
                 int(dut.finish_table.value), int(dut.finish_status.value), int(dut.finish_ecc.value),
@@ -211,7 +246,10 @@ class HostUpdateBench:
             )
             if self.completion.table != TABLE_NONE:
                 self.token = [self.completion.table, self.rng.randint(1, 6)]
-        self.done = bool(int(dut.done.value))
+            else:
+                finished = True
+        self.done = done
+        self.ending = finished or (committed and not self.client)
 
         # Keep every watched route visible after every write
         if self.changed:
@@ -256,6 +294,13 @@ class HostUpdateBench:
         self.write(port, address, data)
         self.staged[port] = None
         self.stats["commits"] += 1
+        if self.commit_delay:
+            self.pending_done = port
+            return False
+        self.signal_commit(port)
+        return True
+
+    def signal_commit(self, port):
         if port == STASH_PORT:
             self.dut.stash_commit_done.value = 1
         else:
@@ -267,7 +312,8 @@ class HostUpdateBench:
     # Commands
 
     async def run(self, op, vrf=0, address=0, route=(0, 0), table=0, lane=0, index=0, data=0, zero_lanes=0,
-                  limit=4000):
+                  limit=4000, linger=True):
+        """Run one command; without linger, return in the done cycle, so the next start meets it"""
         dut = self.dut
         dut.command_op.value = op
         dut.command_vrf.value = vrf
@@ -287,7 +333,8 @@ class HostUpdateBench:
         while not self.done:
             assert self.cycle - first < limit, f"{OP_NAMES[op]} not done after {limit} cycles"
             await self.step()
-        await self.step()
+        if linger:
+            await self.step()
         assert self.completion is not None, f"{OP_NAMES[op]} done with no completion"
         assert self.token is None and not any(self.staged), f"{OP_NAMES[op]} done before its commit"
         self.stats["commands"] += 1

@@ -63,6 +63,8 @@ class AnchorTable(host_table.HostTable):
 
 
 class AnchorBench(HostUpdateBench):
+    HOLD = True
+
     def keys_of(self, word):
         found = []
         for slot in range(host_table.SLOTS):

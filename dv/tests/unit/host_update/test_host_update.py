@@ -87,7 +87,7 @@ class HostUpdateTest:
             return (STATUS_OK if placement.fits else STATUS_TABLE_FULL), placement
         return (STATUS_OK if present else STATUS_NOT_FOUND), None
 
-    async def route(self, op, vrf, address, route=(0, 1), expect=None):
+    async def route(self, op, vrf, address, route=(0, 1), expect=None, linger=True):
         """Run one /128 command and check its status and every stored word"""
         bench = self.bench
         status, placement = self.expect(op, vrf, address)
@@ -96,7 +96,7 @@ class HostUpdateTest:
         live = {entry.key for entry in self.table.entries()}
         kept = live - {(vrf, address)} if op == OP_DELETE else live
         bench.watched = {key: self.homes(*key) for key in kept}
-        completion, cycles = await bench.run(op, vrf, address, route)
+        completion, cycles = await bench.run(op, vrf, address, route, linger=linger)
         name = f"{OP_NAMES[op]} vrf {vrf} {address:#x}"
         assert completion.status == status, f"{name}: {completion}, model {STATUS_NAMES[status]}"
         assert (completion.table == TABLE_NONE) == (status != STATUS_OK), f"{name}: {completion}"
@@ -130,10 +130,20 @@ class HostUpdateTest:
         held += [key for entry in bench.stash for key in entries_of(entry)]
         assert len(held) == len(set(held)), f"{when}: a route is held in two slots"
 
-    async def audit(self, op, table, index, lane=0, data=0, zero_lanes=0):
+    async def audit(self, op, table, index, lane=0, data=0, zero_lanes=0, linger=True):
         completion, _ = await self.bench.run(op, table=table, index=index, lane=lane, data=data,
-                                             zero_lanes=zero_lanes)
+                                             zero_lanes=zero_lanes, linger=linger)
         return completion
+
+    async def begin(self, op, vrf, address):
+        """Start a command and leave it running"""
+        dut = self.bench.dut
+        dut.command_op.value = op
+        dut.command_vrf.value = vrf
+        dut.command_addr.value = address
+        dut.start.value = 1
+        await self.bench.step()
+        dut.start.value = 0
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -377,18 +387,48 @@ async def test_reset_mid_command(dut):
     bench = test.bench
     for wait in (2, 7, 15, 40):
         vrf, address = test.fresh(0)
-        bench.dut.command_op.value = OP_INSERT
-        bench.dut.command_vrf.value = vrf
-        bench.dut.command_addr.value = address
-        bench.dut.start.value = 1
-        await bench.step()
-        bench.dut.start.value = 0
+        await test.begin(OP_INSERT, vrf, address)
         for _ in range(wait):
             await bench.step()
         await bench.reset(cycles=2)
         test.table.reset()
         completion, _, _ = await test.route(OP_INSERT, *test.fresh(1), expect=STATUS_OK)
         test.log.info(f"reset {wait} cycles into an insert, then an insert gave {completion}")
+
+    # Reset for one cycle as the commit lands, and as the stage answer arrives
+    for moment in ("ending", "stage_answered"):
+        await test.begin(OP_INSERT, *test.fresh(0))
+        for _ in range(4000):
+            if getattr(bench, moment):
+                break
+            await bench.step()
+        assert getattr(bench, moment), f"stimulus: the insert never reached {moment}"
+        await bench.reset(cycles=1, hold_inputs=True)
+        test.table.reset()
+        completion, _, _ = await test.route(OP_INSERT, *test.fresh(1), expect=STATUS_OK)
+        test.log.info(f"one-cycle reset at {moment}, then an insert gave {completion}")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_back_to_back(dut):
+    """Each command starts in the cycle after the last one's done, with commit tokens a cycle late"""
+    test = HostUpdateTest(dut, 36)
+    await test.start()
+    bench = test.bench
+    for delay in (0, 1):
+        bench.commit_delay = delay
+        keys = [test.fresh() for _ in range(12)]
+        for key in keys:
+            await test.route(OP_INSERT, *key, (0, 3), expect=STATUS_OK, linger=False)
+        await test.route(OP_INSERT, *keys[0], expect=STATUS_EXISTS, linger=False)
+        way, bucket, _ = test.table.find(*keys[1])
+        completion = await test.audit(OP_AUDIT_READ, host_table.TABLE_WAYS[way], bucket, linger=False)
+        assert completion.status == STATUS_OK, completion
+        for key in keys[:6]:
+            await test.route(OP_REPLACE, *key, (1, 4), expect=STATUS_OK, linger=False)
+        for key in keys:
+            await test.route(OP_DELETE, *key, expect=STATUS_OK, linger=False)
+        test.log.info(f"back to back with a commit token delay of {delay}: {dict(bench.stats)}")
 
 
 def test_host_update(monkeypatch):
