@@ -451,8 +451,9 @@ the slow (WC) and fast (BC) corners.
 
 A unit whose row lists `parts=` is laid out as its own logic alone. Its parts are removed, and the
 part pins that its logic uses become its ports: a part input is a unit output, and a part output
-is a unit input. A part output that comes straight from a flop of the part gets the flop budget
-below, and every other one gets the logic budget. A wire that runs from one part to another, or
+is a unit input. A part output whose every bit is the output of a flop of the part, written in
+its own register or assigned from one, gets the flop budget below, and every other one gets the
+logic budget. A wire that runs from one part to another, or
 from a unit port straight to a part, holds no logic of the unit and is left to the routing
 between units. The parts are not placed as macros from their own abstracts.
 

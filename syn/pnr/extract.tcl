@@ -33,7 +33,8 @@ yosys read_rtlil $::env(APL_SYNTH_DIR)/$build.il
 yosys hierarchy -top $module
 
 # Find the part outputs that leave a flop
-# A port with any bit driven by logic, a constant or an input counts as driven through logic.
+# Every bit must be a flop's Q net in the JSON netlist, which merges connected wires. A port
+# assigned from a register is only connected to it, and a selection cone stops at that wire.
 set registered {}
 foreach part $parts {
   set part_module [listing $out/select.txt -list-mod \
@@ -46,11 +47,35 @@ foreach part $parts {
   yosys hierarchy -top $part_module
   yosys flatten
   yosys opt_clean
-  set flop_driven [listing $out/select.txt -list {t:$*dff*} %co1:+\[Q\] o:* %i]
-  set logic_driven [listing $out/select.txt -list o:* %ci1 o:* %d {t:$*dff*} %d %co1 o:* %i]
+  yosys select {t:$*dff*} o:*
+  yosys write_json -selected $out/part.json
+  yosys select -clear
   yosys design -pop
-  foreach port $flop_driven {
-    if {$port ni $logic_driven} {
+  set handle [open $out/part.json]
+  set netlist [dict get [json::json2dict [read $handle]] modules $part_module]
+  close $handle
+  file delete $out/part.json
+
+  # Collect the flop outputs, then keep the ports made of them alone
+  set flop_bits {}
+  dict for {cell body} [dict get $netlist cells] {
+    if {[string match {$*dff*} [dict get $body type]]} {
+      foreach bit [dict get $body connections Q] {
+        dict set flop_bits $bit 1
+      }
+    }
+  }
+  dict for {port body} [dict get $netlist ports] {
+    if {[dict get $body direction] ne "output"} {
+      continue
+    }
+    set flop 1
+    foreach bit [dict get $body bits] {
+      if {![dict exists $flop_bits $bit]} {
+        set flop 0
+      }
+    }
+    if {$flop} {
       dict lappend registered $part $port
     }
   }
