@@ -52,11 +52,13 @@ tables and the overflow array drive from flops. With that input listed as flop-d
 inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
 as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
 registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
-ECMP manager at +276.0 ps, which makes 31 units. The route engine
-(68,473 cells), the anchor update (41,631) and the host update (41,599) are over the 40,000-cell
-bound of a layout unit.
+ECMP manager at +276.0 ps, which makes 31 units. On `65720ff` the host and anchor updates raise
+done and their handshake outputs from flops and take their banks' staged flags as flop-driven.
+The host update then meets 360 MHz at +348.8 ps and the anchor update at +280.3 ps, which makes
+33 units. The route engine (68,473 cells), the host update (41,457) and the anchor update (40,349)
+are over the 40,000-cell bound of a layout unit.
 
-The other 54 units miss, each on a signal that enters the unit and leaves it again through logic
+The other 52 units miss, each on a signal that enters the unit and leaves it again through logic
 in the same cycle, for which the shares of its two crossings leave a negative budget. They fall
 into these groups:
 
@@ -66,9 +68,8 @@ into these groups:
 - every buddy allocator, whose ready depends on the error-injection address compare
   (``inject.addr`` to ``alloc.free_ready``), and the epoch unit and the allocator set, whose
   release outputs depend on the current epoch input
-- the command engines, whose requests depend on a bank's status in the same cycle (the host and
-  anchor updates, the ACL engine and its sequencer), and the control unit, whose
-  commit ready depends on the frees pending
+- the command engines, whose requests depend on a bank's status in the same cycle (the ACL engine
+  and its sequencer), and the control unit, whose commit ready depends on the frees pending
 - the ACL lookup's slot request decode and ready select, the overflow array's commit to its maintenance ready, the
   ACL groups' answer chain, the completion queue's post and the error log's pop
 
@@ -298,18 +299,18 @@ into these groups:
      - 8,839
      - 180.1
      -
-   * - `host_update`
+   * - `host_update` (`65720ff`)
      -
-     - 41,599
-     - 4,587
-     - -635.1
-     - way_maint[1].staged to way_maint[1].req_addr[5]
-   * - `anchor_update`
+     - 41,457
+     - 4,600
+     - 348.8
      -
-     - 41,631
-     - 4,529
-     - -650.5
-     - way_maint[1].staged to way_maint[1].req_addr[0]
+   * - `anchor_update` (`65720ff`)
+     -
+     - 40,349
+     - 4,541
+     - 280.3
+     -
    * - `ecmp_manager` (`f4e4522`)
      -
      - 34,841
