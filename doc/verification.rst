@@ -233,8 +233,9 @@ Unit tests
        counts unchanged), a delete at a full extension bank restoring the reserve with two anchor
        commits, ECC_ERROR for a lost anchor bucket, a path node and a node of the remaining
        prefix's chain, audits of tables 44 to 61 with every anchor entry invalid after an audit
-       write or repair, reset in mid-insert, and the long-prefix change rate. A run of a build
-       with an extension depth of 0 checks UNSUPPORTED_LENGTH
+       write or repair, a route command offered right behind an anchor audit and taken two
+       cycles after the audit ends, reset in mid-insert, and the long-prefix change rate. A run
+       of a build with an extension depth of 0 checks UNSUPPORTED_LENGTH
    * - ``unit/host/test_host_table.py``
      - the host table lookup unit against an independent Python model of the hashes, the way
        compare and the stash: hits in both ways and the stash, misses for IPv4, bad VRFs and

@@ -1095,6 +1095,31 @@ async def test_long_audits(dut):
     test.report("long-prefix audits")
 
 
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_anchor_audit_turn(dut):
+    """A route command offered right behind an anchor audit is taken two cycles after the audit ends"""
+    test = RouteTest(dut, 37)
+    await test.start()
+    bench = test.bench
+    if not EXTENSION:
+        return
+    prefix = 0x0A000000
+    for opcode, table in ((OP_AUDIT_READ, TABLE_ANCHOR_WAYS[0]), (OP_AUDIT_WRITE, TABLE_ANCHOR_WAYS[1]),
+                          (OP_AUDIT_READ, TABLE_ANCHOR_STASH)):
+        await test.anchor_audit(opcode, table, 3, lane=0)
+        ended = bench.cycle
+        prefix += 1 << 8
+        command = await test.insert(0, trie.IPV4, 24, prefix, host_bits=False)
+        assert command.status == STATUS_OK, command.describe()
+        assert command.accepted == ended + 2, (
+            f"audit of table {table} ended in cycle {ended}, next command taken in cycle {command.accepted}"
+        )
+        test.log.info("cycle %d: audit of table %d ended, next command taken in cycle %d", ended, table,
+                      command.accepted)
+    await test.delete_all()
+    test.report("anchor audit turn")
+
+
 @cocotb.test(timeout_time=20, timeout_unit="sec")
 async def test_long_rate(dut):
     """Cycles per long-prefix change with lookups on 83% of the slots of every bank"""
@@ -1142,6 +1167,7 @@ DIRECTED_TESTS = [
     "test_long_many",
     "test_long_ecc",
     "test_long_audits",
+    "test_anchor_audit_turn",
     "test_long_rate",
 ]
 
