@@ -21,10 +21,13 @@ bind apl_acl_engine apl_acl_engine_chk #(
     .mover_busy        (mover_busy),
     .mover_req_valid   (mover_req_valid),
     .mover_req_op      (mover_req_op),
-    .slot_req_ready    (slot_req_ready),
+    .mover_req_ready   (slot_accept_ready),
     .update_busy       (update_busy),
     .commit_waiting    (now.state == apl_acl_engine_pkg::StateCommitWait),
     .range_swapped     (range_swapped),
+    .range_write_valid (range_write_valid),
+    .range_swap        (is_range_swap),
+    .commit_turn       (now.state == apl_acl_engine_pkg::StateCommit),
     .pending_push      (u_directory.pending_push),
     .pending_full      (u_directory.pending_full),
     .release_valid     (rule_release_valid),
@@ -67,7 +70,7 @@ bind apl_acl_engine apl_acl_move_chk #(
     .slot_req_addr (slot_req_addr),
     .slot_req_slice(slot_req_slice),
     .slot_req_data (slot_req_data),
-    .commit_done   (commit_done)
+    .commit_done   (u_sequencer.commit_done)
 );
 
 bind apl_acl_engine apl_acl_slot_chk u_acl_slot_chk (

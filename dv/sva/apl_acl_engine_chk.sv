@@ -24,10 +24,13 @@ module apl_acl_engine_chk
     input logic mover_busy,
     input logic mover_req_valid,
     input apl_maint_op_e mover_req_op,
-    input logic slot_req_ready,
+    input logic mover_req_ready,
     input logic update_busy,
     input logic commit_waiting,
     input logic range_swapped,
+    input logic range_write_valid,
+    input logic range_swap,
+    input logic commit_turn,
 
     // Pending rule IDs
     input logic                                        pending_push,
@@ -70,6 +73,11 @@ module apl_acl_engine_chk
       (commit_req_table == TableSrcRange || commit_req_table == TableDstRange))
   else $error("range table swapped while the engine awaits no range commit");
 
+  // Land every shadow range write before the swap that follows it is requested
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      range_write_valid |-> !(range_swap && (commit_turn || commit_waiting)))
+  else $error("shadow range write lands while a range swap is open");
+
   // File a rule ID only with room in the pending list
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pending_push |-> !pending_full)
   else $error("pending list overflow");
@@ -87,7 +95,7 @@ module apl_acl_engine_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_open <= 1'b0;
-    end else if (mover_req_valid && slot_req_ready && mover_req_op != MaintRead) begin
+    end else if (mover_req_valid && mover_req_ready && mover_req_op != MaintRead) begin
       write_open <= 1'b1;
     end else if (slot_rsp_valid) begin
       write_open <= 1'b0;

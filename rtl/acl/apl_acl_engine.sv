@@ -96,8 +96,11 @@ module apl_acl_engine
   logic                                                              commit_fire;
   logic                                                              commit_ok;
   logic                                                              free_fire;
+  apl_rule_location_t                                                moved_location;
+  apl_rule_location_t                                                overflow_location;
 
   // Bank ports
+  logic                                                              slot_accept_ready;
   logic                                                              slot_req_valid;
   logic                                                              slot_req_ready;
   logic                    [    BankIndexWidth-1:0]                  slot_req_bank;
@@ -118,6 +121,7 @@ module apl_acl_engine
   // verilator lint_on UNUSEDSIGNAL
   apl_acl_slot_t                                                     slot_rsp_data;
   apl_ecc_e                                                          slot_rsp_ecc;
+  logic                                                              rule_accept_ready;
   logic                                                              rule_req_valid;
   logic                                                              rule_req_ready;
   apl_maint_op_e                                                     rule_req_op;
@@ -129,7 +133,6 @@ module apl_acl_engine
   apl_ecc_e                [        MaintLanes-1:0]                  rule_rsp_lane_ecc;
   apl_ecc_e                [        MaintLanes-1:0]                  slot_rsp_lane_ecc;
   logic                                                              staged;
-  logic                                                              commit_done;
 
   // Planner and its client
   logic                                                              plan_start;
@@ -240,7 +243,7 @@ module apl_acl_engine
   apl_acl_engine_directory u_directory (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pattern_write  (pattern_write_valid),
+      .pattern_write  (commit_ok && is_pattern),
       .pattern_group  (GroupSelWidth'(field_group)),
       .pattern_value  (pattern),
       .patterns       (patterns),
@@ -303,7 +306,6 @@ module apl_acl_engine
       .command_accept      (command.valid && command.ready),
       .rule_id             (rule_id),
       .rule_slot           (rule_slot),
-      .rule_action         (rule_action),
       .rule_mask           (rule_mask),
       .field_group         (GroupSelWidth'(field_group)),
       .range_table         (range_table),
@@ -328,7 +330,7 @@ module apl_acl_engine
       .overflow_lowest     (overflow_lowest),
       .location_in_group   (location_in_group),
       .location_in_overflow(location_in_overflow),
-      .free_fire           (free_fire),
+      .pending_full        (pending_full),
       .item_home0          (item_home0),
       .item_home1          (item_home1),
       .plan_start          (plan_start),
@@ -351,16 +353,7 @@ module apl_acl_engine
       .mover_req_bucket    (mover_req_bucket),
       .mover_req_slot      (mover_req_slot),
       .mover_req_data      (mover_req_data),
-      .moved_valid         (moved_valid),
-      .moved_rule_id       (moved_rule_id),
-      .moved_table         (moved_table),
-      .moved_bucket        (moved_bucket),
-      .moved_slot          (moved_slot),
-      .update_valid        (update_valid),
       .update_ready        (update_ready),
-      .update_relocate     (update_relocate),
-      .update_rule_id      (update_rule_id),
-      .update_word         (update_word),
       .update_busy         (update_busy),
       .update_req_valid    (update_req_valid),
       .update_req_op       (update_req_op),
@@ -370,6 +363,7 @@ module apl_acl_engine
       .rule_lane           (rule_lane),
       .slot_merged         (slot_merged),
       .rule_merged         (rule_merged),
+      .slot_accept_ready   (slot_accept_ready),
       .slot_req_valid      (slot_req_valid),
       .slot_req_ready      (slot_req_ready),
       .slot_req_bank       (slot_req_bank),
@@ -382,6 +376,7 @@ module apl_acl_engine
       .slot_rsp_data       (slot_rsp_data),
       .slot_rsp_ecc        (slot_rsp_ecc),
       .slot_rsp_lane_ecc   (slot_rsp_lane_ecc),
+      .rule_accept_ready   (rule_accept_ready),
       .rule_req_valid      (rule_req_valid),
       .rule_req_ready      (rule_req_ready),
       .rule_req_op         (rule_req_op),
@@ -391,9 +386,12 @@ module apl_acl_engine
       .rule_rsp_data       (rule_rsp_data),
       .rule_rsp_ecc        (rule_rsp_ecc),
       .rule_rsp_lane_ecc   (rule_rsp_lane_ecc),
-      .commit_fire         (commit_fire),
-      .commit_table        (commit.req_table),
-      .commit_done         (commit_done),
+      .staged              (staged),
+      .commit_ready        (commit.req_ready),
+      .free_ready          (commit.free_ready),
+      .slot_commit_done    (slot.commit_done),
+      .rule_commit_done    (rule_maint.commit_done),
+      .range_swapped       (range_swapped),
       .now                 (now),
       .path                (path)
   );
@@ -476,7 +474,7 @@ module apl_acl_engine
       .relocations_done(!update_busy),
       .relocation_error(update_error),
       .req_valid       (mover_req_valid),
-      .req_ready       (slot_req_ready),
+      .req_ready       (slot_accept_ready),
       .req_table       (mover_req_table),
       .req_op          (mover_req_op),
       .req_bucket      (mover_req_bucket),
@@ -494,6 +492,46 @@ module apl_acl_engine
 
   assign moved_rule_id = moved_entry.rule_id;
 
+  // Queue each move's new location, then the new rule's entry or a delete's cleared one
+  always_comb begin
+    moved_location = '0;
+    moved_location.group = now.group;
+    moved_location.table_sel = moved_table;
+    moved_location.bucket = 9'(moved_bucket);
+    moved_location.slot = moved_slot;
+    overflow_location = '0;
+    overflow_location.overflow = 1'b1;
+    overflow_location[6:0] = 7'(overflow_lowest);
+    update_valid = 1'b0;
+    update_relocate = 1'b0;
+    update_rule_id = rule_id;
+    update_word = '0;
+    case (now.state)
+      StateMove: begin
+        update_valid = moved_valid;
+        update_relocate = 1'b1;
+        update_rule_id = moved_rule_id;
+        update_word.location = moved_location;
+        if (!mover_busy && !mover_error) begin
+          update_valid = 1'b1;
+          update_relocate = 1'b0;
+          update_rule_id = rule_id;
+          update_word = '{valid: 1'b1, location: now.location, action: rule_action};
+        end
+      end
+      StateOverflow: begin
+        update_valid = overflow_free;
+        update_word  = '{valid: 1'b1, location: overflow_location, action: rule_action};
+      end
+      StateDeleteRule: begin
+        update_valid = 1'b1;
+        update_word = path.rule_word;
+        update_word.valid = 1'b0;
+      end
+      default: ;
+    endcase
+  end
+
   // Rule table writes run alongside the bucket moves
   apl_acl_engine_rules #(
       .DEPTH(MaxMoves + 1)
@@ -509,7 +547,7 @@ module apl_acl_engine
       .clear_error  (move_start),
       .read_error   (update_error),
       .req_valid    (update_req_valid),
-      .req_ready    (rule_req_ready),
+      .req_ready    (rule_accept_ready),
       .req_op       (update_req_op),
       .req_addr     (update_req_addr),
       .req_data     (update_req_data),
@@ -548,24 +586,16 @@ module apl_acl_engine
   assign rule_rsp_lane_ecc = rule_maint.rsp_lane_ecc;
   assign unused_rule_tag = rule_maint.rsp_tag;
 
-  // Select the staging flags of the committed table
+  // Select the staging flag of the committed table
   always_comb begin
     staged = 1'b1;
-    commit_done = 1'b0;
     if (commit.req_table == TableRule) begin
       staged = rule_maint.staged;
-      commit_done = rule_maint.commit_done;
-    end else if (commit.req_table == TableSrcRange || commit.req_table == TableDstRange) begin
-      commit_done = range_swapped;
     end else if (commit.req_table == TableOverflow) begin
       staged = slot.staged[BucketTables];
-      commit_done = slot.commit_done[BucketTables];
     end
     for (int bank = 0; bank < BucketTables; bank++) begin
-      if (commit.req_table == TableAclBucket0 + apl_table_t'(bank)) begin
-        staged = slot.staged[bank];
-        commit_done = slot.commit_done[bank];
-      end
+      if (commit.req_table == TableAclBucket0 + apl_table_t'(bank)) staged = slot.staged[bank];
     end
   end
 
@@ -594,13 +624,29 @@ module apl_acl_engine
   assign commit_fire = commit.req_valid && commit.req_ready;
   assign commit_ok = commit_fire && now.status == StatusOk;
 
-  // Write patterns and shadow range entries at the command's turn
-  assign pattern_write_valid = commit_ok && is_pattern;
-  assign pattern_write_group = field_group;
-  assign pattern_write_value = pattern;
-  assign range_write_valid = commit_ok && is_range_write;
-  assign range_write_table = range_table;
-  assign range_write_index = range_index;
-  assign range_write_entry = range_entry;
+  // Write patterns and shadow range entries in the cycle after the command's turn
+  // Both leave flops, because the grant comes late in the cycle. The next command decodes two
+  // cycles later at the earliest, so no swap or audit read sees the shadow before the write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pattern_write_valid <= 1'b0;
+      range_write_valid   <= 1'b0;
+    end else begin
+      pattern_write_valid <= commit_ok && is_pattern;
+      range_write_valid   <= commit_ok && is_range_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_ok && is_pattern) begin
+      pattern_write_group <= field_group;
+      pattern_write_value <= pattern;
+    end
+    if (commit_ok && is_range_write) begin
+      range_write_table <= range_table;
+      range_write_index <= range_index;
+      range_write_entry <= range_entry;
+    end
+  end
 
 endmodule

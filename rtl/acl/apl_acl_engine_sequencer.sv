@@ -3,7 +3,9 @@
 module apl_acl_engine_sequencer
   import apl_pkg::*;
   import apl_acl_engine_pkg::*;
-(
+#(
+    localparam int unsigned BucketTables = 2 * AclGroups
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,7 +13,6 @@ module apl_acl_engine_sequencer
     input logic                                  command_accept,
     input logic             [   RuleIdWidth-1:0] rule_id,
     input apl_acl_slot_t                         rule_slot,
-    input apl_acl_action_t                       rule_action,
     input logic             [   AclKeyWidth-1:0] rule_mask,
     input logic             [ GroupSelWidth-1:0] field_group,
     input apl_table_t                            range_table,
@@ -41,7 +42,7 @@ module apl_acl_engine_sequencer
     input logic [OverflowIndexWidth-1:0]                  overflow_lowest,
     input logic                                           location_in_group,
     input logic                                           location_in_overflow,
-    input logic                                           free_fire,
+    input logic                                           pending_full,
 
     // Planner
     input  logic [BucketWidth-1:0] item_home0,
@@ -68,23 +69,14 @@ module apl_acl_engine_sequencer
     input logic          [BucketWidth-1:0] mover_req_bucket,
     input logic          [  SlotWidth-1:0] mover_req_slot,
     input apl_acl_slot_t                   mover_req_data,
-    input logic                            moved_valid,
-    input logic          [RuleIdWidth-1:0] moved_rule_id,
-    input logic                            moved_table,
-    input logic          [BucketWidth-1:0] moved_bucket,
-    input logic          [  SlotWidth-1:0] moved_slot,
 
     // Rule table update queue
-    output logic                               update_valid,
-    input  logic                               update_ready,
-    output logic                               update_relocate,
-    output logic           [  RuleIdWidth-1:0] update_rule_id,
-    output apl_rule_word_t                     update_word,
-    input  logic                               update_busy,
-    input  logic                               update_req_valid,
-    input  apl_maint_op_e                      update_req_op,
-    input  logic           [RuleAddrWidth-1:0] update_req_addr,
-    input  apl_rule_word_t                     update_req_data,
+    input logic                               update_ready,
+    input logic                               update_busy,
+    input logic                               update_req_valid,
+    input apl_maint_op_e                      update_req_op,
+    input logic           [RuleAddrWidth-1:0] update_req_addr,
+    input apl_rule_word_t                     update_req_data,
 
     // Audit lanes
     input logic           [127:0] slot_lane,
@@ -92,7 +84,8 @@ module apl_acl_engine_sequencer
     input apl_acl_slot_t          slot_merged,
     input apl_rule_word_t         rule_merged,
 
-    // Bucket and overflow port
+    // Bucket and overflow port, with the ready of its buffer for the mover
+    output logic                               slot_accept_ready,
     output logic                               slot_req_valid,
     input  logic                               slot_req_ready,
     output logic          [BankIndexWidth-1:0] slot_req_bank,
@@ -106,7 +99,8 @@ module apl_acl_engine_sequencer
     input  apl_ecc_e                           slot_rsp_ecc,
     input  apl_ecc_e      [    MaintLanes-1:0] slot_rsp_lane_ecc,
 
-    // Rule table port
+    // Rule table port, with the ready of its buffer for the update queue
+    output logic                               rule_accept_ready,
     output logic                               rule_req_valid,
     input  logic                               rule_req_ready,
     output apl_maint_op_e                      rule_req_op,
@@ -117,10 +111,13 @@ module apl_acl_engine_sequencer
     input  apl_ecc_e                           rule_rsp_ecc,
     input  apl_ecc_e       [   MaintLanes-1:0] rule_rsp_lane_ecc,
 
-    // Commit
-    input logic       commit_fire,
-    input apl_table_t commit_table,
-    input logic       commit_done,
+    // Commit, staging and free handshakes
+    input logic                  staged,
+    input logic                  commit_ready,
+    input logic                  free_ready,
+    input logic [BucketTables:0] slot_commit_done,
+    input logic                  rule_commit_done,
+    input logic                  range_swapped,
 
     // Step and words of the command
     output apl_acl_engine_control_t now,
@@ -134,7 +131,6 @@ module apl_acl_engine_sequencer
   logic                    [BankIndexWidth-1:0] group_bank;
   apl_rule_location_t                           placed_location;
   apl_rule_location_t                           overflow_location;
-  apl_rule_location_t                           moved_location;
   logic                                         audit_bucket;
   logic                                         audit_rule;
   logic                                         audit_overflow;
@@ -145,6 +141,35 @@ module apl_acl_engine_sequencer
   logic                    [ SlotAddrWidth-1:0] located_addr;
   logic                    [     SlotWidth-1:0] located_slice;
   logic                    [BankIndexWidth-1:0] audit_bank;
+  apl_table_t                                   commit_table;
+  logic                                         commit_fire;
+  logic                                         commit_done;
+  logic                                         free_fire;
+
+  // Requests into the port buffers
+  typedef struct packed {
+    logic [BankIndexWidth-1:0] bank;
+    apl_maint_op_e             op;
+    logic [SlotAddrWidth-1:0]  addr;
+    logic [SlotWidth-1:0]      slice;
+    apl_acl_slot_t             data;
+    logic [MaintTagWidth-1:0]  tag;
+  } slot_request_t;
+
+  typedef struct packed {
+    apl_maint_op_e            op;
+    logic [RuleAddrWidth-1:0] addr;
+    apl_rule_word_t           data;
+  } rule_request_t;
+
+  logic          slot_request_valid;
+  slot_request_t slot_request;
+  slot_request_t slot_buffered;
+  logic          slot_push;
+  logic          rule_request_valid;
+  rule_request_t rule_request;
+  rule_request_t rule_buffered;
+  logic          rule_push;
 
   // Pick the next eligible group at or after the cursor
   always_comb begin
@@ -170,17 +195,11 @@ module apl_acl_engine_sequencer
     overflow_location = '0;
     overflow_location.overflow = 1'b1;
     overflow_location[6:0] = 7'(overflow_lowest);
-    moved_location = '0;
-    moved_location.group = now.group;
-    moved_location.table_sel = moved_table;
-    moved_location.bucket = 9'(moved_bucket);
-    moved_location.slot = moved_slot;
   end
 
   // Address the slot that the rule table names
   // The slot read and audit requests take these from registers, not from the next-state logic,
-  // because that logic depends on the addressed bank's ready and the slice fans out to every
-  // bucket bank.
+  // because the slice fans out to every bucket bank.
   assign located_bank = location_in_overflow ? OverflowBank :
       BankIndexWidth'({now.location.group, now.location.table_sel});
   assign located_addr = location_in_overflow ? SlotAddrWidth'(now.location[6:0]) :
@@ -205,15 +224,32 @@ module apl_acl_engine_sequencer
     end
   end
 
+  // Take the commit and free handshakes from the raw readies
+  assign commit_table = now.status == StatusOk ? now.table_id : TableNone;
+  assign commit_fire = now.state == StateCommit && staged && commit_ready;
+  assign free_fire = now.state == StateFree && !pending_full && free_ready;
+
+  // Select the commit flag of the committed table
+  always_comb begin
+    commit_done = 1'b0;
+    if (now.table_id == TableRule) begin
+      commit_done = rule_commit_done;
+    end else if (now.table_id == TableSrcRange || now.table_id == TableDstRange) begin
+      commit_done = range_swapped;
+    end else if (now.table_id == TableOverflow) begin
+      commit_done = slot_commit_done[BucketTables];
+    end
+    for (int bank = 0; bank < BucketTables; bank++) begin
+      if (now.table_id == TableAclBucket0 + apl_table_t'(bank))
+        commit_done = slot_commit_done[bank];
+    end
+  end
+
   // Sequence the command
   always_comb begin
     next = now;
     path_next = path;
     plan_start = 1'b0;
-    update_valid = 1'b0;
-    update_relocate = 1'b0;
-    update_rule_id = rule_id;
-    update_word = '0;
 
     case (now.state)
       StateIdle: begin
@@ -261,7 +297,7 @@ module apl_acl_engine_sequencer
       end
 
       StateRuleRead: begin
-        if (rule_req_ready) next.state = StateRuleWait;
+        if (rule_push) next.state = StateRuleWait;
       end
 
       StateRuleWait: begin
@@ -305,7 +341,7 @@ module apl_acl_engine_sequencer
 
       StatePlanWait: begin
         if (slot_rsp_valid) path_next.slot = slot_rsp_data;
-        if (slot_req_valid && slot_req_ready) next.slice = now.slice + 1'b1;
+        if (slot_push) next.slice = now.slice + 1'b1;
         if (plan_done) begin
           next.location = placed_location;
           next.table_id = TableAclBucket0 + apl_table_t'({now.group, place_table});
@@ -322,23 +358,12 @@ module apl_acl_engine_sequencer
         end
       end
 
-      // Report each move's new location, then write the new rule's entry
+      // Leave once the new rule's entry is queued behind the moves
       StateMove: begin
-        update_valid = moved_valid;
-        update_relocate = 1'b1;
-        update_rule_id = moved_rule_id;
-        update_word.location = moved_location;
         if (!mover_busy) begin
           next.state = StateSettle;
-          if (mover_error) begin
-            next.status = StatusEccError;
-          end else begin
-            update_valid = 1'b1;
-            update_relocate = 1'b0;
-            update_rule_id = rule_id;
-            update_word = '{valid: 1'b1, location: now.location, action: rule_action};
-            if (!update_ready) next.state = StateMove;
-          end
+          if (mover_error) next.status = StatusEccError;
+          else if (!update_ready) next.state = StateMove;
         end
       end
 
@@ -347,8 +372,6 @@ module apl_acl_engine_sequencer
         if (!overflow_free) begin
           next.status = StatusTableFull;
         end else begin
-          update_valid = 1'b1;
-          update_word  = '{valid: 1'b1, location: overflow_location, action: rule_action};
           if (update_ready) begin
             next.overflow = 1'b1;
             next.location = overflow_location;
@@ -372,7 +395,7 @@ module apl_acl_engine_sequencer
         if (!location_in_overflow && !(location_in_group &&
                                        32'(now.location.bucket) < AclBuckets)) begin
           next.state = StateDeleteRule;
-        end else if (slot_req_ready) begin
+        end else if (slot_push) begin
           next.state = StateSlotWait;
         end
       end
@@ -394,9 +417,6 @@ module apl_acl_engine_sequencer
 
       // Clear the entry's valid bit and keep its action for lookups still in flight
       StateDeleteRule: begin
-        update_valid = 1'b1;
-        update_word = path.rule_word;
-        update_word.valid = 1'b0;
         next.unlinks = 1'b1;
         if (update_ready) next.state = now.slot_match ? StateStage : StateSettle;
       end
@@ -405,7 +425,7 @@ module apl_acl_engine_sequencer
         path_next.stage_bank = audit_bank;
         path_next.stage_addr = SlotAddrWidth'(audit_addr);
         next.slice = audit_slice;
-        if (audit_rule ? rule_req_ready : slot_req_ready) next.state = StateAuditWait;
+        if (audit_rule ? rule_push : slot_push) next.state = StateAuditWait;
       end
 
       StateAuditWait: begin
@@ -441,7 +461,7 @@ module apl_acl_engine_sequencer
       end
 
       StateStage: begin
-        if (now.table_id == TableRule ? rule_req_ready : slot_req_ready) begin
+        if (now.table_id == TableRule ? rule_push : slot_push) begin
           next.stage_open = 1'b1;
           next.state = StateSettle;
         end
@@ -501,78 +521,126 @@ module apl_acl_engine_sequencer
     path <= path_next;
   end
 
-  // Drive the bucket and overflow port of the current step
+  // Build the bucket and overflow request of the current step
+  // Planner reads send zero data, because the answers they collect rewrite the slot word while a
+  // read waits in front of a busy bank.
   always_comb begin
-    slot_req_valid = 1'b0;
-    slot_req_bank = path.stage_bank;
-    slot_req_op = MaintRead;
-    slot_req_addr = path.stage_addr;
-    slot_req_slice = now.slice;
-    slot_req_data = path.slot;
-    slot_req_tag = '0;
-    plan_read_ready = 1'b0;
+    slot_request_valid = 1'b0;
+    slot_request = '{
+        bank: path.stage_bank,
+        op: MaintRead,
+        addr: path.stage_addr,
+        slice: now.slice,
+        data: path.slot,
+        tag: '0
+    };
     case (now.state)
       StatePlanWait: begin
-        slot_req_valid = plan_read_valid;
-        slot_req_bank = group_bank | BankIndexWidth'(plan_read_table);
-        slot_req_addr = SlotAddrWidth'(plan_read_bucket);
-        slot_req_tag = MaintTagWidth'({now.slice, plan_read_table});
-        plan_read_ready = slot_req_ready && now.slice == SlotWidth'(AclSlots - 1);
+        slot_request_valid = plan_read_valid;
+        slot_request.bank  = group_bank | BankIndexWidth'(plan_read_table);
+        slot_request.addr  = SlotAddrWidth'(plan_read_bucket);
+        slot_request.data  = '0;
+        slot_request.tag   = MaintTagWidth'({now.slice, plan_read_table});
       end
       StateMove: begin
-        slot_req_valid = mover_req_valid;
-        slot_req_bank = group_bank | BankIndexWidth'(mover_req_table);
-        slot_req_op = mover_req_op;
-        slot_req_addr = SlotAddrWidth'(mover_req_bucket);
-        slot_req_slice = mover_req_slot;
-        slot_req_data = mover_req_data;
+        slot_request_valid = mover_req_valid;
+        slot_request.bank = group_bank | BankIndexWidth'(mover_req_table);
+        slot_request.op = mover_req_op;
+        slot_request.addr = SlotAddrWidth'(mover_req_bucket);
+        slot_request.slice = mover_req_slot;
+        slot_request.data = mover_req_data;
       end
       StateSlotRead: begin
-        slot_req_valid = location_in_overflow || (location_in_group &&
-                                                  32'(now.location.bucket) < AclBuckets);
-        slot_req_bank = located_bank;
-        slot_req_addr = located_addr;
-        slot_req_slice = located_slice;
+        slot_request_valid = location_in_overflow || (location_in_group &&
+                                                      32'(now.location.bucket) < AclBuckets);
+        slot_request.bank = located_bank;
+        slot_request.addr = located_addr;
+        slot_request.slice = located_slice;
       end
       StateAuditRead: begin
-        slot_req_valid = !audit_rule;
-        slot_req_bank  = audit_bank;
-        slot_req_addr  = SlotAddrWidth'(audit_addr);
-        slot_req_slice = audit_slice;
+        slot_request_valid = !audit_rule;
+        slot_request.bank  = audit_bank;
+        slot_request.addr  = SlotAddrWidth'(audit_addr);
+        slot_request.slice = audit_slice;
       end
       StateStage: begin
-        slot_req_valid = now.table_id != TableRule;
-        slot_req_op = MaintStage;
+        slot_request_valid = now.table_id != TableRule;
+        slot_request.op = MaintStage;
       end
       default: ;
     endcase
   end
 
-  // Drive the rule table port, shared with the update queue
+  assign slot_push = slot_request_valid && slot_accept_ready;
+
+  // Take the planner's read on the last slice it needs
+  // The planner's valid is left out, because the planner qualifies its own handshake and the
+  // valid would reach this output through logic.
+  assign plan_read_ready = now.state == StatePlanWait && slot_accept_ready &&
+      now.slice == SlotWidth'(AclSlots - 1);
+
+  // Buffer the slot request, so the port leaves flops
+  apl_skid #(
+      .WIDTH($bits(slot_request_t))
+  ) u_slot_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (slot_request_valid),
+      .in_ready (slot_accept_ready),
+      .in_data  (slot_request),
+      .out_valid(slot_req_valid),
+      .out_ready(slot_req_ready),
+      .out_data (slot_buffered)
+  );
+
+  assign slot_req_bank  = slot_buffered.bank;
+  assign slot_req_op    = slot_buffered.op;
+  assign slot_req_addr  = slot_buffered.addr;
+  assign slot_req_slice = slot_buffered.slice;
+  assign slot_req_data  = slot_buffered.data;
+  assign slot_req_tag   = slot_buffered.tag;
+
+  // Build the rule table request, shared with the update queue
   always_comb begin
-    rule_req_valid = update_req_valid;
-    rule_req_op = update_req_op;
-    rule_req_addr = update_req_addr;
-    rule_req_data = update_req_data;
+    rule_request_valid = update_req_valid;
+    rule_request = '{op: update_req_op, addr: update_req_addr, data: update_req_data};
     if (!update_busy) begin
-      rule_req_valid = 1'b0;
-      rule_req_op = MaintRead;
-      rule_req_addr = RuleAddrWidth'(rule_id);
-      rule_req_data = path.rule_word;
+      rule_request_valid = 1'b0;
+      rule_request = '{op: MaintRead, addr: RuleAddrWidth'(rule_id), data: path.rule_word};
       case (now.state)
-        StateRuleRead: rule_req_valid = 1'b1;
+        StateRuleRead: rule_request_valid = 1'b1;
         StateAuditRead: begin
-          rule_req_valid = audit_rule;
-          rule_req_addr  = RuleAddrWidth'(audit_addr);
+          rule_request_valid = audit_rule;
+          rule_request.addr  = RuleAddrWidth'(audit_addr);
         end
         StateStage: begin
-          rule_req_valid = now.table_id == TableRule;
-          rule_req_op = MaintStage;
-          rule_req_addr = RuleAddrWidth'(audit_addr);
+          rule_request_valid = now.table_id == TableRule;
+          rule_request.op = MaintStage;
+          rule_request.addr = RuleAddrWidth'(audit_addr);
         end
         default: ;
       endcase
     end
   end
+
+  assign rule_push = rule_request_valid && rule_accept_ready;
+
+  // Buffer the rule table request
+  apl_skid #(
+      .WIDTH($bits(rule_request_t))
+  ) u_rule_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rule_request_valid),
+      .in_ready (rule_accept_ready),
+      .in_data  (rule_request),
+      .out_valid(rule_req_valid),
+      .out_ready(rule_req_ready),
+      .out_data (rule_buffered)
+  );
+
+  assign rule_req_op   = rule_buffered.op;
+  assign rule_req_addr = rule_buffered.addr;
+  assign rule_req_data = rule_buffered.data;
 
 endmodule
