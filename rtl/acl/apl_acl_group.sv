@@ -43,6 +43,7 @@ module apl_acl_group
   logic            [AclBucketAddrWidth-1:0] index1;
   logic            [                   1:0] table_ecc;
   apl_acl_answer_t [                   1:0] table_answers;
+  apl_acl_answer_t                          answer_merged;
 
   apl_inject_if table_inject[2] ();
 
@@ -115,7 +116,9 @@ module apl_acl_group
 
   assign ecc_error = |table_ecc;
 
-  // Merge the two tables' answers into the chain
+  // Merge the two tables' answers into the chain and register them
+  // Every group behind this one adds a cycle to its answers. That is safe only because the
+  // engine never has answers open in two groups, so no two answers meet at a merge.
   assign table_answers[0] = '{
           valid: table0_maint.rsp_valid,
           op: table0_maint.rsp_op,
@@ -138,7 +141,12 @@ module apl_acl_group
   ) u_answer_merge (
       .answer_in (answer_in),
       .answers   (table_answers),
-      .answer_out(answer_out)
+      .answer_out(answer_merged)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) answer_out <= '0;
+    else answer_out <= answer_merged;
+  end
 
 endmodule

@@ -22,8 +22,10 @@ interface apl_acl_slot_if;
 
   // Answer of the one bank that answers in the cycle
   // Every bank drives its answer fields zero while it does not answer, and at most one bank
-  // answers per cycle, so the answers merge by OR. Reads answer a fixed time after their grant,
-  // at most one request is granted per cycle, and the engine sends nothing while a write is open.
+  // answers per cycle, so the answers merge by OR. Each group registers the chain once, so a
+  // bank answers a fixed time after its grant that grows by a cycle for every group behind it.
+  // At most one request is granted per cycle, the engine has answers open in one group at a
+  // time, and it sends nothing while a write is open.
   logic                               rsp_valid;
   apl_maint_op_e                      rsp_op;
   logic          [ MaintTagWidth-1:0] rsp_tag;
