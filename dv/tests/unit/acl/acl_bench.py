@@ -46,6 +46,8 @@ class Request:
     tag: int
     slice: int = 0
     response: object = None
+    granted: int = 0
+    answered: int = 0
 
 
 class AclBench:
@@ -313,9 +315,11 @@ class AclBench:
                 assert tag == self.in_flight.tag, f"response tag {tag}, expected {self.in_flight.tag}"
                 assert op == self.in_flight.op, f"response op {op}, expected {self.in_flight.op}"
                 self.in_flight.response = (int(dut.maint_rsp_data.value), int(dut.maint_rsp_ecc.value))
+                self.in_flight.answered = self.cycle
                 self.in_flight = None
         elif self.requests and int(dut.maint_req_valid.value) and int(dut.maint_req_ready.value):
             self.in_flight = self.requests.popleft()
+            self.in_flight.granted = self.cycle
 
     def _restart(self):
         self.stimulus.clear()

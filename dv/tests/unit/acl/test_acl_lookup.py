@@ -26,6 +26,7 @@ from acl_bench import (  # noqa: E402
 )
 
 SEED = 20261220
+BANK_READ_LATENCY = 2
 
 
 # Rule sets
@@ -312,6 +313,45 @@ async def acl_reset_in_traffic(dut):
     data, _ = await bench.read_word(bench.overflow_port, 0)
     assert data == 0
     bench.report("reset in traffic")
+
+
+@cocotb.test()
+async def acl_answer_chain(dut):
+    """Slot answers take one more cycle for every group behind the answering bank, and a reset
+    clears the answers still in the chain"""
+    bench = await AclBench.start(dut, SEED + 6)
+    await set_patterns(bench)
+    bases = await load_clusters(bench, 2)
+
+    # Read every bucket table and the overflow array, and time each answer from its grant
+    for port in list(range(bench.tables)) + [bench.overflow_port]:
+        behind = bench.groups if port == bench.overflow_port else bench.groups - port // 2
+        expected = BANK_READ_LATENCY + behind
+        request = bench.maint(port, MAINT_READ, 0)
+        while request.response is None:
+            await FallingEdge(dut.clk)
+        latency = request.answered - request.granted
+        assert latency == expected, f"port {port} answered after {latency} cycles, expected {expected}"
+    bench.log.info(f"slot answers after {BANK_READ_LATENCY} cycles plus one a group behind the bank")
+
+    # Reset while an overflow answer is in the chain, and see no answer come out
+    request = bench.maint(bench.overflow_port, MAINT_READ, 0)
+    while not request.granted:
+        await FallingEdge(dut.clk)
+    for _ in range(BANK_READ_LATENCY + 1):
+        await FallingEdge(dut.clk)
+    await bench.reset(1)
+    for _ in range(BANK_READ_LATENCY + bench.groups + 2):
+        assert int(dut.maint_rsp_valid.value) == 0, "an answer left the chain after reset"
+        await FallingEdge(dut.clk)
+    await bench.wait_init()
+
+    # Read the cleared overflow array right after init
+    data, _ = await bench.read_word(bench.overflow_port, 0)
+    assert data == 0, "overflow entry not cleared by reset"
+    traffic(bench, bases, 50)
+    await bench.settle()
+    bench.report("answer chain")
 
 
 @cocotb.test()

@@ -24,6 +24,7 @@ class AclBench:
 
     def __init__(self, dut, build="small", seed=1, load=LOOKUP_LOAD):
         self.dut = dut
+        self.build = build
         self.placement = AclPlacement(build)
         self.groups = self.placement.groups
         self.banks = 2 * self.groups + 2
@@ -90,6 +91,36 @@ class AclBench:
 
     def log(self, message):
         self.dut._log.info(message)
+
+    async def reset(self, cycles=2, commands=()):
+        """Reset the engine and its banks in mid-command, dropping every command and table model,
+        and present the given commands from the reset on, returning their sequence numbers"""
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.commands.clear()
+        self.presented = None
+        self.current = None
+        self.waiters.clear()
+        self.tokens.clear()
+        self.swaps.clear()
+        self.committing.clear()
+        self.unlinked = []
+        self.releases.clear()
+        self.forced_busy.clear()
+        self.words.clear()
+        self.staged.clear()
+        self.visible.clear()
+        self.live.clear()
+        self.ranges = [[(0, 0, 0)] * 64, [(0, 0, 0)] * 64]
+        self.shadows = [[(0, 0, 0)] * 64, [(0, 0, 0)] * 64]
+        self.patterns_written.clear()
+        self.placement = AclPlacement(self.build)
+        seqs = [self.submit(command) for command in commands]
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.log(f"reset for {cycles} cycles at cycle {self.cycle}")
+        return seqs
 
     # Commands
     def descriptor(self, command):

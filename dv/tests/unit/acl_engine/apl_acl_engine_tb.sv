@@ -107,6 +107,8 @@ module apl_acl_engine_tb
 
   logic [BucketTables:0] bank_init_done;
   apl_acl_answer_t [BucketTables:0] bank_answers;
+  apl_acl_answer_t [AclGroups:0] chain_answers;
+  apl_acl_answer_t [AclGroups-1:0] merged_answers;
   apl_acl_answer_t slot_answer;
   logic [BucketTables:0] answer_valid;
 
@@ -234,7 +236,7 @@ module apl_acl_engine_tb
           lane_ecc: overflow_maint.rsp_lane_ecc
       };
 
-  // Decode slot requests and merge the answers as the lookup does
+  // Decode slot requests and chain the answers as the lookup does
   apl_acl_slot_port u_slot_port (
       .slot          (slot),
       .answer        (slot_answer),
@@ -242,13 +244,34 @@ module apl_acl_engine_tb
       .overflow_maint(overflow_maint)
   );
 
-  apl_acl_answer_merge #(
-      .INPUTS(BucketTables + 1)
-  ) u_answer_merge (
-      .answer_in ('0),
-      .answers   (bank_answers),
-      .answer_out(slot_answer)
-  );
+  // Mask the overflow model's answer, because unlike the array it keeps its fields between answers
+  assign chain_answers[0] = bank_answers[BucketTables].valid ? bank_answers[BucketTables] : '0;
+
+  for (genvar group = 0; group < AclGroups; group++) begin : gen_chain
+    apl_acl_answer_merge #(
+        .INPUTS(2)
+    ) u_answer_merge (
+        .answer_in (chain_answers[group]),
+        .answers   (bank_answers[2*group+:2]),
+        .answer_out(merged_answers[group])
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) chain_answers[group+1] <= '0;
+      else chain_answers[group+1] <= merged_answers[group];
+    end
+
+    apl_acl_answer_chk #(
+        .SOURCES(2)
+    ) u_chain_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .answer_in   (chain_answers[group]),
+        .source_valid({bank_answers[2*group+1].valid, bank_answers[2*group].valid})
+    );
+  end
+
+  assign slot_answer = chain_answers[AclGroups];
 
   always_comb begin
     for (int bank = 0; bank <= BucketTables; bank++) answer_valid[bank] = bank_answers[bank].valid;

@@ -99,6 +99,10 @@ async def delete(bench, rule_id, what=None):
 async def set_pattern(bench, group, pattern):
     expected = bench.placement.pattern(group, pattern)
     await expect(bench, pattern_command(group, pattern), expected, f"pattern of group {group}")
+
+    # Check the write, which lands in the cycle after the commit grant
+    await FallingEdge(bench.dut.clk)
+    await FallingEdge(bench.dut.clk)
     if expected == model.STATUS_OK:
         assert bench.patterns_written.get(group) == pattern, "pattern not written"
 
@@ -637,6 +641,84 @@ async def acl_ranges(dut):
     assert data == (8 | 8080 << 16 | 1 << 32), f"active entry {data:#x} right after the swap"
     await bench.settle()
     bench.log("range writes reach the shadow copy, and an audit read right behind a swap sees them")
+
+
+@cocotb.test()
+async def acl_writes_then_use(dut):
+    bench = await start(dut, seed=11)
+    placement = bench.placement
+
+    # Queue a pattern write with an insert into its group right behind it
+    entry = rule(5, 0x3C, 0xFF)
+    pattern_status = placement.pattern(0, 0xF0)
+    insert_status = placement.insert(entry)
+    pattern_seq = bench.submit(pattern_command(0, 0xF0))
+    insert_seq = bench.submit(insert_command(entry))
+    completion, _ = await bench.wait(pattern_seq)
+    assert completion.status == pattern_status, f"pattern write: status {completion.status}"
+    completion, _ = await bench.wait(insert_seq)
+    assert completion.status == insert_status, f"insert behind the pattern: status {completion.status}"
+    await bench.settle()
+    bench.check_tables()
+    assert placement.locations[5][1] == 0, "the insert missed the group whose pattern was just written"
+    assert bench.patterns_written.get(0) == 0xF0, "pattern not written"
+    bench.log("an insert right behind a pattern write lands in that group")
+
+    # Queue a range write, its swap and an audit read back to back
+    fields = {"field": 0, "entry": 3, "valid": 1, "boundary": 443, "labels": 16}
+    write_seq = bench.submit(Command(model.OP_RANGE_WRITE, fields))
+    data = await swap_and_read(bench, 0, 3)
+    completion, _ = await bench.wait(write_seq)
+    assert completion.status == model.STATUS_OK, f"range write: status {completion.status}"
+    assert data == (16 | 443 << 16 | 1 << 32), f"active entry {data:#x} right after write and swap"
+    bench.log("a swap right behind a range write copies it, and a read right behind the swap sees it")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_bank_holdback(dut):
+    bench = AclBench(dut, seed=12, load=0.97)
+    await bench.start()
+    rng = random.Random(1212)
+    await set_pattern(bench, 0, 0xFF)
+    await set_pattern(bench, 1, UNUSED_KEY_BIT)
+
+    # Fill group 0 into cuckoo chains while the banks take a request on 3% of cycles
+    for rule_id in range(56):
+        await insert(bench, rule(rule_id, rng.getrandbits(8), 0xFF))
+    await check_counts(bench)
+    bench.log(f"56 inserts placed with banks busy on 97% of cycles, {bench.move_writes} move writes")
+    await delete_all(bench)
+
+
+@cocotb.test()
+async def acl_reset_buffered(dut):
+    bench = await start(dut, seed=13)
+    rng = random.Random(1313)
+    sequencer = dut.u_engine.u_sequencer
+
+    # Hold the bucket banks busy during an insert until a planner read waits in the slot buffer
+    for rule_id in range(12):
+        await insert(bench, rule(rule_id, rng.getrandbits(8), 0xFF))
+    bench.submit(insert_command(rule(20, rng.getrandbits(8), 0xFF)))
+    for bank in range(1, 1 + 2 * bench.groups):
+        bench.force_busy(bank, 400)
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+        if sequencer.u_slot_skid.skid_valid.value == 1:
+            break
+    assert sequencer.u_slot_skid.skid_valid.value == 1, "the slot buffer never filled"
+    bench.log(f"slot buffer full at cycle {bench.cycle}, resetting")
+    (seq,) = await bench.reset(commands=[pattern_command(0, 0xFF)])
+
+    # Check the command presented through reset, then an insert into the cleared tables
+    assert bench.placement.pattern(0, 0xFF) == model.STATUS_OK
+    completion, _ = await bench.wait(seq)
+    assert completion.status == model.STATUS_OK, f"pattern right after reset: status {completion.status}"
+    await insert(bench, rule(7, 0x5A, 0xFF), "insert right after reset")
+    await check_counts(bench)
+    bench.log("reset drops the buffered requests, and the first command after it completes")
+    await delete_all(bench)
 
 
 @cocotb.test()
