@@ -1017,23 +1017,29 @@ another module as driven by x (:doc:`design_review`, finding 36). The slot port 
 engine selects the pair of the table it commits.
 
 The answers return on a chain through the groups. Each group merges its two bucket tables' answers
-into the chain with ``apl_acl_answer_merge``, which ORs in every input whose valid bit is set. The
-overflow array's answer enters group 0, each group passes the chain to the next, and the last
-group's output goes to ``apl_acl_slot_port``, which returns it as the slot port's answer. An OR
-merge needs two rules, which the slot interface states:
+into the chain with ``apl_acl_answer_merge``, which ORs in every input whose valid bit is set, and
+registers the result. The overflow array's answer enters group 0, each group passes its register to
+the next, and the last group's register goes to ``apl_acl_slot_port``, which returns it as the slot
+port's answer. A bucket table of group g therefore answers G - g cycles later than the bank
+itself, and the overflow array G cycles later. The register is reset to zero. An OR merge needs
+three rules, which the slot interface states:
 
 * A bank drives its answer fields zero in every cycle in which it does not answer. The merge masks
   the bucket tables by their valid bits, and the overflow array clears its answer registers
   itself, because it joins the chain without a merge.
 * At most one bank answers per cycle. Reads answer a fixed time after their grant, at most one
   request is granted per cycle, and the engine sends nothing while a write is open.
+* The engine has answers open in one group at a time. The planner's reads of h0 and h1 and the
+  mover's reads and writes stay in one group, and every other step waits for its answer before it
+  addresses another bank. ``apl_acl_answer_chk`` at each merge asserts that no two answers meet.
 
-No register sits between the engine and the lookup. The grant loop runs from an engine flop
-through the bank index, the decode, the bank's ``req_ready`` and the select back to the engine's
-flops, and only the whole-chip run (``make synth``) times it from flop to flop. The answer chain
-starts at the bank flops and passes up to eight groups, one AND and one OR level each. The merge
-sits in the groups rather than in the lookup wrapper because a merge in the wrapper would make
-every 731-bit answer a pin of the ``acl_lookup`` layout unit.
+The engine's slot and rule table requests leave two-entry skid buffers (``apl_skid``) in the
+sequencer, so both ports are driven from flops and a request reaches the bank at least one cycle
+after the step that decides it. The steps and the mover and update queue advance on the push into
+the buffer, and the buffer's ready is a flop, so the bank's ``req_ready`` can come from logic or
+from a flop. Order on each port is kept, and no step acts on a grant. The merge sits in the groups
+rather than in the lookup wrapper because a merge in the wrapper would make every 731-bit answer a
+pin of the ``acl_lookup`` layout unit.
 
 Rule placement
 ~~~~~~~~~~~~~~
@@ -1205,8 +1211,9 @@ until the entry is repaired with the location of its one slot.
 A delete that finds its slot stages a zero slot there (an overflow delete stages a zero entry)
 and clears the valid bit of the rule table entry. Its commit files the rule ID as ``apl_free_t``
 with allocator 16 and sets ``req_unlinks``, so the token advances the epoch. A pattern change is
-written to the lookup unit and a range entry to the front end's shadow copy when the command's
-commit is granted. A range swap commits with table id 40 or 41, and an audit read of a range table
+written to the lookup unit and a range entry to the front end's shadow copy in the cycle after the
+command's commit is granted. The next command decodes two cycles after that grant at the earliest,
+so a swap, an audit read or an insert into the group that follows at once sees the write. A range swap commits with table id 40 or 41, and an audit read of a range table
 takes the front end's active entry at decode. The swap's commit is granted before its token
 reaches the front end, so the engine then waits, as it does after the commit of any other table,
 until the front end raises ``range_swapped`` in the cycle it copies the table. The engine decodes

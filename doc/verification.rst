@@ -278,7 +278,7 @@ Unit tests
    * - ``unit/acl_engine/test_acl_engine.py``
      - the ACL engine's own testbench: real table banks for the rule and bucket tables and a flop
        model of the overflow array, all behind the lookup's slot port decode (``apl_acl_slot_port``)
-       with one answer merge over every bank in place of the chain through the groups, lookups on a
+       with the lookup's answer chain (one merge and one register per group), lookups on a
        random 83% of every bank's cycles, and the commit sequencer, deferred free and the front
        end's range table copy in Python. A swapped range table is copied, with ``range_swapped``
        raised, 2 to 30 cycles after its commit is granted. Every status, placement in h0 and h1, a
@@ -286,7 +286,12 @@ Unit tests
        and TABLE_FULL changing nothing, delete and re-insert of one rule ID, audit write of a broken
        bucket followed by reuse of its slot and the delete of the lost rule, patterns, range swaps
        of both fields each with an audit read of the new entry queued right behind it, use counts
-       back at zero, and the rule change rate. Inserts whose chain meets an uncorrectable word are
+       back at zero, and the rule change rate. A pattern write with an insert into its group queued
+       right behind it, and a range write with its swap and an audit read queued right behind it,
+       must see the write. Fifty-six inserts into one group run with every bank busy on 97% of its
+       cycles, so the planner's reads wait in the sequencer's slot buffer, and a reset while that
+       buffer is full is followed by a command presented through the reset and an insert into the
+       cleared tables. Inserts whose chain meets an uncorrectable word are
        run with the error before any move, after one move, after two moves (at the read that also
        gives the staged word), in a chain that passes one bucket twice, and in a moved rule's rule
        table entry. The reference
@@ -301,7 +306,8 @@ Unit tests
        The bound checker ``apl_acl_slot_chk`` fails a slot request past the overflow array and a
        grant while a write is open, and ``apl_acl_answer_chk`` fails two answers in one cycle and
        answer fields without an answer. ``apl_acl_engine_chk`` fails a range swap that arrives while
-       the engine awaits no range commit
+       the engine awaits no range commit, and a shadow range write that lands while a swap is
+       requested or awaited
 
 Top-level tests
 ---------------
