@@ -52,7 +52,10 @@ tables and the overflow array drive from flops. With that input listed as flop-d
 inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
 as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
 registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
-ECMP manager at +276.0 ps, which makes 31 units. The route engine
+ECMP manager at +276.0 ps, which makes 31 units. On `a7d5389` the ACL engine drives its slot and
+rule requests from skid buffers and its pattern and range writes from registers, and each ACL group
+registers its link of the answer chain. The ACL engine then meets 360 MHz at +561.1 ps, its
+sequencer at +455.2 ps, the ACL lookup at +803.7 ps and the ACL group at +567.3 ps. The route engine
 (68,473 cells), the anchor update (41,631) and the host update (41,599) are over the 40,000-cell
 bound of a layout unit.
 
@@ -220,18 +223,18 @@ into these groups:
      - 230
      - -898.8
      - ``slot.commit`` to ``maint.req_ready``
-   * - `acl_lookup`
+   * - `acl_lookup` (`a7d5389`)
      - groups, overflow array, priority unit, rule bank
      - 1,633
      - 1,283
-     - -558.0
-     - ``slot.req_bank[2]`` to ``slot.req_ready``
-   * - `acl_group`
+     - 803.7
+     -
+   * - `acl_group` (`a7d5389`)
      - `u_table0`, `u_table1`
-     - 3,438
-     - 330
-     - -334.0
-     - ``answer_in[0]`` to ``answer_out[0]``
+     - 4,979
+     - 1,061
+     - 567.3
+     -
    * - `acl_bucket_table`
      - `u_bank`
      - 3,316
@@ -316,18 +319,18 @@ into these groups:
      - 6,137
      - 276.0
      -
-   * - `acl_engine`
+   * - `acl_engine` (`a7d5389`)
      - `u_sequencer`
-     - 30,592
-     - 5,995
-     - -878.0
-     - ``slot.staged[16]`` to ``pattern_write_valid``
-   * - `acl_engine_sequencer`
+     - 31,973
+     - 6,360
+     - 561.1
      -
-     - 12,711
-     - 1,306
-     - -571.3
-     - ``audit_table[1]`` to ``slot_req_valid``
+   * - `acl_engine_sequencer` (`a7d5389`)
+     -
+     - 18,889
+     - 2,834
+     - 455.2
+     -
    * - `alloc_set`
      - 16 allocators
      - 11,914
@@ -427,9 +430,9 @@ levels) runs inside the ACL engine from its rule directory through the sequencer
 update, and the worst path of the 1/16-scale build (+638.2 ps, 56 levels) from the command queue's
 register file through the control unit to the queue's head register.
 
-The sequencer drives the slot read and audit requests from registers (the rule location and the
-audit fields), and the slot port in the ACL lookup selects the addressed bank's ready as an
-AND-OR.
+The sequencer drives the slot and rule table ports from two-entry skid buffers, and the slot port
+in the ACL lookup selects the addressed bank's ready as an AND-OR. The buffers raise the sequencer
+from 1,306 to 2,834 flops, most of them the 670-bit slot data of the two entries.
 
 A maintenance write to a one-slice bank is encoded and written to the macro in the cycle of its
 grant, so the engine's request logic, the SECDED encoder and the macro's setup share one cycle
@@ -594,8 +597,8 @@ so that `make synth-units` and a layout run can take it apart from the allocator
 The ACL engine and the ACL lookup meet on one slot port (request and answer) and one rule port.
 The lookup wrapper decodes a slot request to the 16 bucket tables and the overflow array and
 selects the addressed bank's ready. The answers merge by OR along a chain that starts at the
-overflow array and passes through the eight groups, each of which ORs in its two tables' answers,
-so no answer field is logic of the wrapper. On the extraction of `6c54fd5` the wrapper has 6,094
+overflow array and passes through the eight groups, each of which ORs in its two tables' answers
+and registers the result (731 flops a group), so no answer field is logic of the wrapper. On the extraction of `6c54fd5` the wrapper has 6,094
 pins (6,053 before), the ACL engine without its sequencer 9,392 (9,362) and each ACL group 3,589
 (665, the four 731-bit answers of its chain and tables). The request fields reach the 17 banks as
 wires between units, so no unit run times their fan-out, and the whole-chip run times it without

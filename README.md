@@ -162,7 +162,7 @@ implementation document give the detail of each run.
 | Long-prefix route change, command to completion, in the route engine's testbench | at most 1,800 cycles | mean 181, max 493 cycles | `make test` (`test_route_engine.py`, `test_long_rate`), `e78bd58` |
 | ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 in 29,342), mean 617 and max 901 cycles to completion with up to 8 queued | `make test` (`test_top_acl.py`, `test_top_acl_small`), `a89a319` |
 | Route and rule changes with an ECMP member command per 20 route and 5 rule changes in the same queue, up to 16 queued, 1/16 scale | 1 route change per 1,800 and 1 rule change per 18,000 cycles, 0 lost | 12.52 and 31.3 with the output ready 70% of cycles (160 and 40 in 23,000 cycles), 11.99 and 30.0 with it held ready (160 and 40 in 24,028, tready never low). At most 2,621 cycles for a route change, 2,673 for a member command and 1,721 between route completions. 0 lost of 41,185, all inside their window, 3,733 from 256-bucket groups | `make test` (`test_top_mixed.py`, `test_top_mixed_scale16`), `a89a319` |
-| ACL rule change, command to completion, one at a time at 83% load | none stated | mean 74, max 192 cycles over 160 changes | `make test` (`test_acl_engine.py`, `acl_change_rate`), `a89a319` |
+| ACL rule change, command to completion, one at a time at 83% load | none stated | mean 80, max 186 cycles over 160 changes | `make test` (`test_acl_engine.py`, `acl_change_rate`), `523679f` |
 | Both port range tables filled, then rewritten and swapped under 83% load | every result inside its version window, 0 lost | 64 of 64 source and 63 of 63 destination regions (the 64th shadowed by its equal neighbour), every boundary hit at b - 1, b and b + 1 (179 and 170 ports). 481 versions with 16 swaps and 4 refused range commands, 574 results with a swap in their window, 175 of them differing across it. 93,076 lookups, 0 lost, 0 mismatches, 82.5% accepted, 134 s of CPU | `make test` (`test_top_ranges.py`, `test_top_ranges_small`, run alone with `APL_COVERAGE` unset), `a89a319` |
 | 400 random /128 inserts, replaces and deletes with route changes under backpressure | 0 lost | 0 of 29,820, 0 mismatches, chains of up to 4 moves, stash peak 3 | `make test` (`test_top_host.py`, `test_top_host_churn_small`), `a89a319` |
 | 48 /128 commands back to back under traffic, command to completion | none stated | mean 667, max 925 cycles | `make test` (`test_top_host.py`, `test_top_host_small`), `a89a319` |
@@ -183,7 +183,7 @@ implementation document give the detail of each run.
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
 | Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,858. `route_engine` (68,473), `anchor_update` (41,631) and `host_update` (41,599) are over (Known issues) | `make synth-units`, `b8e7903` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 26 of 85 units meet it (the root stage, all walk and extension stages, the host and anchor tables, the extension wrapper, the ACL bucket table, the command queue, the register file, `top` and the route engine), least walk stages 5, 9, 11 and 12 at +80.6 ps. The ACL priority unit meets it at +1,249.3 ps on `c952f42` with its flop-driven candidates. The other 58 miss by 334 to 991 ps on arcs through the unit (Known issues) | `make synth-units`, `b8e7903` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 26 of 85 units meet it (the root stage, all walk and extension stages, the host and anchor tables, the extension wrapper, the ACL bucket table, the command queue, the register file, `top` and the route engine), least walk stages 5, 9, 11 and 12 at +80.6 ps. The ACL priority unit meets it at +1,249.3 ps on `c952f42` with its flop-driven candidates, and the ACL engine, its sequencer, the ACL lookup and the ACL group meet it at +455.2 to +803.7 ps on `a7d5389`. The other 58 miss by 334 to 991 ps on arcs through the unit (Known issues) | `make synth-units`, `b8e7903` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2` | `make synth-small`, `b8e7903` |
 | The same, 1/16-scale build | 0 or more | +638.2 ps, 0 failing endpoints (1,985,687 cells, 176,985 flops), credit bypass +1,555.6 ps. The worst path runs from the command queue's register file through the control unit back to the queue's head register (56 logic levels). 54 minutes with `SYNTH_JOBS=2` beside layout runs at a load of about 12 | `make synth` (`synth-scale16`), `b8e7903` |
 | The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
