@@ -160,7 +160,7 @@ implementation document give the detail of each run.
 | Rule changes at 83% load with every insert needing a cuckoo chain (60 inserts, chains of 2 to 5 moves) and route changes running | at least 1 per 18,000 cycles | 79.7 per 18,000 cycles sustained, at most 601 cycles for one change alone, every rule's location audited as the placement model gives it. 0 lost, 0 mismatches | `make test` (`test_top_rate.py`, `test_top_rate_acl_chains_small`), `04a171d` |
 | Route change, command to completion, 17% of bank cycles free | at most 1,800 cycles | mean 105, max 215 cycles over 400 changes | `make test` (`test_route_engine.py`, rate), `a89a319` |
 | Long-prefix route change, command to completion, in the route engine's testbench | at most 1,800 cycles | mean 181, max 493 cycles | `make test` (`test_route_engine.py`, `test_long_rate`), `e78bd58` |
-| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 184 per 18,000 cycles (300 in 29,342), mean 617 and max 901 cycles to completion with up to 8 queued | `make test` (`test_top_acl.py`, `test_top_acl_small`), `a89a319` |
+| ACL rule changes at 83% load with route changes running | at least 1 per 18,000 cycles | 164.9 per 18,000 cycles (300 in 32,754), mean 694 and max 1,218 cycles to completion with up to 8 queued | `make test` (`test_top_acl.py`, `test_top_acl_small`), `6dfc8e4` |
 | Route and rule changes with an ECMP member command per 20 route and 5 rule changes in the same queue, up to 16 queued, 1/16 scale | 1 route change per 1,800 and 1 rule change per 18,000 cycles, 0 lost | 12.52 and 31.3 with the output ready 70% of cycles (160 and 40 in 23,000 cycles), 11.99 and 30.0 with it held ready (160 and 40 in 24,028, tready never low). At most 2,621 cycles for a route change, 2,673 for a member command and 1,721 between route completions. 0 lost of 41,185, all inside their window, 3,733 from 256-bucket groups | `make test` (`test_top_mixed.py`, `test_top_mixed_scale16`), `a89a319` |
 | ACL rule change, command to completion, one at a time at 83% load | none stated | mean 80, max 186 cycles over 160 changes | `make test` (`test_acl_engine.py`, `acl_change_rate`), `523679f` |
 | Both port range tables filled, then rewritten and swapped under 83% load | every result inside its version window, 0 lost | 64 of 64 source and 63 of 63 destination regions (the 64th shadowed by its equal neighbour), every boundary hit at b - 1, b and b + 1 (179 and 170 ports). 481 versions with 16 swaps and 4 refused range commands, 574 results with a swap in their window, 175 of them differing across it. 93,076 lookups, 0 lost, 0 mismatches, 82.5% accepted, 134 s of CPU | `make test` (`test_top_ranges.py`, `test_top_ranges_small`, run alone with `APL_COVERAGE` unset), `a89a319` |
