@@ -29,16 +29,23 @@ module apl_epoch_counter
   for (genvar epoch = 0; epoch < Epochs; epoch++) begin : gen_epoch
     logic increment;
     logic decrement;
+    logic [COUNT_W-1:0] count_next;
 
-    assign increment = enter && current == EpochWidth'(epoch);
-    assign decrement = retire && retire_epoch == EpochWidth'(epoch);
+    assign increment  = enter && current == EpochWidth'(epoch);
+    assign decrement  = retire && retire_epoch == EpochWidth'(epoch);
 
+    assign count_next = count[epoch] + COUNT_W'(increment) - COUNT_W'(decrement);
+
+    // Register busy from the next count, so that it leaves the front end from a flop
     always_ff @(posedge clk) begin
-      if (!rst_n) count[epoch] <= '0;
-      else count[epoch] <= count[epoch] + COUNT_W'(increment) - COUNT_W'(decrement);
+      if (!rst_n) begin
+        count[epoch] <= '0;
+        busy[epoch]  <= 1'b0;
+      end else begin
+        count[epoch] <= count_next;
+        busy[epoch]  <= count_next != '0;
+      end
     end
-
-    assign busy[epoch] = count[epoch] != '0;
   end
 
 endmodule
