@@ -74,6 +74,12 @@ module apl_alloc_chk
   assert property (!init_done |-> !alloc_ready && !free_ready && !release_ready)
   else $error("transfer accepted during the init sweep");
 
+  // Offer nothing while rst_n is low
+  // This property samples rst_n low at the edge that ends the cycle in which it falls, so it needs
+  // its own disable, without the reset term of the default.
+  assert property (disable iff ($time == 0) !rst_n |-> !alloc_ready && !free_ready && !release_ready)
+  else $error("ready while rst_n is low");
+
   // Take one transfer per cycle
   assert property ($onehot0({alloc_accept, free_accept, release_accept}))
   else $error("two transfers accepted in one cycle");

@@ -86,6 +86,10 @@ module apl_buddy_allocator
   request_e                        chosen;
   request_e                        turn;
   logic                            accept;
+  request_e                        offer;
+  logic                            offer_idle;
+  logic                            injecting;
+  logic                            release_busy_next;
 
   order_t                          op_order;
   logic                            op_reserve;
@@ -183,8 +187,13 @@ module apl_buddy_allocator
   end
 
   // Take one requester at a time, round robin
+  // Mask the injection while it is served. Its valid stays high until the cycle after done, and a
+  // pick of it in that time would waste the first Idle cycle on a port that has dropped.
+  assign injecting = state == StateInjectRead || state == StateInjectDecode
+      || state == StateInjectWrite;
+
   assign request = {
-    inject.valid && inject_claim, release_valid, alloc.free_valid, alloc.alloc_valid
+    inject.valid && inject_claim && !injecting, release_valid, alloc.free_valid, alloc.alloc_valid
   };
 
   always_comb begin
@@ -200,14 +209,25 @@ module apl_buddy_allocator
     end
   end
 
-  assign accept = rst_n && state == StateIdle && chosen_valid;
-  assign alloc.alloc_ready = accept && chosen == RequestAlloc;
-  assign alloc.free_ready = accept && chosen == RequestFree;
-  assign release_ready = accept && chosen == RequestRelease;
+  // Offer the port chosen in the previous cycle, or the release port when none asked
+  // The release port is the default so that the deferred-free queue still drains one entry per
+  // cycle across allocators.
+  always_ff @(posedge clk) begin
+    if (!rst_n) offer <= RequestRelease;
+    else offer <= chosen_valid ? chosen : RequestRelease;
+  end
+
+  // Gate the readies with rst_n, because state and offer keep their old values in the cycle in
+  // which rst_n falls.
+  assign offer_idle = rst_n && state == StateIdle;
+  assign accept = offer_idle && request[offer];
+  assign alloc.alloc_ready = offer_idle && offer == RequestAlloc;
+  assign alloc.free_ready = offer_idle && offer == RequestFree;
+  assign release_ready = offer_idle && offer == RequestRelease;
 
   always_ff @(posedge clk) begin
     if (!rst_n) turn <= RequestAlloc;
-    else if (accept) turn <= request_e'(chosen + 2'd1);
+    else if (accept) turn <= request_e'(offer + 2'd1);
   end
 
   // Claim an injection aimed at one of the bitmap words, which have one lane each
@@ -234,7 +254,7 @@ module apl_buddy_allocator
   // An injection keeps its word in the unit address, where the word reads of a free look for it.
   always_ff @(posedge clk) begin
     if (accept) begin
-      unique case (chosen)
+      unique case (offer)
         RequestAlloc: begin
           op_order <= (alloc.alloc_size > order_t'(MIN_CLASS)) ?
               alloc.alloc_size - order_t'(MIN_CLASS) : '0;
@@ -261,11 +281,18 @@ module apl_buddy_allocator
 
   always_ff @(posedge clk) begin
     if (!rst_n) op_release <= 1'b0;
-    else if (accept) op_release <= chosen == RequestRelease;
+    else if (accept) op_release <= offer == RequestRelease;
   end
 
-  assign release_busy = op_release
-      && (state == StateFreeRead || state == StateFreeDecode || state == StateFreeWrite);
+  // Register release busy from the next state
+  assign release_busy_next = (accept ? offer == RequestRelease : op_release)
+      && (state_next == StateFreeRead || state_next == StateFreeDecode
+          || state_next == StateFreeWrite);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) release_busy <= 1'b0;
+    else release_busy <= release_busy_next;
+  end
 
   // Choose the smallest class with a free block, keeping the last largest block for the reserve
   always_comb begin
@@ -331,7 +358,7 @@ module apl_buddy_allocator
     if (!rst_n) begin
       step <= '0;
     end else if (accept) begin
-      unique case (chosen)
+      unique case (offer)
         RequestFree: step <= alloc.free_size - order_t'(MIN_CLASS);
         RequestRelease: step <= release_size - order_t'(MIN_CLASS);
         RequestAlloc, RequestInject: step <= inject_order;
@@ -524,7 +551,7 @@ module apl_buddy_allocator
       StateInit: if (sweep_done) state_next = StateIdle;
       StateIdle: begin
         if (accept) begin
-          unique case (chosen)
+          unique case (offer)
             RequestAlloc: state_next = StateChoose;
             RequestFree, RequestRelease: state_next = StateFreeRead;
             RequestInject: state_next = StateInjectRead;

@@ -429,6 +429,39 @@ async def extension_injection(dut):
     bench.log.info(f"{bench.build}: double error in allocator {target} word {{4, 0}} logged by it alone")
 
 
+@cocotb.test()
+async def release_drain_rate(dut):
+    """Releasable frees for different idle allocators leave the deferred-free queue one per cycle"""
+    bench = start(dut)
+    await bench.reset()
+    clients = [0, 1, RESULT]
+    grants = await bench.allocate({client: bench.shapes[client][1] for client in clients})
+    assert all(status == OK for status, _, _ in grants.values())
+    await bench.run(20)
+
+    # File one block per allocator under a busy epoch, then drain the epoch
+    bench.busy = 0b0001
+    for client in clients:
+        bench.filing.append((client, grants[client][1], bench.shapes[client][1]))
+    while bench.filing:
+        await bench.step()
+    bench.current = 1
+    await bench.run(5)
+    assert int(dut.deferred_level.value) == len(clients)
+    bench.busy = 0
+    levels = [len(clients)]
+    while levels[-1] and len(levels) < 100:
+        await bench.step()
+        levels.append(int(dut.deferred_level.value))
+    drops = [index for index in range(1, len(levels)) if levels[index] < levels[index - 1]]
+    assert levels[-1] == 0, f"deferred-free queue not drained: {levels}"
+    assert drops == list(range(drops[0], drops[0] + len(clients))), f"queue levels {levels}"
+    await bench.run(40)
+    for client in clients:
+        assert bench.counts(client) == bench.reset_counts(client), f"allocator {client} counts"
+    bench.log.info(f"{bench.build}: {len(clients)} releases left the queue in consecutive cycles")
+
+
 @pytest.mark.parametrize("build", ["small", "default"])
 def test_alloc_set(build, monkeypatch):
     monkeypatch.setenv("APL_BUILD", build)

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import alloc_sim
 from buddy_model import FULL, OK, PENDING, STATUS_NAMES, BuddyModel
@@ -674,6 +674,201 @@ async def reset_in_traffic(dut):
         await bench.run_random(400, rates)
         bench.log.info(f"{bench.name}: reset with {held} blocks held, traffic resumed")
     await bench.drain()
+    await bench.free_all()
+    assert bench.model.class_counts() == bench.model.reset_counts()
+
+
+PORTS = ("alloc", "free", "release")
+
+
+def readies(bench):
+    return {port: int(getattr(bench.dut, f"{port}_ready").value) for port in PORTS}
+
+
+def all_low(bench):
+    return readies(bench) == dict.fromkeys(PORTS, 0)
+
+
+@cocotb.test()
+async def ready_low_in_reset(dut):
+    """Every ready falls in the cycle in which rst_n falls, before the first edge of the reset"""
+    bench = start(dut)
+    await bench.reset()
+    first = (await bench.alloc(bench.min_class))[1]
+    second = (await bench.alloc(bench.min_class))[1]
+    await bench.settle()
+
+    # Drop rst_n with every port asking while the idle allocator offers its release port
+    assert readies(bench) == {"alloc": 0, "free": 0, "release": 1}, "release port not offered"
+    bench.offers["alloc"] = (bench.min_class, 0)
+    bench.offers["free"] = (first, bench.min_class)
+    bench.offers["release"] = (second, bench.min_class)
+    bench.reset_low = True
+    await bench.step()
+    assert all_low(bench), f"ready as rst_n falls: {readies(bench)}"
+    bench.log.info(f"{bench.name}: readies low as rst_n falls under the default release offer")
+    await bench.reset(cycles=2)
+    await bench.drain()
+    await bench.free_all()
+
+    # Drop rst_n in the cycle an allocation or a free is offered
+    for port in ("alloc", "free"):
+        addr = (await bench.alloc(bench.min_class))[1]
+        await bench.settle()
+        bench.give_back(addr, bench.min_class)
+        bench.owned.pop(addr)
+        bench.offers[port] = (bench.min_class, 0) if port == "alloc" else (addr, bench.min_class)
+        await bench.step()
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert readies(bench)[port] == 1, f"{port} not offered in the cycle after its request"
+        bench.reset_low = True
+        await bench.step()
+        assert all_low(bench), f"ready as rst_n falls: {readies(bench)}"
+        bench.log.info(f"{bench.name}: {port} ready falls with rst_n")
+        await bench.reset(cycles=2)
+        await bench.drain()
+        await bench.free_all()
+    assert bench.model.class_counts() == bench.model.reset_counts()
+
+
+async def handshake_delay(bench, port, offer):
+    """Cycles from the first cycle a request is driven to its handshake"""
+    bench.offers[port] = offer
+    start_cycle = bench.cycle + 1
+    while bench.offers[port] is not None:
+        await bench.step()
+    return bench.cycle - start_cycle
+
+
+@cocotb.test()
+async def offer_latency(dut):
+    """An idle allocator takes a release in the cycle it arrives and an allocation or a free in the
+    next, and serves four held requests once each in round-robin order"""
+    bench = start(dut)
+    await bench.reset()
+    blocks = [(await bench.alloc(bench.min_class))[1] for _ in range(4)]
+    await bench.settle()
+
+    # Time each port alone at an idle allocator
+    for port, expected in (("release", 0), ("alloc", 1), ("free", 1)):
+        if port == "alloc":
+            offer = (bench.min_class, 0)
+        else:
+            offer = (blocks.pop(), bench.min_class)
+            bench.give_back(offer[0], bench.min_class)
+            bench.owned.pop(offer[0])
+        delay = await handshake_delay(bench, port, offer)
+        assert delay == expected, f"{port} taken {delay} cycles after arrival, not {expected}"
+        bench.log.info(f"{bench.name}: {port} at an idle allocator taken after {delay} cycles")
+        await bench.settle()
+
+    # Ask on all four ports at once, just after a free was served
+    for addr in blocks:
+        bench.give_back(addr, bench.min_class)
+        bench.owned.pop(addr)
+    bench.offers["alloc"] = (bench.min_class, 0)
+    bench.offers["free"] = (blocks[0], bench.min_class)
+    bench.offers["release"] = (blocks[1], bench.min_class)
+    bench.offers["inject"] = {"class": bench.max_class, "word": 0, "double": False}
+    served = []
+    injections = bench.stats["injections"]
+    bound = 4 * (2 * bench.max_order + 7)
+    for _ in range(bound):
+        before = {port: bench.offers[port] is not None for port in PORTS}
+        await bench.step()
+        served += [port for port, asked in before.items() if asked and bench.offers[port] is None]
+        if bench.stats["injections"] > injections and "inject" not in served:
+            served.append("inject")
+        if len(served) == 4:
+            break
+    expected = ["release", "inject", "alloc", "free"]
+    assert served == expected, f"served {served}, expected {expected}"
+    bench.log.info(f"{bench.name}: four held requests served as {served}")
+    await bench.settle()
+    await bench.free_all()
+
+
+@cocotb.test()
+async def release_after_injection(dut):
+    """A release waiting through an injection, or arriving in the cycle after its done, is taken
+    in the first Idle cycle after the injection"""
+    bench = start(dut)
+    await bench.reset()
+    for arrive in ("during", "after"):
+        addr = (await bench.alloc(bench.min_class))[1]
+        await bench.settle()
+        bench.give_back(addr, bench.min_class)
+        bench.owned.pop(addr)
+        injections = bench.stats["injections"]
+        bench.offers["inject"] = {"class": bench.max_class, "word": 0, "double": False}
+        if arrive == "during":
+            await bench.step()
+            await bench.step()
+            bench.offers["release"] = (addr, bench.min_class)
+        while bench.stats["injections"] == injections:
+            await bench.step()
+        done_cycle = bench.cycle
+        if arrive == "after":
+            bench.offers["release"] = (addr, bench.min_class)
+        while bench.offers["release"] is not None:
+            await bench.step()
+        delay = bench.cycle - done_cycle
+        assert delay == 1, f"release {arrive} the injection taken {delay} cycles after done"
+        bench.log.info(f"{bench.name}: release {arrive} an injection taken in the first Idle cycle")
+        await bench.settle()
+    await bench.free_all()
+
+
+@cocotb.test()
+async def injection_meets_allocation(dut):
+    """An injection that arrives around the handshake of an allocation, or of a refused one, is
+    done exactly once and within the accept bound"""
+    bench = start(dut)
+    await bench.reset()
+    bound = 3 * (2 * bench.max_order + 7)
+
+    # Serve a release last, so that the injection is next in turn
+    for offset in range(-1, 3):
+        status, addr, _, _ = await bench.alloc(bench.min_class)
+        await bench.settle()
+        await bench.free(addr, bench.min_class, "release")
+        injections = bench.stats["injections"]
+        bench.offers["alloc"] = (bench.min_class, 0)
+        size_class = bench.min_class + (offset + 1) % (bench.max_order + 1)
+        for index in range(bound):
+            if index == 1 + offset:
+                bench.offers["inject"] = {"class": size_class, "word": 0, "double": False}
+            await bench.step()
+            if index > 1 + offset and bench.offers["inject"] is None:
+                break
+        assert bench.offers["inject"] is None, f"offset {offset}: no done in {bound} cycles"
+        await bench.settle()
+        assert bench.stats["injections"] == injections + 1, f"offset {offset}: injections"
+        bench.log.info(f"{bench.name}: injection {offset:+d} cycles from an allocation done once")
+    await bench.free_all()
+
+    # Fill up to the reserve, so that a plain allocation of the largest class is refused
+    largest = bench.model.units >> bench.max_order
+    for _ in range(largest - 1):
+        assert (await bench.alloc(bench.max_class))[0] == OK
+    await bench.settle()
+    for offset in range(-1, 3):
+        await bench.inject(bench.max_class, 0, False)
+        await bench.settle()
+        injections = bench.stats["injections"]
+        bench.offers["inject"] = {"class": bench.max_class, "word": 0, "double": False}
+        for index in range(bound):
+            if index == 1 + offset:
+                bench.offers["alloc"] = (bench.max_class, 0)
+            await bench.step()
+            if index > 1 + offset and bench.offers["inject"] is None:
+                break
+        assert bench.offers["inject"] is None, f"offset {offset}: no done in {bound} cycles"
+        await bench.settle()
+        assert bench.last_grant[0] == FULL, f"offset {offset}: allocation not refused"
+        assert bench.stats["injections"] == injections + 1, f"offset {offset}: injections"
+        bench.log.info(f"{bench.name}: injection {offset:+d} cycles from a refusal done once")
     await bench.free_all()
     assert bench.model.class_counts() == bench.model.reset_counts()
 
