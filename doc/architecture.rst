@@ -1521,7 +1521,9 @@ The ordering models fixed the following rules, which the RTL must keep exactly:
 - Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
   ready turn waits at most the longest run of back-to-back requests, and an allocation waiting for
   a pending free gets its block at most 40 cycles after the last lookup of the free's epoch (or an
-  older one) entered, plus one cycle per older entry in the deferred-free queue.
+  older one) entered, plus one cycle per older entry in the deferred-free queue. Where the
+  allocator picked a retry of that allocation in the cycle before the release reached it, the
+  release waits 2 cycles more, for the retry's refusal.
 
 The commit, epoch and reclamation rules and the make-before-break moves are model-checked in
 Murphi. The models, what they cover and what they leave out are described in
@@ -1572,13 +1574,21 @@ because the bitmaps of a 1,024-node bank (31 words) would otherwise be built fro
 encoder over the summary finds the word to read, so no loop searches a RAM.
 
 The RAM takes one word access per cycle. An allocation reads the word that the summary points at
-and is granted 5 cycles after its request, whatever it splits. It then writes that word, and for a
+and is granted 5 cycles after its handshake, whatever it splits. It then writes that word, and for a
 split reads and then writes one word for each class below the block it found. A free reads one
 word for each class from its own class up to the largest, and then writes them back with the merge
 applied, so a free of class k in an allocator whose largest class is m keeps the allocator busy for
 2 (m - k + 1) + 2 cycles. Each allocator serves one request at a time, and a refused allocation is
-answered 2 cycles after its request. After reset each allocator writes every word of its RAM, one
+answered 2 cycles after its handshake. After reset each allocator writes every word of its RAM, one
 per cycle, and then accepts requests with every block free.
+
+An allocator picks among its four requesters (allocation, free, release and injection) in
+round-robin order, starting after the one it served last, and it offers ready in the next cycle
+to the port that it picked. An allocation or a free that reaches an idle allocator with no pick
+standing is therefore taken in the cycle after it arrives. A release is offered whenever no port
+asked in the previous cycle, so an idle allocator takes it in the cycle it arrives, and the
+deferred-free queue can pass one entry per cycle to idle allocators. Every ready is low in each
+cycle in which rst_n is low, including the cycle in which it falls.
 
 A grant is Ok, Pending (no block fits but frees for this allocator are waiting in deferred free,
 so the client waits and asks again) or Full. An engine allocates everything a command needs before

@@ -52,20 +52,25 @@ tables and the overflow array drive from flops. With that input listed as flop-d
 inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
 as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
 registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
-ECMP manager at +276.0 ps, which makes 31 units. The route engine
+ECMP manager at +276.0 ps, which makes 31 units. On `a931031` the epoch counter registers its
+busy flags and each buddy allocator offers its ready from a registered pick, so the epoch unit and
+the allocator set take the current epoch, the busy flags and the allocators' release busy flags
+as flop-driven. The epoch unit then meets 360 MHz at +413.9 ps and the allocator set at
++492.3 ps, which makes 33 units. The front end keeps +39.3 ps (+66.5 ps before), because the new
+busy flags load the intake's accept, which the credit return drives on its way to
+``commit_token.taken``. The route engine
 (68,473 cells), the anchor update (41,631) and the host update (41,599) are over the 40,000-cell
 bound of a layout unit.
 
-The other 54 units miss, each on a signal that enters the unit and leaves it again through logic
+The other 52 units miss, each on a signal that enters the unit and leaves it again through logic
 in the same cycle, for which the shares of its two crossings leave a negative budget. They fall
 into these groups:
 
 - every table bank, whose maintenance ready depends on whether the lookup slot reads or commits
   in that cycle (``slot.read`` or ``slot.commit`` to ``maint.req_ready``), and the result stage,
   whose banks are inside it, from the walk's hand-off to the same ready
-- every buddy allocator, whose ready depends on the error-injection address compare
-  (``inject.addr`` to ``alloc.free_ready``), and the epoch unit and the allocator set, whose
-  release outputs depend on the current epoch input
+- every buddy allocator, whose injection claim is the address compare of its error-injection
+  inputs (``inject.addr`` to ``inject.owned``)
 - the command engines, whose requests depend on a bank's status in the same cycle (the host and
   anchor updates, the ACL engine and its sequencer), and the control unit, whose
   commit ready depends on the frees pending
@@ -88,11 +93,11 @@ into these groups:
      - 181
      - 2,631.3
      -
-   * - `front_end` (`f4e4522`)
+   * - `front_end` (`a931031`)
      - `u_src_range`, `u_dst_range`
-     - 2,208
-     - 993
-     - 66.5
+     - 2,232
+     - 997
+     - 39.3
      -
    * - `src_range` (`f4e4522`)
      -
@@ -328,48 +333,48 @@ into these groups:
      - 1,306
      - -571.3
      - ``audit_table[1]`` to ``slot_req_valid``
-   * - `alloc_set`
+   * - `alloc_set` (`a931031`)
      - 16 allocators
      - 11,914
      - 2,192
-     - -696.4
-     - ``epoch.current[1]`` to ``rule_release_valid``
-   * - `alloc_node_1`
+     - 492.3
      -
-     - 5,497
-     - 743
-     - -971.1
-     - ``inject.addr[5]`` to ``alloc.free_ready``
-   * - `alloc_node_6`
+   * - `alloc_node_1` (`a931031`)
      -
-     - 6,104
-     - 780
-     - -855.1
-     - ``inject.addr[16]`` to ``release_ready``
-   * - `alloc_node_5`
+     - 5,500
+     - 746
+     - -531.1
+     - ``inject.addr[12]`` to ``inject.owned``
+   * - `alloc_node_6` (`a931031`)
      -
-     - 7,170
-     - 979
-     - -900.7
-     - ``inject.addr[10]`` to ``alloc.free_ready``
-   * - `alloc_result`
+     - 5,887
+     - 783
+     - -484.2
+     - ``inject.addr[12]`` to ``inject.owned``
+   * - `alloc_node_5` (`a931031`)
      -
-     - 9,801
-     - 1,351
-     - -945.1
-     - ``inject.addr[11]`` to ``alloc.free_ready``
-   * - `alloc_bucket`
+     - 7,258
+     - 982
+     - -491.9
+     - ``inject.table_id[0]`` to ``inject.owned``
+   * - `alloc_result` (`a931031`)
      -
-     - 4,500
-     - 537
-     - -991.0
-     - ``inject.addr[17]`` to ``alloc.free_ready``
-   * - `alloc_ext_2`
+     - 9,841
+     - 1,354
+     - -533.0
+     - ``inject.addr[8]`` to ``inject.owned``
+   * - `alloc_bucket` (`a931031`)
      -
-     - 5,408
-     - 713
-     - -856.5
-     - ``inject.addr[8]`` to ``alloc.alloc_ready``
+     - 4,596
+     - 540
+     - -494.7
+     - ``inject.allocator`` to ``inject.owned``
+   * - `alloc_ext_2` (`a931031`)
+     -
+     - 5,574
+     - 716
+     - -520.9
+     - ``inject.addr[13]`` to ``inject.owned``
 
 The anchor probe drives the way macro addresses in cycle 0 from the CRC hash of the VRF and the
 upper 64 address bits, but the way banks are parts of `anchor_table`, so its own run does not time

@@ -207,7 +207,12 @@ Unit tests
        bench covers the extension bank allocators 17 to 31 beside the others on the small and
        default builds: the reset counts of all 31 block allocators, a block of each filed and
        released through the epochs with the extension banks' pending flags, and a double-bit
-       error injected into allocator 31 and logged by it alone (``extension_injection``)
+       error injected into allocator 31 and logged by it alone (``extension_injection``). The
+       allocator bench times each port at an idle allocator, serves four held requests in
+       round-robin order, checks that every ready falls in the cycle in which rst_n falls, and starts
+       injections around the handshake of an allocation and of a refusal, each of which must be done
+       exactly once. The allocator set bench checks that releases for different idle allocators
+       leave the deferred-free queue in consecutive cycles (``release_drain_rate``)
    * - ``unit/acl/test_acl_lookup.py``
      - the ACL lookup path against a linear priority scan of the rules, every group and both
        tables, overflow entries, priority ties, equal priorities across groups and the overflow
