@@ -89,11 +89,11 @@ into these groups:
      - 181
      - 2,631.3
      -
-   * - `front_end` (`f4e4522`)
+   * - `front_end` (`a931031`)
      - `u_src_range`, `u_dst_range`
-     - 2,208
-     - 993
-     - 66.5
+     - 2,232
+     - 997
+     - 39.3
      -
    * - `src_range` (`f4e4522`)
      -
@@ -333,44 +333,44 @@ into these groups:
      - 16 allocators
      - 11,914
      - 2,192
-     - -696.4
-     - ``epoch.current[1]`` to ``rule_release_valid``
-   * - `alloc_node_1`
+     - 492.3
      -
-     - 5,497
-     - 743
-     - -971.1
-     - ``inject.addr[5]`` to ``alloc.free_ready``
-   * - `alloc_node_6`
+   * - `alloc_node_1` (`a931031`)
      -
-     - 6,104
-     - 780
-     - -855.1
-     - ``inject.addr[16]`` to ``release_ready``
-   * - `alloc_node_5`
+     - 5,500
+     - 746
+     - -531.1
+     - ``inject.addr[12]`` to ``inject.owned``
+   * - `alloc_node_6` (`a931031`)
      -
-     - 7,170
-     - 979
-     - -900.7
-     - ``inject.addr[10]`` to ``alloc.free_ready``
-   * - `alloc_result`
+     - 5,887
+     - 783
+     - -484.2
+     - ``inject.addr[12]`` to ``inject.owned``
+   * - `alloc_node_5` (`a931031`)
      -
-     - 9,801
-     - 1,351
-     - -945.1
-     - ``inject.addr[11]`` to ``alloc.free_ready``
-   * - `alloc_bucket`
+     - 7,258
+     - 982
+     - -491.9
+     - ``inject.table_id[0]`` to ``inject.owned``
+   * - `alloc_result` (`a931031`)
      -
-     - 4,500
-     - 537
-     - -991.0
-     - ``inject.addr[17]`` to ``alloc.free_ready``
-   * - `alloc_ext_2`
+     - 9,841
+     - 1,354
+     - -533.0
+     - ``inject.addr[8]`` to ``inject.owned``
+   * - `alloc_bucket` (`a931031`)
      -
-     - 5,408
-     - 713
-     - -856.5
-     - ``inject.addr[8]`` to ``alloc.alloc_ready``
+     - 4,596
+     - 540
+     - -494.7
+     - ``inject.allocator`` to ``inject.owned``
+   * - `alloc_ext_2` (`a931031`)
+     -
+     - 5,574
+     - 716
+     - -520.9
+     - ``inject.addr[13]`` to ``inject.owned``
 
 The anchor probe drives the way macro addresses in cycle 0 from the CRC hash of the VRF and the
 upper 64 address bits, but the way banks are parts of `anchor_table`, so its own run does not time
