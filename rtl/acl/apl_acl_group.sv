@@ -72,6 +72,8 @@ module apl_acl_group
   apl_inject_fanout #(
       .TARGETS(2)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(table_inject)
   );

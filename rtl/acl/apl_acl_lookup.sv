@@ -351,6 +351,8 @@ module apl_acl_lookup
   apl_inject_fanout #(
       .TARGETS(AclGroups + 1)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(unit_inject)
   );

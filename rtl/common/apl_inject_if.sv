@@ -7,18 +7,21 @@ interface apl_inject_if;
   localparam int unsigned FlipCountWidth = 2;
   localparam int unsigned LaneSelectWidth = 5;
 
-  // Request, held until done and low in the cycle after done
-  logic                             valid;
-  logic       [ FlipCountWidth-1:0] flip_count;
-  logic       [LaneSelectWidth-1:0] lane;
-  apl_table_t                       table_id;
-  logic                             allocator;
-  logic       [ TableAddrWidth-1:0] addr;
+  // Request, held at least until done and then low for at least one cycle
+  logic                                valid;
+  logic       [    FlipCountWidth-1:0] flip_count;
+  logic       [   LaneSelectWidth-1:0] lane;
+  apl_table_t                          table_id;
+  logic                                allocator;
+  logic       [    TableAddrWidth-1:0] addr;
 
-  // Answer, with owned decoded from the request fields and done one cycle long
-  logic                             owned;
-  logic                             done;
-  logic                             skipped;
+  // Answer, from flops, with done one cycle long
+  logic                                owned;
+  logic                                done;
+  logic                                skipped;
+
+  // Cycles from valid to owned at this port, a constant of the target
+  logic       [InjectLatencyWidth-1:0] owned_latency;
 
   modport source(
       output valid,
@@ -29,7 +32,8 @@ interface apl_inject_if;
       output addr,
       input owned,
       input done,
-      input skipped
+      input skipped,
+      input owned_latency
   );
   modport target(
       input valid,
@@ -40,7 +44,8 @@ interface apl_inject_if;
       input addr,
       output owned,
       output done,
-      output skipped
+      output skipped,
+      output owned_latency
   );
 
 endinterface

@@ -323,6 +323,7 @@ package apl_pkg;
   localparam int unsigned SeqWidth = 16;
   localparam int unsigned TableAddrWidth = 20;
   localparam int unsigned ScrubIntervalWidth = 16;
+  localparam int unsigned InjectLatencyWidth = 4;
 
   // Table depths
   localparam int unsigned RootDepth = VrfCount * 2 * RootSpan;

@@ -59,7 +59,8 @@ module apl_table_bank
     InjectRead,
     InjectCapture,
     InjectWrite,
-    InjectDone
+    InjectDone,
+    InjectHold
   } inject_state_e;
 
   logic                                   request_valid;
@@ -106,6 +107,9 @@ module apl_table_bank
 
   inject_state_e                          inject_state;
   logic                                   inject_claim;
+  logic                                   inject_owned;
+  logic                                   inject_done;
+  logic                                   inject_skipped;
   logic                                   inject_start;
   logic                                   inject_busy;
   logic                                   inject_read;
@@ -454,13 +458,16 @@ module apl_table_bank
   // Claim an injection aimed at this bank
   assign inject_claim = inject.table_id == TABLE_ID && !inject.allocator
       && 32'(inject.addr) < DEPTH && 32'(inject.lane) < Lanes;
-  assign inject_start = inject.valid && inject_claim && init_done && inject_state == InjectIdle;
+  assign inject_start = inject_owned && init_done && inject_state == InjectIdle;
   assign inject_busy = inject_state != InjectIdle;
   assign inject_read = inject_state == InjectRead && port_free && !maint_holds;
   assign inject_capture = inject_state == InjectCapture;
   assign inject_write = inject_state == InjectWrite && !inject_cancelled && port_free;
 
   // Read the word, then write it back with the flips
+  // Hold a finished injection until its request falls, because the request stays valid while the
+  // registered done climbs the fan-out. Hold also keeps stages and slice writes off the word until
+  // GO reads 0.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject_state <= InjectIdle;
@@ -470,8 +477,22 @@ module apl_table_bank
         InjectRead: if (inject_read) inject_state <= InjectCapture;
         InjectCapture: inject_state <= InjectWrite;
         InjectWrite: if (inject_cancelled || port_free) inject_state <= InjectDone;
-        InjectDone: inject_state <= InjectIdle;
+        InjectDone: inject_state <= InjectHold;
+        InjectHold: if (!inject_owned) inject_state <= InjectIdle;
       endcase
+    end
+  end
+
+  // Register the answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_owned   <= 1'b0;
+      inject_done    <= 1'b0;
+      inject_skipped <= 1'b0;
+    end else begin
+      inject_owned   <= inject.valid && inject_claim;
+      inject_done    <= inject_state == InjectWrite && (inject_cancelled || port_free);
+      inject_skipped <= inject_state == InjectWrite && inject_cancelled;
     end
   end
 
@@ -505,9 +526,10 @@ module apl_table_bank
     end
   end
 
-  assign inject.owned   = inject_claim;
-  assign inject.done    = inject_state == InjectDone;
-  assign inject.skipped = inject_state == InjectDone && inject_cancelled;
+  assign inject.owned         = inject_owned;
+  assign inject.done          = inject_done;
+  assign inject.skipped       = inject_skipped;
+  assign inject.owned_latency = InjectLatencyWidth'(1);
 
   // Track the access in flight
   always_ff @(posedge clk) begin

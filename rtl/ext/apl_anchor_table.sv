@@ -234,6 +234,8 @@ module apl_anchor_table
   apl_inject_fanout #(
       .TARGETS(AnchorWays)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(way_inject)
   );

@@ -238,6 +238,8 @@ module apl_host_table
   apl_inject_fanout #(
       .TARGETS(Ways)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(way_inject)
   );

@@ -134,6 +134,8 @@ module apl_result_stage
   apl_inject_fanout #(
       .TARGETS(InjectTargets)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(bank_inject)
   );

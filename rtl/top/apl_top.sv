@@ -404,6 +404,7 @@ module apl_top
     assign unit_inject[InjectExtension].owned = 1'b0;
     assign unit_inject[InjectExtension].done = 1'b0;
     assign unit_inject[InjectExtension].skipped = 1'b0;
+    assign unit_inject[InjectExtension].owned_latency = '0;
 
     for (genvar way = 0; way < AnchorWays; way++) begin : gen_anchor_way
       apl_maint_absent u_way_absent (.maint(anchor_way_maint[way]));
@@ -548,6 +549,8 @@ module apl_top
       .TARGETS       (InjectUnits),
       .ANSWER_UNOWNED(1'b1)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (ecc_inject),
       .downstream(unit_inject)
   );

@@ -113,6 +113,7 @@ module apl_alloc_set
   assign allocator_inject[RuleAllocator].owned = 1'b0;
   assign allocator_inject[RuleAllocator].done = 1'b0;
   assign allocator_inject[RuleAllocator].skipped = 1'b0;
+  assign allocator_inject[RuleAllocator].owned_latency = '0;
 
   // Offer an injection to every allocator, and let the one it names claim it
   apl_inject_if allocator_inject[BlockAllocators] ();
@@ -120,6 +121,8 @@ module apl_alloc_set
   apl_inject_fanout #(
       .TARGETS(BlockAllocators)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(allocator_inject)
   );

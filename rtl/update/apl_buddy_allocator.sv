@@ -98,6 +98,10 @@ module apl_buddy_allocator
   order_t                          inject_class;
   order_t                          inject_order;
   logic                            inject_claim;
+  logic                            inject_owned;
+  logic                            inject_taken;
+  logic                            inject_request;
+  logic                            inject_done;
   logic       [WordIndexWidth-1:0] inject_word;
 
   logic       [    OrderSlots-1:0] usable;
@@ -183,9 +187,9 @@ module apl_buddy_allocator
   end
 
   // Take one requester at a time, round robin
-  assign request = {
-    inject.valid && inject_claim, release_valid, alloc.free_valid, alloc.alloc_valid
-  };
+  assign inject_request = inject_owned && !inject_taken;
+
+  assign request = {inject_request, release_valid, alloc.free_valid, alloc.alloc_valid};
 
   always_comb begin
     request_e candidate;
@@ -226,9 +230,26 @@ module apl_buddy_allocator
         && inject.table_id == apl_table_t'(ALLOCATOR_ID);
   end
 
-  assign inject.owned   = inject_claim;
-  assign inject.done    = state == StateInjectWrite;
-  assign inject.skipped = 1'b0;
+  // Register the answer
+  // Mark a granted injection taken until its request falls, because the request stays valid while
+  // the registered done climbs the fan-out, and a second grant would flip the bits back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_owned <= 1'b0;
+      inject_taken <= 1'b0;
+      inject_done  <= 1'b0;
+    end else begin
+      inject_owned <= inject.valid && inject_claim;
+      inject_done  <= state == StateInjectDecode;
+      if (state_next == StateInjectRead) inject_taken <= 1'b1;
+      else if (!inject_owned) inject_taken <= 1'b0;
+    end
+  end
+
+  assign inject.owned         = inject_owned;
+  assign inject.done          = inject_done;
+  assign inject.skipped       = 1'b0;
+  assign inject.owned_latency = InjectLatencyWidth'(1);
 
   // Capture the request, in units of the smallest block
   // An injection keeps its word in the unit address, where the word reads of a free look for it.

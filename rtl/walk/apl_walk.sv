@@ -63,6 +63,8 @@ module apl_walk
   apl_inject_fanout #(
       .TARGETS(WalkTables)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(bank_inject)
   );
