@@ -119,3 +119,18 @@ bind apl_mover apl_mover_chk #(
     .target_word(target_word),
     .write_word (write_word)
 );
+
+bind apl_inject_fanout apl_inject_fanout_chk #(
+    .TARGETS       (TARGETS),
+    .ANSWER_UNOWNED(ANSWER_UNOWNED)
+) u_inject_fanout_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .upstream_valid(upstream.valid),
+    .upstream_done (upstream.done),
+    .child_valid   (valid_q),
+    .owned         (owned),
+    .done          (done),
+    .latency       (latency),
+    .deepest       (deepest)
+);

@@ -8,6 +8,7 @@ apl_intake_chk.sv
 apl_range_matcher_chk.sv
 apl_result_chk.sv
 apl_table_bank_chk.sv
+apl_inject_fanout_chk.sv
 apl_maint_port_chk.sv
 apl_walk_chk.sv
 apl_extension_chk.sv

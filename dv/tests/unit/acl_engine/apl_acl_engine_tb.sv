@@ -138,6 +138,8 @@ module apl_acl_engine_tb
       .TARGETS       (BucketTables + 1),
       .ANSWER_UNOWNED(1'b1)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(bank_inject)
   );

@@ -51,6 +51,8 @@ module apl_inject_tree_harness
       .TARGETS       (2),
       .ANSWER_UNOWNED(1'b1)
   ) u_top_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(unit_inject)
   );
@@ -58,6 +60,8 @@ module apl_inject_tree_harness
   apl_inject_fanout #(
       .TARGETS(2)
   ) u_first_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (unit_inject[0]),
       .downstream(first_inject)
   );
@@ -65,6 +69,8 @@ module apl_inject_tree_harness
   apl_inject_fanout #(
       .TARGETS(1)
   ) u_second_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (unit_inject[1]),
       .downstream(second_inject)
   );

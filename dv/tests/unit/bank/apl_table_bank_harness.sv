@@ -113,6 +113,8 @@ module apl_table_bank_harness
       .TARGETS       (1),
       .ANSWER_UNOWNED(1'b1)
   ) u_inject_fanout (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .upstream  (inject),
       .downstream(bank_inject)
   );

@@ -22,6 +22,11 @@ TABLE_HOST_WAY0, TABLE_NEXT_HOP = 18, 22
 BANKS = [(TABLE_SHORT_A, 16, 20), (TABLE_NODE14, 64, 66), (TABLE_NEXT_HOP, 32, 140)]
 WAIT_LIMIT = 50
 
+# Cycles from the first request cycle to owned, and to done for a request no bank owns, at the
+# harness port: a request flop in each of the two fan-outs on the way down, the bank's claim flop,
+# and an answer flop in each fan-out on the way up
+ANSWER_CYCLES = 5
+
 
 class TreeBench:
     """Drives one injection at a time and models the flipped bits of every bank"""
@@ -84,8 +89,8 @@ class TreeBench:
                 return index
         return None
 
-    async def inject(self, table, allocator, addr, lane, count):
-        """Run one request to done and return (cycles waited, skipped)"""
+    async def inject(self, table, allocator, addr, lane, count, hold=0):
+        """Run one request to done, hold it for hold more cycles, and return (cycles waited, skipped)"""
         dut = self.dut
         request = (table, allocator, addr, lane, count)
         owner = self.owner(table, allocator, addr, lane)
@@ -93,7 +98,8 @@ class TreeBench:
         while True:
             await self.step(request)
             owned = int(dut.inject_owned.value)
-            assert owned == int(owner is not None), f"owned {owned} for {request}, owner {owner}"
+            if waited >= ANSWER_CYCLES:
+                assert owned == int(owner is not None), f"owned {owned} for {request}, owner {owner}"
             if int(dut.inject_done.value):
                 break
             waited += 1
@@ -101,7 +107,10 @@ class TreeBench:
         skipped = int(dut.inject_skipped.value)
         assert skipped == int(owner is None), f"{request} skipped {skipped}, owner {owner}"
 
-        # Drop the request for a cycle and see done fall
+        # Keep the request past done if asked, then drop it for a cycle and see done stay low
+        for _ in range(hold):
+            await self.step(request)
+            assert not int(dut.inject_done.value), f"{request} done again while held"
         await self.step(None)
         assert not int(dut.inject_done.value), "done longer than one cycle"
         if owner is not None:
@@ -151,9 +160,19 @@ async def test_inject_tree(dut):
     ]
     for table, allocator, addr, lane, what in unowned:
         waited, skipped = await bench.inject(table, allocator, addr, lane, 2)
-        assert waited == 0 and skipped
+        assert waited == ANSWER_CYCLES and skipped, f"{what}: done after {waited}"
         bench.check_words(addr)
-        bench.log.info("tree: %s skipped in the request cycle", what)
+        bench.log.info("tree: %s skipped %d cycles after the request", what, waited)
+
+    # Requests held well past done flip their word once
+    for index, (table, depth, _) in enumerate(BANKS):
+        addr = bench.random.randrange(depth)
+        waited, skipped = await bench.inject(table, 0, addr, 0, 1, hold=20)
+        assert not skipped
+        for _ in range(8):
+            await bench.step(None)
+        bench.check_words(addr)
+        bench.log.info("tree: bank %d flipped once for a request held 20 cycles past done", index)
 
     # The last lane of the two-lane bank is owned
     waited, skipped = await bench.inject(TABLE_NEXT_HOP, 0, 3, 1, 2)
