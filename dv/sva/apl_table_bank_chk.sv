@@ -68,6 +68,7 @@ module apl_table_bank_chk
   apl_maint_op_e [BankReadLatency-1:0]                    op_delay;
   logic          [                1:0]                    inject_access;
   logic                                                   inject_open;
+  logic                                                   inject_finished;
   logic                                                   wrote_q;
   logic          [                1:0]                    flip_count_q;
   logic          [                4:0]                    lane_q;
@@ -89,7 +90,13 @@ module apl_table_bank_chk
   assign grant         = req_valid && req_ready;
   assign sweep_access  = {init_write, scrub_read, scrub_write};
   assign inject_access = {inject_read, inject_write};
-  assign inject_open   = inject_valid && inject_owned && !inject_done;
+  assign inject_open   = inject_valid && inject_owned && !inject_done && !inject_finished;
+
+  // Note a finished injection until its request falls
+  always_ff @(posedge clk) begin
+    if (!rst_n || !inject_valid) inject_finished <= 1'b0;
+    else if (inject_done) inject_finished <= 1'b1;
+  end
 
   // Keep the slot exclusive
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(slot_read && slot_commit))
@@ -225,8 +232,9 @@ module apl_table_bank_chk
       inject_table == table_q && inject_allocator == allocator_q && inject_addr == addr_q)
   else $error("bank %0d: injection request changed before done", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_done |=> !inject_valid)
-  else $error("bank %0d: injection request still valid after done", TABLE_ID);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      inject_finished |-> !(|inject_access) && !inject_done)
+  else $error("bank %0d: injection started again on a request already done", TABLE_ID);
 
   // Answer once, and skip only in the done cycle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_done |-> inject_valid)

@@ -33,6 +33,13 @@ BANK_READ_LATENCY = 2
 CLOCK_NS = 2.778
 TABLE_NODE1, TABLE_HOST_WAY0 = 3, 18
 INJECT_WAIT_LIMIT = 2000
+# The harness puts one fan-out in front of the bank. Its request flop and the bank's claim flop
+# delay the bank's start by two cycles, and its answer flop delays owned and done by one more.
+INJECT_START_DELAY = 2
+INJECT_ANSWER_DELAY = INJECT_START_DELAY + 1
+# After done the bank holds the word until it sees the request fall, which it does through the
+# same flops, so it is busy for three more cycles
+INJECT_HOLD_CYCLES = 3
 
 
 def secded_check_bits(data_width):
@@ -138,6 +145,7 @@ class BankBench:
         self.injection = None
         self.inject_results = []
         self.last_inject_done = -1
+        self.inject_busy_until = -1
         self._clear_model()
 
         # Figures
@@ -207,10 +215,12 @@ class BankBench:
         return op == MAINT_STAGE or (op == MAINT_WRITE and self.slices > 1)
 
     def injection_busy(self):
-        """The bank works on an injection from the cycle after the request is first seen"""
+        """The bank works on an injection from the cycle after it starts until it leaves its hold"""
+        if self.cycle <= self.inject_busy_until:
+            return True
         request = self.injection
         return (request is not None and request["owned"] and request["start"] is not None
-                and request["start"] < self.cycle)
+                and request["start"] + INJECT_START_DELAY < self.cycle)
 
     def expected_ready(self, head, init_done, slot_used):
         if not init_done or slot_used or self.merge is not None:
@@ -319,6 +329,7 @@ class BankBench:
         self.maint_queue.clear()
         self.held = None
         self.injection = None
+        self.inject_busy_until = -1
 
     def _drive_idle(self):
         dut = self.dut
@@ -585,28 +596,43 @@ class BankBench:
             assert not done and not skipped, f"cycle {cycle}: injection answer without a request"
             return
         owned = int(dut.inject_owned.value)
-        assert owned == int(request["owned"]), (
-            f"cycle {cycle}: injection owned {owned}, model {request['owned']}"
-        )
         waited = cycle - request["start"]
+
+        # Invert the lowest data bits of the lane, the lowest bits of its code word, at the
+        # write-back, which reaches the RAM before the registered done reaches the port
+        if int(dut.u_bank.inject_write.value):
+            assert request["owned"] and not request.get("written"), f"cycle {cycle}: stray write-back"
+            request["written"] = True
+            base = self.lanes[request["lane"]].start
+            self._flip_model(request["addr"], range(base, base + request["count"]))
+        if waited >= INJECT_ANSWER_DELAY:
+            assert owned == int(request["owned"]), (
+                f"cycle {cycle}: injection owned {owned}, model {request['owned']}"
+            )
         if not done:
-            assert request["owned"], f"cycle {cycle}: unowned injection not answered at once"
+            assert request["owned"] or waited < INJECT_ANSWER_DELAY, (
+                f"cycle {cycle}: unowned injection not answered after {INJECT_ANSWER_DELAY} cycles"
+            )
             limit = INJECT_WAIT_LIMIT + self.depth
             assert waited < limit, f"watchdog: injection not done in {limit} cycles"
             return
         if not request["owned"]:
-            assert skipped and waited == 0, f"cycle {cycle}: unowned injection not skipped at once"
+            assert skipped and waited == INJECT_ANSWER_DELAY, (
+                f"cycle {cycle}: unowned injection skipped {skipped} after {waited} cycles"
+            )
         else:
             assert skipped == int(request["expect_skip"]), (
                 f"cycle {cycle}: injection at {request['addr']} skipped {skipped}, "
                 f"expected {int(request['expect_skip'])}"
             )
 
-            # Invert the lowest data bits of the lane, the lowest bits of its code word
-            if not skipped:
-                base = self.lanes[request["lane"]].start
-                self._flip_model(request["addr"], range(base, base + request["count"]))
+            assert request.get("written", False) != bool(skipped), (
+                f"cycle {cycle}: injection done with skipped {skipped} after write-back "
+                f"{request.get('written', False)}"
+            )
         self.inject_results.append((cycle, waited, bool(skipped)))
+        if request["owned"]:
+            self.inject_busy_until = cycle + INJECT_HOLD_CYCLES
         self.injection = None
         self.last_inject_done = cycle
 
@@ -1103,11 +1129,12 @@ async def test_inject(dut):
     ]
     for table, allocator, addr, lane, what in unowned:
         bench.inject(addr, lane, 2, table=table, allocator=allocator)
-        await bench.step()
+        for _ in range(INJECT_ANSWER_DELAY + 1):
+            await bench.step()
         assert bench.injection is None, f"injection into {what} still pending"
         await bench.idle(6)
         bench.check_stored(addr % bench.depth)
-        bench.log.info("inject: %s skipped in the request cycle", what)
+        bench.log.info("inject: %s skipped after %d cycles", what, INJECT_ANSWER_DELAY)
 
     lookups = bench.error_sources[SOURCE_LOOKUP]
     maint = bench.error_sources[SOURCE_MAINT]
