@@ -25,6 +25,7 @@ bind apl_buddy_allocator apl_alloc_chk #(
     .release_size (release_size),
     .release_busy (release_busy),
     .inject_valid (inject.valid),
+    .inject_start (state == StateInjectRead),
     .inject_done  (inject.done),
     .error        (error)
 );

@@ -35,6 +35,7 @@ module apl_alloc_chk
 
     // Injection and errors
     input logic            inject_valid,
+    input logic            inject_start,
     input logic            inject_done,
     input apl_bank_error_t error
 );
@@ -56,6 +57,7 @@ module apl_alloc_chk
   logic alloc_accept;
   logic free_accept;
   logic release_accept;
+  logic inject_served;
   logic outstanding;
   logic searched_again;
   logic [WaitWidth-1:0] grant_wait;
@@ -170,6 +172,15 @@ module apl_alloc_chk
   // Finish an injection only while one is asked for
   assert property (inject_done |-> inject_valid)
   else $error("injection done without a request");
+
+  // Serve a held injection request once, because a second pass would undo the flips
+  always_ff @(posedge clk) begin
+    if (!rst_n || !inject_valid) inject_served <= 1'b0;
+    else if (inject_start) inject_served <= 1'b1;
+  end
+
+  assert property (inject_start |-> inject_valid && !inject_served)
+  else $error("injection request served twice");
 
   // Report errors as allocator errors of a class the allocator has
   assert property (error.valid |-> error.source == SourceAllocator && class_in_range(

@@ -27,6 +27,8 @@ CONFIGS = {
 # orders below the block it found.
 GRANT_LATENCY = 5
 REFUSE_LATENCY = 2
+# The allocator registers its claim, so owned answers one cycle after the request
+OWNED_LATENCY = 1
 ALLOC_CYCLES_WHOLE = 6
 
 
@@ -70,6 +72,7 @@ class Bench:
         self.last_accept = None
         self.reset_low = True
         self.inject_closing = False
+        self.inject_cycles = 0
         self.reset_model()
         dut.rst_n.value = 0
         for signal in (
@@ -146,6 +149,7 @@ class Bench:
             dut.release_addr.value, dut.release_size.value = release
         inject = self.offers["inject"]
         dut.inject_valid.value = int(inject is not None)
+        self.inject_cycles = self.inject_cycles + 1 if inject is not None else 0
         if inject is not None:
             dut.inject_addr.value = (inject["class"] << 17) | inject["word"]
             dut.inject_flips.value = 2 if inject["double"] else 1
@@ -240,9 +244,11 @@ class Bench:
     def take_handshakes(self):
         dut = self.dut
 
-        # Answer an injection that the allocator does not own, as the register side does
+        # Answer an injection that the allocator does not own, as the register side does, once the
+        # registered owned answers for it
         inject = self.offers["inject"]
-        if inject is not None and not self.inject_closing and not int(dut.inject_owned.value):
+        answered = self.inject_cycles > OWNED_LATENCY
+        if inject is not None and answered and not self.inject_closing and not int(dut.inject_owned.value):
             assert not self.owns(inject), f"allocator refused its own word: {inject}"
             self.stats["injections ignored"] += 1
             self.inject_closing = True
@@ -352,7 +358,8 @@ class Bench:
                         addr += 1 << size_class
                     self.give_back(addr, size_class)
                     self.offers[port] = (addr, size_class)
-            if self.offers["inject"] is None and rng.random() < inject_rate:
+            # Leave valid low for a cycle between injections, as the register block does
+            if self.offers["inject"] is None and self.inject_cycles == 0 and rng.random() < inject_rate:
                 size_class = rng.randint(self.min_class, self.max_class + (rng.random() < 0.1))
                 words = self.model.words(min(size_class - self.min_class, self.max_order))
 
