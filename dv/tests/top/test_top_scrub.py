@@ -54,6 +54,15 @@ DEFER_TARGETS = (
     (0, IPV6, stimulus.ANCHORS[IPV6][2] | 0x5A << 64, 64),
 )
 
+# Injection into every target
+INJECT_SEED = 9203
+HOST_WAY_TABLES = (18, 19)
+ANCHOR_WAY_TABLE = 44
+EXT_FIRST_TABLE = 47
+EXT_FIRST_ALLOCATOR = 17
+# Smallest size class of each allocator whose classes do not start at 0
+ALLOCATOR_CLASS = {15: 3}
+
 
 def sibling(route, length, bit):
     """A prefix of length in the same stage node as route, with one bit from the top inverted"""
@@ -543,6 +552,82 @@ class ScrubDeferTest(HostTest):
             if self.bank.read(address) != clean:
                 runner.fail(f"{text}, then SCRUB_INTERVAL {DEFER_INTERVAL} again", f"the word corrected within {SWEEP_ALLOWANCE} sweeps", "still broken")
         await registers.write("SCRUB_INTERVAL", 0)
+
+
+class InjectEveryTargetTest(HostTest):
+    """One single-bit injection into word 0 of every table and allocator bitmap the build can inject.
+
+    Each injection must end with GO at 0 and SKIPPED clear, and a backdoor read must then show code
+    bit 0 of that word inverted and word 0 of every other RAM unchanged. The word is repaired by
+    backdoor before the next injection."""
+
+    seed_offset = 530
+    window = 8
+    audits_host = False
+
+    async def scenario(self):
+        rams = self.target_rams()
+        targets = [(table, 0, False) for table in sorted(rams["tables"])]
+        targets += [(allocator, ALLOCATOR_CLASS.get(allocator, 0) << 17, True) for allocator in sorted(rams["allocators"])]
+        everything = {("table", key): ram for key, ram in rams["tables"].items()}
+        everything.update({("allocator", key): ram for key, ram in rams["allocators"].items()})
+        self.logger.info(f"inject: {len(rams['tables'])} tables and {len(rams['allocators'])} allocators")
+
+        for table, address, allocator in targets:
+            key = ("allocator" if allocator else "table", table)
+            before = {name: ram.read(0) for name, ram in everything.items()}
+            await self.runner.inject(table, address, 0, 1, None, allocator=allocator)
+            after = {name: ram.read(0) for name, ram in everything.items()}
+            changed = {name: before[name] ^ after[name] for name in everything if before[name] != after[name]}
+            if changed != {key: 1}:
+                self.runner.fail(
+                    f"ECC_INJECT of one bit into {key[0]} {table} address {address:#x}",
+                    f"code bit 0 of word 0 of {key[0]} {table} inverted, every other RAM unchanged",
+                    f"{ {name: hex(bits) for name, bits in changed.items()} }",
+                )
+            everything[key].flip(0, [0])
+            await self.cycles(2)
+        self.logger.info(f"inject: {len(targets)} injections each changed exactly their own word")
+
+    def target_rams(self):
+        """Backdoors to the RAM of every injectable table and allocator bitmap, by id"""
+        dut = self.dut
+        loader = TableLoader(dut, self.build.name)
+        tables = dict(loader.trie_banks)
+        tables.update(loader.side_banks)
+        tables[HOST_WAY_TABLES[0]] = trie.BankBackdoor(dut.u_host_table.u_way0_bank, 0)
+        tables[HOST_WAY_TABLES[1]] = trie.BankBackdoor(dut.u_host_table.u_way1_bank, 0)
+        tables[acl_model.TABLE_RULE] = trie.BankBackdoor(dut.u_acl_lookup.u_rule_bank, 0)
+        for group in range(self.build.acl_groups):
+            unit = dut.u_acl_lookup.gen_group[group].u_group
+            for table, bank in enumerate((unit.u_table0.u_bank, unit.u_table1.u_bank)):
+                tables[acl_model.TABLE_BUCKET_FIRST + 2 * group + table] = trie.BankBackdoor(bank, 0)
+        allocation = dut.u_alloc_set
+        allocators = {stage - 1: trie.BankBackdoor(allocation.gen_node[stage].u_allocator.u_bitmap, 0) for stage in range(1, 15)}
+        allocators[14] = trie.BankBackdoor(allocation.u_result_allocator.u_bitmap, 0)
+        allocators[15] = trie.BankBackdoor(allocation.u_bucket_allocator.u_bitmap, 0)
+        if self.build.ext_depth:
+            extension = dut.gen_extension.u_extension
+            for way in range(2):
+                tables[ANCHOR_WAY_TABLE + way] = trie.BankBackdoor(extension.u_anchor_table.gen_way[way].u_bank, 0)
+            for stage in range(2, 17):
+                tables[EXT_FIRST_TABLE + stage - 2] = trie.BankBackdoor(extension.gen_stage[stage].u_bank, 0)
+                allocators[EXT_FIRST_ALLOCATOR + stage - 2] = trie.BankBackdoor(
+                    allocation.gen_ext[stage].gen_present.u_allocator.u_bitmap, 0
+                )
+        return {"tables": tables, "allocators": allocators}
+
+
+def test_top_inject_every_target_small():
+    os.environ["APL_BUILD"] = "small"
+    apl_sim.run(
+        "apl_top",
+        "test_top_scrub",
+        build="small",
+        seed=INJECT_SEED,
+        name="top_scrub/top_inject_every_target_small",
+        testcase=["InjectEveryTargetTest"],
+    )
 
 
 def test_top_scrub_deferred_small():
