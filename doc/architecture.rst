@@ -1654,9 +1654,15 @@ corrected (some lane had a single-bit error) or uncorrectable (some lane had a d
 
 In each cycle the bank serves, in this order: the lookup slot (a read or the token's commit write),
 the maintenance port, the write of a merged slice, an error injection, and the scrubber. Each unit
-fans the injection request out to its banks by table id, and the fan-out at the top level answers a
-request that no bank owns (an address or lane that the word does not have) at once with SKIPPED. The
-register block starts no injection at a table or allocator that the build does not contain.
+fans the injection request out to its banks by table id. Every fan-out registers the request on the
+way down and the gathered answer (owned, done and skipped) on the way up, and a bank or allocator
+registers its claim, so every unit boundary on the injection path is driven from a flop. Each target
+reports the cycles from its request to its owned answer as a constant (``owned_latency``, 1 for a
+bank or allocator, 0 for a tie-off), and each fan-out reports 2 more than its slowest child. The
+fan-out at the top level answers a request that no target owns (an address or lane that the word
+does not have) with SKIPPED once its slowest child has answered. The ACL bucket banks and the anchor
+ways sit behind three fan-outs and set that wait in every build. A bound checker fails if a child's owned rises later than it reports. The register block starts no
+injection at a table or allocator that the build does not contain.
 ``maint.req_ready`` is low in a cycle whose slot is used, until init is done, and in the cases
 listed below. Maintenance responses return in request order ``BankReadLatency`` (2) cycles after the
 grant, except that a slice write answers 2 cycles after its RAM write. Reads return corrected data,
@@ -1762,7 +1768,11 @@ completes with ECC_ERROR.
 Error injection for tests reads the stored codeword of the chosen address in a free cycle and
 writes it back with data bits 0 (single) or 0 and 1 (double) of the chosen lane inverted. It is
 skipped if the address was written in between, which only a write of a one-slice bank can do,
-because every other write waits for the injection.
+because every other write waits for the injection. The request stays valid while the registered
+done climbs the fan-out, so a finished bank holds until it sees the request fall and only then
+takes a new one. The bank counts as busy during that hold, which keeps stages, slice writes and
+the scrubber off the word until GO reads 0. An allocator marks a granted injection as taken until
+its request falls, because a second grant would invert the same bits back.
 
 Repair
 ~~~~~~

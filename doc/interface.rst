@@ -1493,7 +1493,8 @@ its target, and GO and SKIPPED both read 0 after it. Such targets are the flop t
 ``BUILD_ACL_GROUPS``, tables 44 to 61 when ``BUILD_EXT_DEPTH`` reads 0, and 62 and 63), allocator
 16, and allocators that the build does not have (17 to 31 when ``BUILD_EXT_DEPTH`` reads 0). An
 injection into a table or allocator that the build contains, but at an address at or above its
-depth or at a lane the word does not have, changes nothing and completes at once with SKIPPED set.
+depth or at a lane the word does not have, changes nothing. GO then reads 1 for 8 cycles and
+reads 0 with SKIPPED set from the ninth cycle on.
 
 Free counts
 ~~~~~~~~~~~
@@ -1601,10 +1602,12 @@ Requests that meet
      - Queue order. Later commands see every entry of the bucket cleared, so a delete of a prefix
        whose /64 had its entry there gives NOT_FOUND and an insert places a new entry
    * - Error injection and a write to the same word
-     - A maintenance write to a table without slices between the injection's read and its
-       write-back wins, the injection is dropped and SKIPPED is set. A stage, or a write to a table
-       with slices, waits until the injection is done. A write before the read is kept, and the
-       injection lands on the new word
+     - The order is set by the bank's write-back, not by GO. A maintenance write to a table
+       without slices between the injection's read and its write-back wins, the injection is
+       dropped and SKIPPED is set. Such a write after the write-back but while GO still reads 1
+       replaces the injected word, and SKIPPED stays clear. A stage, or a write to a table with
+       slices, waits until GO reads 0. A write before the read is kept, and the injection lands on
+       the new word
    * - Error injection and a staged word in the same bank
      - The injection waits for the commit of the staged word, then lands on the stored word. GO
        stays 1 until then

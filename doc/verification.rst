@@ -155,7 +155,9 @@ Unit tests
        slice write, injection at all 24 lanes, scrub around slice writes and staged words, and
        slice traffic with injections and scrubbing under lookups on 83% of cycles
    * - ``unit/bank/test_inject_tree.py``
-     - injection fan-out by table id, unowned targets skipped at once
+     - injection fan-out by table id through two registered levels, owned and the unowned answer
+       5 cycles after the request, back-to-back requests one cycle apart, and a request held 20
+       cycles past done in each bank that must invert its word once
    * - ``unit/front/test_front_*.py``
      - credits under random backpressure, range matcher against a Python model including
        unsorted and invalid boundaries and a swap under traffic, ``range_swapped`` high in exactly
@@ -634,6 +636,9 @@ Top-level tests
        pass, and must be logged once with source scrub, and the corrected words must leave no log
        entry. Audit reads of every lane must then return a clean status and the data, and an audit
        repair clears the double-bit word.
+       ``test_top_inject_every_target_small`` injects one bit into word 0 of every table and
+       allocator bitmap of the small build. Each injection must end with GO at 0 and SKIPPED clear,
+       with code bit 0 of that word inverted and word 0 of every other RAM unchanged.
        ``test_top_scrub_deferred_small`` defers a correction. ``ECC_INJECT`` puts a single-bit error
        in a stage-10 node of an IPv6 /64 route with the scrubber off. Completion reads stop until
        the completion queue is full, and then an IPv6 insert that changes another stage-10 node
