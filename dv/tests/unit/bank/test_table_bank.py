@@ -38,7 +38,7 @@ INJECT_WAIT_LIMIT = 2000
 INJECT_START_DELAY = 2
 INJECT_ANSWER_DELAY = INJECT_START_DELAY + 1
 # After done the bank holds the word until it sees the request fall, which it does through the
-# same flops, so it is busy for three more cycles
+# same flops, so it is busy for three cycles past the last cycle of the request
 INJECT_HOLD_CYCLES = 3
 
 
@@ -144,8 +144,10 @@ class BankBench:
         self.next_tag = 0
         self.injection = None
         self.inject_results = []
-        self.last_inject_done = -1
+        self.held_injection = None
+        self.inject_release = -1
         self.inject_busy_until = -1
+        self.pending_flip = None
         self._clear_model()
 
         # Figures
@@ -275,8 +277,9 @@ class BankBench:
     def flip(self, addr, bits):
         self.backdoor_actions.append((addr, list(bits)))
 
-    def inject(self, addr, lane, count, table=TABLE_NODE1, allocator=False, expect_skip=False):
-        """Hold an injection request from the next cycle until it is done"""
+    def inject(self, addr, lane, count, table=TABLE_NODE1, allocator=False, expect_skip=False,
+               hold=0):
+        """Hold an injection request from the next cycle until hold cycles past its done"""
         assert self.injection is None, "test issued a second injection before the first was done"
         owned = (table == TABLE_NODE1 and not allocator and addr < self.depth
                  and lane < len(self.lanes))
@@ -288,6 +291,7 @@ class BankBench:
             "allocator": allocator,
             "owned": owned,
             "expect_skip": expect_skip,
+            "hold": hold,
             "start": None,
         }
 
@@ -329,7 +333,9 @@ class BankBench:
         self.maint_queue.clear()
         self.held = None
         self.injection = None
+        self.held_injection = None
         self.inject_busy_until = -1
+        self.pending_flip = None
 
     def _drive_idle(self):
         dut = self.dut
@@ -373,8 +379,13 @@ class BankBench:
             dut.maint_req_tag.value = tag
             dut.maint_req_slice.value = index
 
-        # Drive a pending injection, with valid low in the cycle after the last one was done
-        injection = self.injection if self.cycle > self.last_inject_done + 1 else None
+        # Drive a pending or held injection, with valid low for one cycle after the last one
+        if self.held_injection is not None and self.cycle < self.inject_release:
+            injection = self.held_injection
+        elif self.cycle > self.inject_release:
+            injection = self.injection
+        else:
+            injection = None
         dut.inject_valid.value = int(injection is not None)
         if injection is not None:
             if injection["start"] is None:
@@ -404,6 +415,11 @@ class BankBench:
         if self.in_reset:
             self.in_reset = False
             self.reset_end = cycle
+
+        # Take the injected bits into the model once the RAM holds them
+        if self.pending_flip is not None:
+            self._flip_model(*self.pending_flip)
+            self.pending_flip = None
         ready = int(dut.maint_req_ready.value)
         slot_used = read is not None or commit
         if self.merge is not None and self.merge["op"] == MAINT_STAGE and cycle >= self.merge["due"]:
@@ -591,20 +607,23 @@ class BankBench:
         dut = self.dut
         done = int(dut.inject_done.value)
         skipped = int(dut.inject_skipped.value)
+        write_back = int(dut.u_bank.inject_write.value)
         request = self.injection
         if request is None or request["start"] is None:
             assert not done and not skipped, f"cycle {cycle}: injection answer without a request"
+            assert not write_back, f"cycle {cycle}: injection write-back without a request"
             return
         owned = int(dut.inject_owned.value)
         waited = cycle - request["start"]
 
         # Invert the lowest data bits of the lane, the lowest bits of its code word, at the
-        # write-back, which reaches the RAM before the registered done reaches the port
-        if int(dut.u_bank.inject_write.value):
+        # write-back, which reaches the RAM before the registered done reaches the port. The RAM
+        # shows the write in the next cycle, so the model takes it then.
+        if write_back:
             assert request["owned"] and not request.get("written"), f"cycle {cycle}: stray write-back"
             request["written"] = True
             base = self.lanes[request["lane"]].start
-            self._flip_model(request["addr"], range(base, base + request["count"]))
+            self.pending_flip = (request["addr"], range(base, base + request["count"]))
         if waited >= INJECT_ANSWER_DELAY:
             assert owned == int(request["owned"]), (
                 f"cycle {cycle}: injection owned {owned}, model {request['owned']}"
@@ -631,10 +650,11 @@ class BankBench:
                 f"{request.get('written', False)}"
             )
         self.inject_results.append((cycle, waited, bool(skipped)))
+        self.inject_release = cycle + request["hold"] + 1
+        self.held_injection = request if request["hold"] else None
         if request["owned"]:
-            self.inject_busy_until = cycle + INJECT_HOLD_CYCLES
+            self.inject_busy_until = cycle + request["hold"] + INJECT_HOLD_CYCLES
         self.injection = None
-        self.last_inject_done = cycle
 
     def scrubbed(self, faults):
         """Faults left after a write-back that corrects every lane with one flipped bit"""
@@ -1217,6 +1237,64 @@ async def test_inject_race(dut):
         bench.log.info("inject race: %s, %s after %d cycles", what, outcome, waited)
 
 
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_inject_hold(dut):
+    """A request held past done lands once, and writes during the hold meet the stored word"""
+    bench = await start_bench(dut, seed=83, cycle_limit=60000)
+    await bench.wait_init()
+    hold = 20
+
+    # Hold each request well past done and see the word inverted once
+    for count in (1, 2):
+        for addr in (0, bench.depth - 1, bench.random.randrange(bench.depth)):
+            await bench.write(addr, bench.random_data())
+            bench.inject(addr, bench.random.randrange(len(bench.lanes)), count, hold=hold)
+            await bench.finish_injection()
+            await bench.idle(hold + INJECT_HOLD_CYCLES + 2)
+            bench.check_stored(addr)
+            await bench.lookup(addr)
+    bench.log.info("inject hold: six requests held %d cycles past done, each word inverted once",
+                   hold)
+
+    # Write the word in each cycle of the hold, which replaces the injected word
+    hold = 6
+    for offset in range(hold + INJECT_HOLD_CYCLES + 1):
+        addr = bench.random.randrange(bench.depth)
+        await bench.write(addr, bench.random_data())
+        bench.inject(addr, bench.random.randrange(len(bench.lanes)), 1 + offset % 2, hold=hold)
+        done, _, skipped = await bench.finish_injection()
+        assert not skipped
+        await bench.idle(offset)
+        tag = bench.request(MAINT_WRITE, addr, bench.random_data())
+        await bench.drain()
+        await bench.idle(hold + INJECT_HOLD_CYCLES)
+        assert addr not in bench.faults, f"write {offset} cycles after done left the injection"
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+        bench.log.info("inject hold: write %d cycles after done granted in cycle %d, word clean",
+                       offset, bench.granted[tag] - done)
+
+    # Stage the word during the hold, which waits until the bank sees the request fall
+    for offset in (0, hold // 2, hold + 1):
+        addr = bench.random.randrange(bench.depth)
+        await bench.write(addr, bench.random_data())
+        bench.inject(addr, 0, 1, hold=hold)
+        done, _, _ = await bench.finish_injection()
+        await bench.idle(offset)
+        tag = bench.request(MAINT_STAGE, addr, bench.random_data())
+        await bench.drain()
+        granted = bench.granted[tag]
+        assert granted > done + hold, (
+            f"stage granted in cycle {granted}, request held through cycle {done + hold}"
+        )
+        await bench.step(commit=True)
+        await bench.step()
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+        bench.log.info("inject hold: stage offered %d cycles after done granted %d cycles after it",
+                       offset, granted - done)
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_inject_scrub(dut):
     """Scrubbing finds injected errors, and a pending scrub write-back never undoes an injection"""
@@ -1316,8 +1394,9 @@ async def test_inject_traffic(dut):
         if index % 2000 == 1999:
             bench.log.info("inject traffic: %d cycles, %d lookups, %d injections", index + 1,
                            bench.lookups, len(bench.inject_results))
-    if bench.injection is not None:
-        await bench.finish_injection()
+    # Commit a word staged ahead of the last injection, which waits for that commit
+    while bench.injection is not None:
+        await bench.step(commit=bench.staged is not None)
     await bench.drain()
 
     # Every word still matches the model

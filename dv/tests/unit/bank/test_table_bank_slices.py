@@ -18,6 +18,7 @@ from test_table_bank import (  # noqa: E402
     MAINT_READ,
     MAINT_STAGE,
     MAINT_WRITE,
+    INJECT_HOLD_CYCLES,
     start_bench,
 )
 
@@ -293,6 +294,47 @@ async def test_slice_inject(dut):
         await bench.lookup(addr)
         bench.log.info("slice inject: write to %s word took the register, injection landed after "
                        "%d cycles", "the same" if target == addr else "another", waited)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_slice_inject_hold(dut):
+    """A held request lands once, and slice writes offered during the hold wait for its end"""
+    bench = await start_bench(dut, seed=133, cycle_limit=60000)
+    await bench.wait_init()
+    hold = 6
+
+    # Hold a request well past done and see the word inverted once
+    addr = bench.random.randrange(bench.depth)
+    await fill(bench, addr)
+    bench.inject(addr, bench.random.randrange(len(bench.lanes)), 1, hold=20)
+    await bench.finish_injection()
+    await bench.idle(20 + INJECT_HOLD_CYCLES + 2)
+    bench.check_stored(addr)
+    await bench.lookup(addr)
+    bench.log.info("slice inject hold: request held 20 cycles past done, word inverted once")
+
+    # Offer a slice write to the injected word in each cycle from done until the hold ends
+    for offset in range(hold + INJECT_HOLD_CYCLES + 1):
+        addr = bench.random.randrange(bench.depth)
+        await fill(bench, addr)
+        lane = bench.random.randrange(len(bench.lanes))
+        index = lane // bench.lanes_per_slice
+        if offset % 2:
+            index = (index + 1) % bench.slices
+        bench.inject(addr, lane, 1 + offset % 2, hold=hold)
+        done, _, skipped = await bench.finish_injection()
+        assert not skipped
+        await bench.idle(offset)
+        tag = bench.request(MAINT_WRITE, addr, bench.random_slice(), index)
+        await bench.drain()
+        granted = bench.granted[tag]
+        assert granted > done + hold, (
+            f"slice write granted in cycle {granted}, request held through cycle {done + hold}"
+        )
+        bench.check_stored(addr)
+        await bench.lookup(addr)
+        bench.log.info("slice inject hold: slice %d write offered %d cycles after done granted "
+                       "%d cycles after it", index, offset, granted - done)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
