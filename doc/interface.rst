@@ -1606,8 +1606,10 @@ Requests that meet
        without slices between the injection's read and its write-back wins, the injection is
        dropped and SKIPPED is set. Such a write after the write-back but while GO still reads 1
        replaces the injected word, and SKIPPED stays clear. A stage, or a write to a table with
-       slices, waits until GO reads 0. A write before the read is kept, and the injection lands on
-       the new word
+       slices, that reaches the bank in the first 5 cycles in which GO reads 1 can go first,
+       because the request takes that long to reach the deepest banks. The injection then lands
+       on the new word, after the commit for a stage. One that arrives later waits until GO
+       reads 0. A write before the read is kept, and the injection lands on the new word
    * - Error injection and a staged word in the same bank
      - The injection waits for the commit of the staged word, then lands on the stored word. GO
        stays 1 until then
