@@ -38,11 +38,12 @@ module apl_inject_fanout_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(deepest) <= LatencyLimit)
   else $error("injection fan-out: target latency %0d past the limit %0d", deepest, LatencyLimit);
 
-  // Raise owned exactly as late as each child declares
+  // Raise owned no later than each child declares
+  // A child declares its slowest path, so a shallower target below it can answer earlier.
   for (genvar index = 0; index < TARGETS; index++) begin : gen_child
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
         owned[index]
-    ) |-> child_valid && since == latency[index])
+    ) |-> child_valid && since <= latency[index])
     else
       $error(
           "injection fan-out: child %0d owned %0d cycles after valid, declared %0d",

@@ -554,6 +554,7 @@ class ScrubDeferTest(HostTest):
         await registers.write("SCRUB_INTERVAL", 0)
 
 
+@pyuvm.test()
 class InjectEveryTargetTest(HostTest):
     """One single-bit injection into word 0 of every table and allocator bitmap the build can inject.
 
