@@ -145,15 +145,18 @@ Unit tests
    * - ``unit/bank/test_table_bank.py``
      - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
        and its write-back rule, error injection and its races with writes, stages and staged
-       words, each in six bank shapes of one slice, one of them built with ``EARLY_SLOT`` and one
-       with ``MAINT_REGISTER``, whose model grants each request in the first free cycle after its
-       port handshake
+       words, requests held 20 cycles past done that must invert the word once, writes and stages
+       offered in each cycle of such a hold, each in six bank shapes of one slice, one of them
+       built with ``EARLY_SLOT`` and one with ``MAINT_REGISTER``, whose model grants each request
+       in the first free cycle after its port handshake
    * - ``unit/bank/test_table_bank_slices.py``
      - a 2,680-bit word in four slices: slice writes, reads of each slice, stages into the staged
        word and commits, requests held while a word is staged, reset between a slice write's read
        and its RAM write, single errors in other slices corrected and double errors kept by a
-       slice write, injection at all 24 lanes, scrub around slice writes and staged words, and
-       slice traffic with injections and scrubbing under lookups on 83% of cycles
+       slice write, injection at all 24 lanes, slice writes to the injected word offered in each
+       cycle of a held request and granted only after it falls, scrub around slice writes and
+       staged words, and slice traffic with injections and scrubbing under lookups on 83% of
+       cycles
    * - ``unit/bank/test_inject_tree.py``
      - injection fan-out by table id through two registered levels, owned and the unowned answer
        5 cycles after the request, back-to-back requests one cycle apart, and a request held 20
