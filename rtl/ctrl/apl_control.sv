@@ -4,6 +4,7 @@ module apl_control
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 4,
+    parameter logic [Engines-1:0] ENGINES_PRESENT = '1,
     localparam int BlockAllocators = Allocators,
     localparam int SizeClasses = 6,
     localparam int FreeCountWidth = 20,
@@ -93,13 +94,12 @@ module apl_control
     output logic irq,
 
     // Engines
-    input logic [Engines-1:0] engine_present,
     apl_command_if.dispatcher route_command,
     apl_command_if.dispatcher ecmp_command,
     apl_command_if.dispatcher acl_command,
-    apl_commit_if.sequencer route_commit,
-    apl_commit_if.sequencer ecmp_commit,
-    apl_commit_if.sequencer acl_commit,
+    apl_commit_if.sequencer   route_commit,
+    apl_commit_if.sequencer   ecmp_commit,
+    apl_commit_if.sequencer   acl_commit,
 
     // Front end
     apl_token_if.sequencer commit_token,
@@ -242,11 +242,12 @@ module apl_control
   );
 
   // Dispatch in queue order
-  apl_dispatcher u_dispatcher (
+  apl_dispatcher #(
+      .ENGINES_PRESENT(ENGINES_PRESENT)
+  ) u_dispatcher (
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done      (init_done),
-      .engine_present (engine_present),
       .frees_pending  (frees_pending),
       .head_seq       (completion_next_seq),
       .head_valid     (command_valid),

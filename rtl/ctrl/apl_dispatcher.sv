@@ -2,13 +2,12 @@
 
 module apl_dispatcher
   import apl_pkg::*;
-(
+#(
+    parameter logic [Engines-1:0] ENGINES_PRESENT = '1
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
-
-    // Engines built into this block, by engine id
-    input logic [Engines-1:0] engine_present,
 
     // Fence condition and turn
     input logic                frees_pending,
@@ -77,7 +76,7 @@ module apl_dispatcher
   );
 
   // Complete commands of an absent engine here, so the block never hangs
-  assign target = engine_present[check_engine] ? check_engine : EngineDispatcher;
+  assign target = ENGINES_PRESENT[check_engine] ? check_engine : EngineDispatcher;
   assign head_seq_field = head_descriptor[SeqLsb+:SeqWidth];
 
   // Offer the head only with room in the order queue

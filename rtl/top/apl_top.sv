@@ -236,7 +236,6 @@ module apl_top
   logic ext_init_done;
   apl_bank_error_t [apl_acl_pkg::AclBanks-1:0] acl_error;
   logic init_done;
-  logic [Engines-1:0] engine_present;
   logic free_valid;
   logic free_ready;
   apl_free_t free;
@@ -498,7 +497,6 @@ module apl_top
       .s_axil_rvalid       (s_axil_rvalid),
       .s_axil_rready       (s_axil_rready),
       .irq                 (irq),
-      .engine_present      (engine_present),
       .route_command       (route_command),
       .ecmp_command        (ecmp_command),
       .acl_command         (acl_command),
@@ -681,8 +679,5 @@ module apl_top
       .rules_used         (acl_rules_used),
       .overflow_used      (acl_overflow_used)
   );
-
-  assign engine_present = (Engines'(1) << EngineDispatcher) | (Engines'(1) << EngineRoute) |
-      (Engines'(1) << EngineEcmp) | (Engines'(1) << EngineAcl);
 
 endmodule

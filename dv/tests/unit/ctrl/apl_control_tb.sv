@@ -4,6 +4,7 @@ module apl_control_tb
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 6,
+    parameter logic [Engines-1:0] ENGINES_PRESENT = '1,
     localparam int BlockAllocators = Allocators,
     localparam int FreeCountBits = BlockAllocators * 6 * 20,
     localparam int DeferredCountWidth = $clog2(DeferredFreeDepth + 1)
@@ -73,7 +74,6 @@ module apl_control_tb
     output logic irq,
 
     // Engine stand-ins, route, ECMP and ACL in that order
-    input  logic [        Engines-1:0]                        engine_present,
     output logic [                2:0]                        command_valid,
     input  logic [                2:0]                        command_ready,
     output logic [DescriptorWidth-1:0]                        head_descriptor,
@@ -174,7 +174,8 @@ module apl_control_tb
   assign acl_default_action = acl_default_value;
 
   apl_control #(
-      .ERROR_EVENTS(ERROR_EVENTS)
+      .ERROR_EVENTS(ERROR_EVENTS),
+      .ENGINES_PRESENT(ENGINES_PRESENT)
   ) u_control (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -234,7 +235,6 @@ module apl_control_tb
       .s_axil_rvalid       (s_axil_rvalid),
       .s_axil_rready       (s_axil_rready),
       .irq                 (irq),
-      .engine_present      (engine_present),
       .route_command       (route_command),
       .ecmp_command        (ecmp_command),
       .acl_command         (acl_command),

@@ -374,7 +374,6 @@ class CtrlBench:
         dut.rst_n.value = 0
         idle = {
             "init_done": 0,
-            "engine_present": 0xF,
             "token_taken": 0,
             "epoch_current": 0,
             "epoch_busy": 0,

@@ -326,9 +326,8 @@ def random_fields(rng, opcode):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_absent_engines(dut):
-    """Commands of an absent engine complete with BAD_COMMAND"""
+    """Commands of an absent engine complete with BAD_COMMAND, in a build with ECMP and ACL left out"""
     bench = await started(dut, 25)
-    bench.inputs["engine_present"] = 0b0011
 
     commands = [
         descriptor(OPCODES["ROUTE_DELETE"]),
@@ -394,6 +393,15 @@ async def test_reset_and_first_cycle(dut):
     bench.log.info("the half-written descriptor was discarded and the first push got seq 0")
 
 
+FULL_BUILD_TESTS = [
+    "test_descriptor_bursts",
+    "test_bad_bursts",
+    "test_queue_full",
+    "test_dispatch_and_checks",
+    "test_reset_and_first_cycle",
+]
+
+
 @pytest.mark.parametrize("build", ["small", "default"])
 def test_ctrl_command(build, monkeypatch):
     monkeypatch.setenv("APL_BUILD", build)
@@ -404,4 +412,19 @@ def test_ctrl_command(build, monkeypatch):
         sources=SOURCES,
         seed=20,
         name=f"ctrl_command_{build}",
+        testcase=FULL_BUILD_TESTS,
+    )
+
+
+def test_ctrl_absent_engines(monkeypatch):
+    monkeypatch.setenv("APL_BUILD", "small")
+    apl_sim.run(
+        "apl_control_tb",
+        "test_ctrl_command",
+        build="small",
+        sources=SOURCES,
+        parameters={"ENGINES_PRESENT": "4'b0011"},
+        seed=20,
+        name="ctrl_command_absent_engines",
+        testcase=["test_absent_engines"],
     )
