@@ -1420,8 +1420,10 @@ range swap is written when the front end copies the table.
 The command queue writes each descriptor into its register files in the cycle after the push,
 from a register, so that no macro write pin is timed from the command window. A descriptor pushed
 in cycle t into an empty queue is at the head in cycle t + 3, one cycle later than a direct write
-would allow. The queue's count, and with it ``CMD_SPACE``, ``STATUS.IDLE`` and the push ready,
-includes the descriptor from the push on. The completion queue writes its records directly.
+would allow. The queue's count, and with it ``CMD_SPACE`` and the push ready, includes the
+descriptor from the push on. ``STATUS.IDLE`` and ``EPOCH.HOLD`` are registered in the control
+unit, so each shows its condition one cycle after it holds. The completion queue writes its
+records directly.
 
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
@@ -1463,7 +1465,8 @@ address of an audit from the same four bytes.
 The sequencer asks the front end for a slot on ``apl_token_if``. The front end places the token in
 the intake register in a cycle in which it accepts no request, so tokens never lower
 ``s_axis_req_tready`` (under back-to-back requests a commit waits for a gap). The sequencer posts
-the command's completion in the cycle the token is taken. The token then travels with the
+the command's completion from a register in the cycle after the token is taken. The token then
+travels with the
 lookups. At each bank's read cycle, if its table id matches, the stage drives ``commit`` instead of
 ``read`` and the bank writes its staged word and pulses ``commit_done``. A lookup therefore sees a
 commit at every table or at none, and a lookup that enters later sees every commit an earlier one
@@ -1477,17 +1480,23 @@ after the token carry the new epoch. Only such commits advance the epoch. With c
 such a commit may enter only when ``busy[C+1 mod 4]`` is low and no free is pending under
 C+1 mod 4.
 
-The deferred-free queue holds 64 entries (``apl_free_t`` plus the epoch). The sequencer files the
-commit's frees under the current epoch C when its token enters. The entry at the head, filed under
+The deferred-free queue holds 64 entries (``apl_free_t`` plus the epoch). The sequencer takes the
+frees of the command that has the turn into a 2-entry stage, stamps each with the current epoch C
+as it enters, and passes it to the deferred-free queue in a later cycle. Frees enter only while no
+token is pending, and a commit is granted only once the stage is empty, so every free is in the
+deferred-free queue under C before the token that advances the epoch. The stage is not counted in
+``EPOCH[22:16]``. The entry at the head, filed under
 E, is released when E is no longer current and ``busy[e]`` is low for every epoch e from C+1 mod 4
 forward to E. A released block returns to its allocator, and a released rule ID becomes free for
 insert. The allocator ids in ``apl_free_t`` are 0 to 13 for node banks 1 to 14, 14 for the result
 table, 15 for the bucket pool, 16 for ACL rule IDs (address = rule ID) and 17 to 31 for extension
 banks 2 to 16.
 
-The sequencer holds a token, which stalls commands and never lookups, while the completion queue
-is full, while the deferred-free queue lacks room for the commit's frees, or while the epoch cannot
-advance. A fence completes at its turn once the deferred-free queue is empty and every released
+The sequencer decides each grant one cycle ahead from registered state and drives the engine's
+``req_ready`` from a flop. A turn therefore lasts at least 2 cycles, and the next command's grant
+comes no earlier than 2 cycles after the previous completion is posted. The sequencer holds a
+token, which stalls commands and never lookups, while the completion queue is full or a post is
+in flight, while the stage still holds a free, or while the epoch cannot advance. A fence completes at its turn once the deferred-free queue is empty and every released
 block has reached its allocator.
 
 A command keeps its turn until its last commit, and its completion is posted with that last

@@ -12,8 +12,16 @@ module apl_control_chk
     input logic            [      Engines-1:0] req_valid,
     input logic            [      Engines-1:0] req_ready,
     input apl_completion_t [      Engines-1:0] req_completion,
+    input apl_table_t      [      Engines-1:0] req_table,
+    input logic            [      Engines-1:0] req_unlinks,
+    input logic            [      Engines-1:0] req_last,
     input logic            [      Engines-1:0] free_valid,
     input logic            [      Engines-1:0] free_ready,
+    input logic                                stage_valid,
+    input logic            [   EpochWidth-1:0] stage_epoch,
+    input logic            [   EpochWidth-1:0] epoch_current,
+    input logic                                grant_valid,
+    input logic                                epoch_can_advance,
     input logic                                token_request,
     input logic                                token_taken,
     input apl_token_t                          token,
@@ -40,9 +48,18 @@ module apl_control_chk
   assert property (post_valid |-> post_ready)
   else $error("completion posted into a full queue");
 
-  assert property (post_valid |-> post_seq == expected_seq
-      && order_valid && order_seq == expected_seq && order_ready)
+  assert property (post_valid |-> post_seq == expected_seq)
   else $error("completion %0d posted out of order, expected %0d", post_seq, expected_seq);
+
+  // Post in the cycle after the turn ends
+  assert property (order_ready |-> order_valid)
+  else $error("order entry taken while none was waiting");
+
+  assert property (order_ready |=> post_valid && post_seq == $past(order_seq))
+  else $error("turn ended without its completion in the next cycle");
+
+  assert property (post_valid |-> $past(order_ready))
+  else $error("completion posted without the end of a turn");
 
   // Grant the turn, the frees and the token only to the head command
   for (genvar engine = 0; engine < Engines; engine++) begin : gen_engine
@@ -61,7 +78,32 @@ module apl_control_chk
 
     assert property (free_valid[engine] && !free_ready[engine] |=> free_valid[engine])
     else $error("engine %0d dropped a free", engine);
+
+    // Hold the request fields while the grant is a cycle away
+    assert property (req_valid[engine] && !req_ready[engine] |=> $stable(
+        {req_table[engine], req_unlinks[engine], req_last[engine]}
+    ))
+    else $error("engine %0d changed its commit request before the grant", engine);
+
+    // Send the last free before the request
+    assert property (req_valid[engine] |-> !free_valid[engine])
+    else $error("engine %0d offered a free with its commit request", engine);
   end
+
+  // Grant only with the free stage empty
+  assert property (req_ready != '0 |-> !stage_valid)
+  else $error("commit granted while a free waits in the stage");
+
+  // Advance the epoch only while it can advance
+  // The grant was decided from this input a cycle or more before the token, so it must not have
+  // fallen since.
+  assert property (token_request && token_taken && token.epoch_advance |-> epoch_can_advance)
+  else $error("epoch advanced by a token after epoch_can_advance fell");
+
+  // Keep the stamp of a staged free current until its token
+  assert property (stage_valid && !grant_valid |-> stage_epoch == epoch_current)
+  else $error("staged free stamped %0d, epoch now %0d", stage_epoch, epoch_current);
+
 
   assert property (token_request |-> order_valid && token_seq == order_seq)
   else $error("token requested for a command that is not the head");

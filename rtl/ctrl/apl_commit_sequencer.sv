@@ -45,14 +45,26 @@ module apl_commit_sequencer
   logic [Engines-1:0] req_ready;
   logic [Engines-1:0] engine_free_ready;
 
+  typedef struct packed {
+    logic [EpochWidth-1:0] epoch;
+    apl_free_t             free;
+  } stage_t;
+
+  logic free_turn;
+  logic stage_in_valid;
+  logic stage_in_ready;
+  stage_t stage_in;
+  stage_t stage_out;
+
   logic head_request;
-  logic head_free;
   logic head_needs_token;
   logic head_last;
   apl_completion_t head_completion;
+  logic [Engines-1:0] ready_q;
   logic accept;
   logic direct_post;
   logic token_post;
+  logic post_event;
 
   logic grant_valid;
   apl_table_t grant_table;
@@ -99,19 +111,33 @@ module apl_commit_sequencer
   assign ecmp_commit.free_ready = engine_free_ready[EngineEcmp];
   assign acl_commit.free_ready = engine_free_ready[EngineAcl];
 
-  // Pass the frees of the command that has the turn
-  // The turn does not move until the token enters, and only that token advances the epoch, so
-  // frees filed now carry the same epoch as frees filed with the token. Frees wait while a
-  // token is pending, because they belong to the next commit and the pending token may advance
-  // the epoch.
-  assign head_free = order.valid && engine_free_valid[order.engine];
-  assign free_valid = head_free && !grant_valid;
-  assign free = engine_free[order.engine];
-  assign free_epoch = epoch.current;
+  // Stage the frees of the command that has the turn
+  // Each free is stamped with the epoch as it enters. Frees enter only while no token is
+  // pending and a commit is granted only with the stage empty, so the epoch cannot move between
+  // the stamp and the commit that owns the free.
+  assign free_turn = order.valid && !grant_valid;
+  assign stage_in_valid = free_turn && engine_free_valid[order.engine];
+  assign stage_in = '{epoch: epoch.current, free: engine_free[order.engine]};
+
+  apl_skid #(
+      .WIDTH($bits(stage_t))
+  ) u_free_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_in_valid),
+      .in_ready (stage_in_ready),
+      .in_data  (stage_in),
+      .out_valid(free_valid),
+      .out_ready(free_ready),
+      .out_data (stage_out)
+  );
+
+  assign free = stage_out.free;
+  assign free_epoch = stage_out.epoch;
 
   always_comb begin
     engine_free_ready = '0;
-    engine_free_ready[order.engine] = order.valid && !grant_valid && free_ready;
+    engine_free_ready[order.engine] = free_turn && stage_in_ready;
   end
 
   // Number the completion from the order, which the dispatcher took from the queue
@@ -125,13 +151,24 @@ module apl_commit_sequencer
   assign head_request = order.valid && req_valid[order.engine];
   assign head_needs_token = req_table[order.engine] != TableNone || req_unlinks[order.engine];
   assign head_last = req_last[order.engine];
-  assign accept = head_request && !grant_valid && !head_free && post_ready
-      && (!req_unlinks[order.engine] || epoch_can_advance);
+  assign accept = head_request && ready_q[order.engine];
 
-  always_comb begin
-    req_ready = '0;
-    req_ready[order.engine] = accept;
+  // Decide each grant a cycle ahead, so that req_ready leaves a flop
+  // The terms sampled here cannot turn false by the next cycle without an accept, a pending
+  // token or a post, and each of those blocks the load. The fence request and epoch_can_advance
+  // only rise while the turn waits, and the accept checks req_valid again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= '0;
+      ready_q[order.engine] <= head_request && !accept && !grant_valid && !free_valid
+          && !engine_free_valid[order.engine] && !post_valid && post_ready
+          && (!req_unlinks[order.engine] || epoch_can_advance);
+    end
   end
+
+  assign req_ready = ready_q;
 
   // Hold the granted commit until the front end takes its token
   // The conditions checked at the grant stay true until the token is taken, because only this
@@ -162,16 +199,29 @@ module apl_commit_sequencer
           epoch_advance: grant_advance
       };
 
-  // Post the completion and end the turn with the last commit
+  // End the turn with the last commit
   assign direct_post = accept && !head_needs_token && head_last;
   assign token_post = grant_valid && commit_token.taken && grant_last;
-  assign post_valid = direct_post || token_post;
-  assign post_record = grant_valid ? grant_completion : head_completion;
-  assign order.ready = post_valid;
+  assign post_event = direct_post || token_post;
+  assign order.ready = post_event;
+
+  // Post the completion from a flop in the next cycle
+  // The grant load waits while this post is in flight, because post_ready does not count it yet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_valid <= 1'b0;
+    end else begin
+      post_valid <= post_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_event) post_record <= grant_valid ? grant_completion : head_completion;
+  end
 
   // Show a commit that waits for the epoch or for deferred-free room
   assign hold = order.valid && !grant_valid
       && ((head_request && req_unlinks[order.engine] && !epoch_can_advance)
-          || (head_free && !free_ready));
+          || (free_valid && !free_ready));
 
 endmodule

@@ -20,17 +20,14 @@ module apl_completion_queue
 
     // Register view and interrupt source
     output logic [CountWidth-1:0] count,
-    output logic [  SeqWidth-1:0] next_seq,
-    output logic                  posted
+    output logic [  SeqWidth-1:0] next_seq
 );
-
-  assign posted = post_valid && post_ready;
 
   // Count posts, which follow sequence order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_seq <= '0;
-    end else if (posted) begin
+    end else if (post_valid && post_ready) begin
       next_seq <= next_seq + SeqWidth'(1);
     end
   end

@@ -162,10 +162,11 @@ module apl_control
   apl_completion_t                            completion_record;
   logic            [CompletionCountWidth-1:0] completion_count;
   logic            [            SeqWidth-1:0] completion_next_seq;
-  logic                                       completion_posted;
 
   logic                                       dispatcher_busy;
+  logic                                       commit_hold;
   logic                                       epoch_hold;
+  logic                                       idle_next;
   logic                                       idle;
 
   apl_order_if order ();
@@ -237,8 +238,7 @@ module apl_control
       .head_pop   (completion_pop),
       .head_record(completion_record),
       .count      (completion_count),
-      .next_seq   (completion_next_seq),
-      .posted     (completion_posted)
+      .next_seq   (completion_next_seq)
   );
 
   // Dispatch in queue order
@@ -280,11 +280,26 @@ module apl_control
       .post_valid       (post_valid),
       .post_ready       (post_ready),
       .post_record      (post_record),
-      .hold             (epoch_hold)
+      .hold             (commit_hold)
   );
 
+  // Register the status bits
+  // HOLD and IDLE show one cycle late, so that no path runs from the engines or the epoch unit
+  // through this unit into the register block.
+  assign idle_next = command_count == '0 && !dispatcher_busy && deferred_level == '0
+      && !frees_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_hold <= 1'b0;
+      idle <= 1'b0;
+    end else begin
+      epoch_hold <= commit_hold;
+      idle <= idle_next;
+    end
+  end
+
   // Registers
-  assign idle = command_count == '0 && !dispatcher_busy && deferred_level == '0 && !frees_pending;
 
   apl_registers #(
       .ERROR_EVENTS(ERROR_EVENTS)
@@ -315,7 +330,6 @@ module apl_control
       .command_next_seq    (command_next_seq),
       .completion_count    (completion_count),
       .completion_next_seq (completion_next_seq),
-      .completion_posted   (completion_posted),
       .epoch               (epoch),
       .deferred_level      (deferred_level),
       .epoch_hold          (epoch_hold),

@@ -51,7 +51,6 @@ module apl_registers
     input logic [            SeqWidth-1:0] command_next_seq,
     input logic [CompletionCountWidth-1:0] completion_count,
     input logic [            SeqWidth-1:0] completion_next_seq,
-    input logic                            completion_posted,
 
     // Epoch state
           apl_epoch_if.observer                          epoch,
@@ -217,7 +216,10 @@ module apl_registers
 
   logic init_seen;
   logic [ProgressWidth-1:0] init_progress;
+  logic [SeqWidth-1:0] seq_seen;
+  logic completion_pending;
   logic [IrqBits-1:0] irq_status;
+  logic [IrqBits-1:0] irq_shown;
   logic [IrqBits-1:0] irq_enable;
   logic [IrqBits-1:0] irq_events;
   logic [BlockAllocators-1:0] alloc_lost_bits;
@@ -341,11 +343,24 @@ module apl_registers
     end
   end
 
+  // Detect completions from the sequence count
+  // COMPLETION is taken from CPL_NEXT_SEQ, which leaves a flop and advances once per post, and is
+  // shown in the cycle the count moves. This keeps the commit sequencer's post logic out of the
+  // register block.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_seen <= '0;
+    end else begin
+      seq_seen <= completion_next_seq;
+    end
+  end
+
+  assign completion_pending = completion_next_seq != seq_seen;
+
   // Collect interrupt sources
   // A source event in the cycle of a write-1-to-clear sets its bit again.
   always_comb begin
     irq_events = '0;
-    irq_events[IrqCompletion] = completion_posted;
     irq_events[IrqInitDone] = init_done && !init_seen;
     irq_events[IrqEccSingle] = single_seen;
     irq_events[IrqEccDouble] = double_seen;
@@ -360,16 +375,17 @@ module apl_registers
       alloc_lost_bits <= '0;
     end else begin
       if (write && aw_word == AddrIrqStatus && w_strobes[0]) begin
-        irq_status <= (irq_status & ~w_data[IrqBits-1:0]) | irq_events;
+        irq_status <= (irq_shown & ~w_data[IrqBits-1:0]) | irq_events;
       end else begin
-        irq_status <= irq_status | irq_events;
+        irq_status <= irq_shown | irq_events;
       end
       if (write && aw_word == AddrIrqEnable && w_strobes[0]) irq_enable <= w_data[IrqBits-1:0];
       alloc_lost_bits <= alloc_lost_bits | alloc_lost;
     end
   end
 
-  assign irq = |(irq_status & irq_enable) && rst_n;
+  assign irq_shown = irq_status | IrqBits'(completion_pending) << IrqCompletion;
+  assign irq = |(irq_shown & irq_enable) && rst_n;
 
   // Hold the lookup settings
   always_ff @(posedge clk) begin
@@ -544,7 +560,7 @@ module apl_registers
       AddrCmdNextSeq: read_data = 32'(command_next_seq);
       AddrCplCount: read_data = 32'(completion_count);
       AddrCplNextSeq: read_data = 32'(completion_next_seq);
-      AddrIrqStatus: read_data = 32'(irq_status);
+      AddrIrqStatus: read_data = 32'(irq_shown);
       AddrIrqEnable: read_data = 32'(irq_enable);
       AddrEccSingle: read_data = single_count;
       AddrEccDouble: read_data = double_count;

@@ -43,12 +43,14 @@ SPARE_HOPS = range(200, 256)
 IRQ_ALL = 0x3F
 IRQ_NAMES = ("COMPLETION", "INIT_DONE", "ECC_SINGLE", "ECC_DOUBLE", "LOG_DROP", "ALLOC_LOST")
 
-# Clear race, with a next-hop write's completion posted in a request gap that the testbench places
+# Clear race, with a next-hop write's token placed in a request gap that the testbench places and
+# its completion posted in the cycle after the token
 RACE_SEED = 6607
 RACE_HOP = 199
 RACE_ROUTE = (0, IPV4, stimulus.top_bits(IPV4, 0x0A1F4400, 24), 24)
 # Event cycles relative to the write's acceptance, which applies the write in the next cycle
 RACE_OFFSETS = (1, 0, -1)
+POST_DELAY = 1
 RACE_SETTLE = 200
 RACE_RECORD = 120
 RACE_LEAD_IN = 8
@@ -458,9 +460,10 @@ class InterruptClearRaceTest(RouteTest):
     """A completion posted in the cycle in which an IRQ_STATUS write clears its bit, and one and two cycles before.
 
     Lookups are sent on every cycle, so that a commit token can enter only in a request gap that the
-    testbench places. The sequencer posts a completion in the cycle its token enters, so the gap
-    cycle is the cycle of the COMPLETION event. The write is accepted in the cycle of its later AW
-    or W transfer, which the port monitor records, and is applied in the cycle after it."""
+    testbench places. The sequencer posts a completion in the cycle after its token enters, so the
+    cycle after the gap is the cycle of the COMPLETION event. The write is accepted in the cycle of
+    its later AW or W transfer, which the port monitor records, and is applied in the cycle after
+    it."""
 
     seed_offset = 420
     window = 80
@@ -581,7 +584,7 @@ class InterruptClearRaceTest(RouteTest):
         await self.cycles(20)
 
         # Clear the bit with the gap placed, then read it back
-        start, accepted, gaps, returned = await self.timed_write(host.IRQ_COMPLETION, offset)
+        start, accepted, gaps, returned = await self.timed_write(host.IRQ_COMPLETION, offset - POST_DELAY)
         status = await registers.read("IRQ_STATUS")
         await self.cycles(IRQ_FOLLOW + 1)
         end = self.cycle
@@ -590,10 +593,15 @@ class InterruptClearRaceTest(RouteTest):
         await self.loaded()
 
         # Check the alignment from the port monitor, and the commit from the results around the gap
-        if accepted is None or len(gaps) != 1 or gaps[0] - accepted != offset:
-            runner.fail(text, f"one request gap {offset:+d} cycles from the write's acceptance", f"write accepted in cycle {accepted}, gaps in {gaps}")
+        if accepted is None or len(gaps) != 1 or gaps[0] - accepted != offset - POST_DELAY:
+            runner.fail(
+                text,
+                f"one request gap {offset - POST_DELAY:+d} cycles from the write's acceptance",
+                f"write accepted in cycle {accepted}, gaps in {gaps}",
+            )
             return
         gap = gaps[0]
+        event = gap + POST_DELAY
         before, after = self.record.result_of(gap - 1), self.record.result_of(gap + 1)
         seen = tuple(None if result is None else result.next_hop_data for result in (before, after))
         if seen != (race_data(number - 1), race_data(number)):
@@ -607,12 +615,12 @@ class InterruptClearRaceTest(RouteTest):
         expect_set = offset >= 1
         if bool(status & host.IRQ_COMPLETION) != expect_set:
             runner.fail(
-                f"{text} (gap in cycle {gap}, write accepted in cycle {accepted})",
+                f"{text} (event in cycle {event}, write accepted in cycle {accepted})",
                 f"IRQ_STATUS COMPLETION {'set' if expect_set else 'clear'}",
                 f"IRQ_STATUS {status:#x}",
             )
-        self.expect_low(start, gap - 1, f"{text}, before the event")
-        settled = max(gap, accepted) + 1 + IRQ_FOLLOW
+        self.expect_low(start, event - 1, f"{text}, before the event")
+        settled = max(event, accepted) + 1 + IRQ_FOLLOW
         if expect_set:
             low = self.irq.first(0, settled, end)
             if low is not None:
@@ -620,7 +628,7 @@ class InterruptClearRaceTest(RouteTest):
         else:
             self.expect_low(settled, end, f"{text}, after the write")
         self.logger.info(
-            f"race: {text}: gap in cycle {gap}, write accepted in cycle {accepted}, response in cycle {returned}, "
+            f"race: {text}: gap in cycle {gap}, event in cycle {event}, write accepted in cycle {accepted}, response in cycle {returned}, "
             f"IRQ_STATUS {status:#x}, irq {self.irq.level(end)} in cycle {end}"
         )
         await registers.write("IRQ_STATUS", IRQ_ALL)

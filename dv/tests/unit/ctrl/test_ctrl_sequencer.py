@@ -2,6 +2,7 @@
 
 import cocotb
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
 
 import apl_sim
 from ctrl_bench import (
@@ -31,6 +32,12 @@ HELD = 1 << 30
 TABLE_ROOT = 0
 TABLE_RULE_SLOT = 24
 TABLE_NEXT_HOP = 22
+STAGE_DEPTH = 2
+
+# Cycles from a commit request to its grant, and from the token to the post
+GRANT_DELAY = 1
+GRANT_DELAY_AFTER_FREE = 2
+POST_DELAY = 1
 
 
 def free_entry(allocator, addr, size_class):
@@ -77,10 +84,10 @@ async def test_later_engine_waits(dut):
     assert [table for _, table, _ in bench.tokens] == [TABLE_ROOT, TABLE_RULE_SLOT]
     assert [advance for _, _, advance in bench.tokens] == [1, 0]
     for (token_cycle, _, _), (post_cycle, seq) in zip(bench.tokens, bench.posts):
-        assert token_cycle == post_cycle, f"completion {seq} posted in cycle {post_cycle}, token {token_cycle}"
+        assert post_cycle == token_cycle + POST_DELAY, f"completion {seq} posted in cycle {post_cycle}, token {token_cycle}"
     bench.log.info(
         f"ACL waited {acl.granted[0][0] - route.granted[0][0]} cycles behind the route commit, "
-        "each completion posted in its token cycle"
+        "each completion posted in the cycle after its token"
     )
 
 
@@ -136,7 +143,7 @@ async def test_random_order(dut):
     ]
     assert [table for _, table, _ in bench.tokens] == [table for _, table in token_commits]
     post_cycles = dict((seq, cycle) for cycle, seq in bench.posts)
-    token_cycles = {cycle for cycle, _, _ in bench.tokens}
+    token_cycles = {cycle + POST_DELAY for cycle, _, _ in bench.tokens}
     for seq, commits in plans.items():
         last = commits[-1]
         if last[0] != TABLE_NONE or last[1]:
@@ -308,7 +315,7 @@ async def test_multi_commit(dut):
     records = await drain(bench, 2)
     assert [r["seq"] for r in records] == [0, 1]
     assert [t[1:] for t in bench.tokens] == [(TABLE_ROOT, 1), (TABLE_ROOT, 0)]
-    assert len(bench.posts) == 2 and bench.posts[0][0] == bench.tokens[1][0]
+    assert len(bench.posts) == 2 and bench.posts[0][0] == bench.tokens[1][0] + POST_DELAY
     bench.log.info("two tokens, one completion with the last")
 
 
@@ -345,6 +352,117 @@ async def test_fence(dut):
     await bench.run(5)
     assert await bench.reg_read(HEADER["APL_STATUS"]) == 3, "not IDLE after everything completed"
     bench.log.info("fences completed in order after their conditions")
+
+
+class CycleRecord:
+    """Settled request, grant, token and post signals of every cycle"""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.rows = {}
+        self.task = cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            control = dut.u_control
+            self.rows[self.bench.cycle] = {
+                "request": int(dut.req_valid.value),
+                "grant": int(dut.req_ready.value),
+                "free": int(dut.engine_free_valid.value) & int(dut.engine_free_ready.value),
+                "token": int(dut.token_request.value) & int(dut.token_taken.value),
+                "post": int(control.post_valid.value) & int(control.post_ready.value),
+                "count": int(control.completion_count.value),
+            }
+
+    def first(self, field, mask=1, start=0):
+        for cycle in sorted(self.rows):
+            if cycle >= start and self.rows[cycle][field] & mask:
+                return cycle
+        return None
+
+    def stop(self):
+        self.task.cancel()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_grant_timing(dut):
+    """Exact cycles of the grant, the token, the post and the count, with and without a free just before"""
+    bench = await started(dut, 38)
+    route, ecmp, _ = bench.engines
+    route.commits = lambda seq, data: [(TABLE_ROOT, 0, 1, [], STATUS_OK)]
+    ecmp.commits = lambda seq, data: [(TABLE_NEXT_HOP, 1, 1, [free_entry(15, 0x40 + seq, 3)], STATUS_OK)]
+    record = CycleRecord(bench)
+
+    async def one(data, port, delay):
+        start = bench.cycle
+        await bench.push(data)
+        await drain(bench, 1)
+        await bench.run(4)
+        mask = 1 << port
+        request = record.first("request", mask, start)
+        grant = record.first("grant", mask, start)
+        token = record.first("token", 1, start)
+        post = record.first("post", 1, start)
+        counted = record.first("count", 0xFFFF, start)
+        assert grant == request + delay, f"request in cycle {request}, grant in {grant}, expected {request + delay}"
+        assert token == grant + 1, f"grant in cycle {grant}, token taken in {token}"
+        assert post == token + POST_DELAY, f"token in cycle {token}, post in {post}"
+        assert counted == post + 1, f"post in cycle {post}, CPL_COUNT in {counted}"
+        bench.log.info(f"request {request}, grant {grant}, token {token}, post {post}, counted {counted}")
+        return request, grant, post
+
+    bench.log.info("a route commit with no free before its request")
+    await one(ROUTE_DELETE, 0, GRANT_DELAY)
+
+    bench.log.info("an ECMP commit whose last free entered the stage in the cycle before the request")
+    request, _, _ = await one(NEXT_HOP_WRITE, 1, GRANT_DELAY_AFTER_FREE)
+    free = record.first("free", 1 << 1, request - 10)
+    assert free == request - 1, f"free taken in cycle {free}, request in {request}"
+
+    bench.log.info("the next turn is granted two cycles after the post at the earliest")
+    route.delay = lambda seq: 0
+    start = bench.cycle
+    for _ in range(3):
+        await bench.push(ROUTE_DELETE)
+    await drain(bench, 3)
+    grants = sorted(cycle for cycle, row in record.rows.items() if cycle >= start and row["grant"])
+    posts = sorted(cycle for cycle, row in record.rows.items() if cycle >= start and row["post"])
+    assert len(grants) == 3 and len(posts) == 3, f"grants {grants}, posts {posts}"
+    for post, grant in zip(posts, grants[1:]):
+        assert grant >= post + 2, f"post in cycle {post}, next grant in {grant}"
+    record.stop()
+    bench.log.info(f"back-to-back grants {grants}, posts {posts}")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_free_stage_holds_grant(dut):
+    """Frees held in the stage block the grant until the deferred-free queue takes them"""
+    bench = await started(dut, 39)
+    route = bench.engines[0]
+    frees = [free_entry(5, 0x200 + i, 2) for i in range(STAGE_DEPTH)]
+    route.commits = lambda seq, data: [(TABLE_ROOT, 1, 1, list(frees), STATUS_OK)]
+
+    bench.log.info("both frees enter the stage while the deferred-free queue is not ready")
+    bench.free_ready_rate = 0.0
+    await bench.push(ROUTE_DELETE)
+    await bench.until(lambda: int(dut.req_valid.value) & 1, what="route request")
+    await bench.run(50)
+    assert not route.granted and not bench.tokens, "commit granted while its frees wait in the stage"
+    assert int(dut.req_valid.value) & 1, "route request dropped"
+    assert int(dut.free_valid.value) and not bench.frees
+    assert await bench.reg_read(HEADER["APL_EPOCH"]) & EPOCH_HOLD, "HOLD not shown"
+
+    bench.log.info("the frees leave in order under their entry epoch, then the commit is granted")
+    bench.free_ready_rate = 1.0
+    await drain(bench, 1)
+    assert [free for _, free, _ in bench.frees] == frees
+    assert all(epoch == 0 for _, _, epoch in bench.frees)
+    assert bench.frees[-1][0] < route.granted[0][0] < bench.tokens[0][0]
+    assert bench.epoch == 1
+    bench.log.info(f"frees in cycles {[cycle for cycle, _, _ in bench.frees]}, grant in {route.granted[0][0]}")
 
 
 @pytest.mark.parametrize("build", ["small", "default"])
