@@ -32,7 +32,8 @@ module apl_error_log
     // Interrupt sources
     output logic single_seen,
     output logic double_seen,
-    output logic drop_seen
+    output logic drop_without_pop,
+    output logic drop_with_pop
 );
 
   localparam int EventCountWidth = $clog2(EVENTS + 1);
@@ -68,12 +69,22 @@ module apl_error_log
   logic [LogCountWidth-1:0] log_count;
   entry_t newest;
   logic popping;
-  logic [LogCountWidth-1:0] kept;
   logic skip;
+  logic last_skip;
   logic [EventCountWidth-1:0] offered;
+  logic [EventCountWidth-1:0] offered_pop;
   logic [LogCountWidth-1:0] room;
+  logic [LogCountWidth-1:0] room_pop;
   logic [LogCountWidth-1:0] taken;
+  logic [LogCountWidth-1:0] taken_pop;
   logic [EventCountWidth-1:0] refused;
+  logic [EventCountWidth-1:0] refused_pop;
+  entry_t [Depth:0] merged;
+  entry_t [Depth-1:0] merged_pop;
+  entry_t newest_next;
+  entry_t newest_pop;
+  logic [15:0] dropped_next;
+  logic [15:0] dropped_pop;
 
   // Split events into corrected and uncorrectable
   always_comb begin
@@ -170,34 +181,60 @@ module apl_error_log
   end
 
   // Drop the first entry when it repeats the newest one left in the log
-  // Later entries of one cycle come from other tables, so only the first can repeat. A pop in
-  // the same cycle goes first, and the entry it removes is no longer in the log.
+  // Every next state is formed for both pop outcomes from flops, and the late pop only selects.
+  // A pop goes ahead of the cycle's entries, so popping a one-entry log switches the skip off.
   assign popping = pop && log_count != '0;
-  assign kept = log_count - LogCountWidth'(popping);
-  assign skip = found_q != '0 && kept != '0 && found_entries_q[0] == newest;
+  assign skip = found_q != '0 && log_count != '0 && found_entries_q[0] == newest;
+  assign last_skip = skip && log_count == LogCountWidth'(1);
   assign offered = found_q - EventCountWidth'(skip);
-  assign room = LogCountWidth'(Depth) - kept;
-  assign taken = (int'(room) < int'(offered)) ? room : LogCountWidth'(int'(offered));
-  assign refused = EventCountWidth'(int'(offered) - int'(taken));
+  assign offered_pop = last_skip ? found_q : offered;
+  assign room = LogCountWidth'(Depth) - log_count;
+  assign room_pop = room + LogCountWidth'(log_count != '0);
+  assign taken = (int'(room) < int'(offered)) ? room : LogCountWidth'(offered);
+  assign taken_pop = (int'(room_pop) < int'(offered_pop)) ? room_pop : LogCountWidth'(offered_pop);
+  assign refused = offered - EventCountWidth'(taken);
+  assign refused_pop = offered_pop - EventCountWidth'(taken_pop);
 
-  // Shift out the oldest entry and append the new ones behind the kept ones
+  // Append behind the kept entries, with one slot past the end for the pop
+  // Within the log depth the room bound never cuts the run of new entries, so the offered count
+  // alone places them.
+  always_comb begin
+    for (int slot = 0; slot <= Depth; slot++) begin
+      if (slot >= int'(log_count) && slot < int'(log_count) + int'(offered)) begin
+        merged[slot] = found_entries_q[slot-int'(log_count)+int'(skip)];
+      end else if (slot < Depth) begin
+        merged[slot] = log_entries[slot];
+      end else begin
+        merged[slot] = '0;
+      end
+    end
+  end
+
+  // Shift the merged log down one slot for the pop
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (last_skip && slot < EVENTS) merged_pop[slot] = found_entries_q[slot];
+      else merged_pop[slot] = merged[slot+1];
+    end
+  end
+
+  assign newest_next = (taken != '0) ? found_entries_q[int'(taken)-1+int'(skip)] : newest;
+  assign newest_pop = (taken_pop != '0)
+      ? found_entries_q[int'(taken_pop)-1+int'(skip && !last_skip)] : newest;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log_count <= '0;
+    end else if (popping) begin
+      log_count <= log_count - LogCountWidth'(1) + taken_pop;
     end else begin
-      log_count <= kept + taken;
+      log_count <= log_count + taken;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Depth; slot++) begin
-      if (slot >= int'(kept) && slot < int'(kept) + int'(taken)) begin
-        log_entries[slot] <= found_entries_q[slot-int'(kept)+int'(skip)];
-      end else if (popping && slot < Depth - 1) begin
-        log_entries[slot] <= log_entries[slot+1];
-      end
-    end
-    if (taken != '0) newest <= found_entries_q[int'(taken)-1+int'(skip)];
+    log_entries <= popping ? merged_pop : merged[Depth-1:0];
+    newest <= popping ? newest_pop : newest_next;
   end
 
   assign entries = log_count;
@@ -207,15 +244,24 @@ module apl_error_log
   assign head_addr = log_entries[0].addr;
 
   // Count errors and drops, saturating
+  assign dropped_next = 16'(saturate32(32'(dropped), 32'(refused), 16'hFFFF));
+  assign dropped_pop = 16'(saturate32(32'(dropped), 32'(refused_pop), 16'hFFFF));
+
+  // Each sum is formed before the clear is known, so that the clear only selects.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       single_count <= '0;
       double_count <= '0;
       dropped      <= '0;
     end else begin
-      single_count <= saturate32(clear_single ? '0 : single_count, 32'(single_events_q));
-      double_count <= saturate32(clear_double ? '0 : double_count, 32'(double_events_q));
-      dropped <= 16'(saturate32(clear_dropped ? '0 : 32'(dropped), 32'(refused), 16'hFFFF));
+      single_count <= clear_single ? 32'(single_events_q) : saturate32(
+          single_count, 32'(single_events_q)
+      );
+      double_count <= clear_double ? 32'(double_events_q) : saturate32(
+          double_count, 32'(double_events_q)
+      );
+      if (clear_dropped) dropped <= 16'(popping ? refused_pop : refused);
+      else dropped <= popping ? dropped_pop : dropped_next;
     end
   end
 
@@ -228,6 +274,7 @@ module apl_error_log
 
   assign single_seen = single_events_q != '0;
   assign double_seen = double_events_q != '0;
-  assign drop_seen   = refused != '0;
+  assign drop_without_pop = refused != '0;
+  assign drop_with_pop = refused_pop != '0;
 
 endmodule

@@ -258,7 +258,8 @@ module apl_registers
   logic [TableAddrWidth-1:0] log_head_addr;
   logic single_seen;
   logic double_seen;
-  logic drop_seen;
+  logic drop_without_pop;
+  logic drop_with_pop;
   logic open;
 
   // Close every handshake while in reset
@@ -364,7 +365,7 @@ module apl_registers
     irq_events[IrqInitDone] = init_done && !init_seen;
     irq_events[IrqEccSingle] = single_seen;
     irq_events[IrqEccDouble] = double_seen;
-    irq_events[IrqLogDrop] = drop_seen;
+    irq_events[IrqLogDrop] = log_pop ? drop_with_pop : drop_without_pop;
     irq_events[IrqAllocLost] = |alloc_lost;
   end
 
@@ -497,25 +498,26 @@ module apl_registers
   apl_error_log #(
       .EVENTS(ERROR_EVENTS)
   ) u_error_log (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .error_event  (error_event),
-      .error_table  (error_table),
-      .pop          (log_pop),
-      .clear_single (clear_single),
-      .clear_double (clear_double),
-      .clear_dropped(clear_dropped),
-      .single_count (single_count),
-      .double_count (double_count),
-      .entries      (log_entries),
-      .dropped      (log_dropped),
-      .head_valid   (log_head_valid),
-      .head_table   (log_head_table),
-      .head_source  (log_head_source),
-      .head_addr    (log_head_addr),
-      .single_seen  (single_seen),
-      .double_seen  (double_seen),
-      .drop_seen    (drop_seen)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .error_event     (error_event),
+      .error_table     (error_table),
+      .pop             (log_pop),
+      .clear_single    (clear_single),
+      .clear_double    (clear_double),
+      .clear_dropped   (clear_dropped),
+      .single_count    (single_count),
+      .double_count    (double_count),
+      .entries         (log_entries),
+      .dropped         (log_dropped),
+      .head_valid      (log_head_valid),
+      .head_table      (log_head_table),
+      .head_source     (log_head_source),
+      .head_addr       (log_head_addr),
+      .single_seen     (single_seen),
+      .double_seen     (double_seen),
+      .drop_without_pop(drop_without_pop),
+      .drop_with_pop   (drop_with_pop)
   );
 
   // Pad the free counts to eight classes per allocator

@@ -507,6 +507,7 @@ class CtrlBench:
             ("w", dut.s_axi_wvalid, dut.s_axi_wready),
             ("ar", dut.s_axi_arvalid, dut.s_axi_arready),
             ("axil_aw", dut.s_axil_awvalid, dut.s_axil_awready),
+            ("axil_w", dut.s_axil_wvalid, dut.s_axil_wready),
             ("axil_ar", dut.s_axil_arvalid, dut.s_axil_arready),
         ):
             if int(valid.value) and int(ready.value):

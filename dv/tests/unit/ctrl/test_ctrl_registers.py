@@ -2,6 +2,7 @@
 
 import cocotb
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
 
 import apl_sim
 from ctrl_bench import (
@@ -479,6 +480,97 @@ async def test_injection(dut):
         assert not int(dut.ecc_inject_valid.value), f"injection started by {value:#x}"
         assert await bench.reg_read(inject_reg) == value & ~1
     bench.log.info("injections started only where they can complete")
+
+
+# Cycles from an error sideband event to the cycle the log takes it, through the event register
+# and the packed-entry register
+LOG_LAG = 2
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_error_log_pop_race(dut):
+    """An ERRLOG_POP applied in the cycle the log takes new entries, and the cycles around it
+
+    A pop goes ahead of the entries of its own cycle and of every later cycle. The write is
+    applied in the cycle after the later of its AW and W transfers, and the log takes a burst
+    LOG_LAG cycles after the cycle the sideband carries it."""
+    bench = await started(dut, 45)
+    tables = [0, 7, 17]
+    filler = [(port % 3, tables[port % 3], 0, 0x100 + port, 1) for port in range(ERROR_LOG_DEPTH)]
+    repeat = (1, tables[1], 0, 0x777, 1)
+    taken = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.error_event.value):
+                taken.append(bench.cycle + LOG_LAG)
+
+    watcher = cocotb.start_soon(watch())
+
+    async def empty(model):
+        while model.entries:
+            await bench.reg_write(H["APL_ERRLOG_POP"], 1)
+            model.entries.pop(0)
+        await bench.reg_write(H["APL_ERRLOG_STATUS"], 0)
+        await bench.reg_write(H["APL_IRQ_STATUS"], H["APL_IRQ_LOG_DROP"])
+        model.dropped = 0
+
+    scenarios = {
+        "full log, one new entry": (filler, [filler[0][:3] + (0x900, 1)]),
+        "one entry, the same entry again": ([repeat], [repeat]),
+    }
+    orders = set()
+    model = ErrorLogModel()
+    for name, (setup, burst) in scenarios.items():
+        for lead in range(-3, 6):
+            await empty(model)
+            for entry in setup:
+                await inject(bench, model, [entry])
+            await bench.run(4)
+            taken.clear()
+
+            # Start the write lead cycles before the burst, or the burst first for a negative lead
+            if lead >= 0:
+                writing = cocotb.start_soon(bench.reg_write(H["APL_ERRLOG_POP"], 1))
+                await bench.run(lead)
+                await inject(bench, ErrorLogModel(), burst)
+            else:
+                bursting = cocotb.start_soon(inject(bench, ErrorLogModel(), burst))
+                await bench.run(-lead)
+                writing = cocotb.start_soon(bench.reg_write(H["APL_ERRLOG_POP"], 1))
+                await bursting
+            await writing
+            await bench.run(6)
+
+            # Order the pop and the burst as the specification does
+            applied = max(bench.events["axil_aw"][-1], bench.events["axil_w"][-1]) + 1
+            appended = taken[0]
+            entries = [event[1:5] for event in sorted(burst)]
+            if applied <= appended:
+                model.entries.pop(0)
+                model.cycle(entries)
+                orders.add("before" if applied < appended else "same")
+            else:
+                model.cycle(entries)
+                model.entries.pop(0)
+                orders.add("after")
+
+            status = await bench.reg_read(H["APL_ERRLOG_STATUS"])
+            irq = await bench.reg_read(H["APL_IRQ_STATUS"])
+            text = f"{name}, pop applied in cycle {applied}, burst taken in cycle {appended}"
+            assert status & 0x1F == len(model.entries), f"{text}: log holds {status & 0x1F}, model {len(model.entries)}"
+            assert status >> 16 == model.dropped, f"{text}: dropped {status >> 16}, model {model.dropped}"
+            assert bool(irq & H["APL_IRQ_LOG_DROP"]) == bool(model.dropped), f"{text}: IRQ_STATUS {irq:#x}"
+            if model.entries:
+                table, source, addr = model.entries[0]
+                head = await bench.reg_read(H["APL_ERRLOG_HEAD"])
+                assert head == (1 << 31) | (source << 26) | (table << 20) | addr, f"{text}: head {head:#x}"
+            bench.log.info(f"{text}: {len(model.entries)} entries, {model.dropped} dropped")
+    watcher.cancel()
+    assert orders == {"before", "same", "after"}, f"pop orders reached: {sorted(orders)}"
+    bench.log.info("pops before, with and after a burst matched the model")
 
 
 @pytest.mark.parametrize("build", ["small", "default"])
