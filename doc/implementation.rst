@@ -52,11 +52,14 @@ tables and the overflow array drive from flops. With that input listed as flop-d
 inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
 as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
 registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
-ECMP manager at +276.0 ps, which makes 31 units. The route engine
+ECMP manager at +276.0 ps, which makes 31 units. With the commit grant decided a cycle ahead,
+the completions posted from a register and the error log's pop outcome formed from flops, the
+control unit meets 360 MHz at +369.0 ps (11,700 cells), the completion queue at +694.9 ps and the
+error log at +552.8 ps (38,491 cells), which makes 34 units. The route engine
 (68,473 cells), the anchor update (41,631) and the host update (41,599) are over the 40,000-cell
 bound of a layout unit.
 
-The other 54 units miss, each on a signal that enters the unit and leaves it again through logic
+The other 51 units miss, each on a signal that enters the unit and leaves it again through logic
 in the same cycle, for which the shares of its two crossings leave a negative budget. They fall
 into these groups:
 
@@ -67,10 +70,9 @@ into these groups:
   (``inject.addr`` to ``alloc.free_ready``), and the epoch unit and the allocator set, whose
   release outputs depend on the current epoch input
 - the command engines, whose requests depend on a bank's status in the same cycle (the host and
-  anchor updates, the ACL engine and its sequencer), and the control unit, whose
-  commit ready depends on the frees pending
-- the ACL lookup's slot request decode and ready select, the overflow array's commit to its maintenance ready, the
-  ACL groups' answer chain, the completion queue's post and the error log's pop
+  anchor updates, the ACL engine and its sequencer)
+- the ACL lookup's slot request decode and ready select, the overflow array's commit to its maintenance ready, and the
+  ACL groups' answer chain
 
 .. list-table::
    :header-rows: 1

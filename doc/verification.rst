@@ -197,7 +197,14 @@ Unit tests
        dispatcher queues behind a held commit, fence, registers, interrupts, error log, an access
        in the first cycle after reset. The dispatch checks include the depths, lanes and owner of
        tables 44 to 61, and the register test reads the free counts of allocators 17 to 31 and
-       starts injections into allocators 17 and 31 (``test_injection``)
+       starts injections into allocators 17 and 31 (``test_injection``). ``test_absent_engines``
+       runs in its own build with ``ENGINES_PRESENT`` 4'b0011. ``test_grant_timing`` checks the
+       exact cycles of the grant, the token, the post and the count, with and without a free in
+       the cycle before the request, and the 2-cycle gap from a post to the next grant.
+       ``test_free_stage_holds_grant`` fills the free stage with the deferred-free queue not ready
+       and requires no grant or token for 50 cycles and HOLD set. ``test_error_log_pop_race``
+       applies ``ERRLOG_POP`` before, in and after the cycle the log takes a burst, on a full log
+       and on a one-entry log that sees its entry again
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
        words, epoch unit release rule with an empty epoch, full deferred-free queue (in the epoch
@@ -610,7 +617,7 @@ Top-level tests
        NOPs first, so that a next-hop write stages its word and waits for its turn. Lookups then
        enter on every cycle with the output held ready, so that the write's commit token can enter
        only in one request gap, which the testbench places. The completion is posted in the cycle
-       its token enters, so the gap is the event cycle. The port monitor records the cycle of the
+       after its token enters, so the cycle after the gap is the event cycle. The port monitor records the cycle of the
        write's later AW or W transfer and the gap, and the case counts only when the two are the
        planned distance apart. The results of the lookups just before and after the gap must carry
        the old and the new next-hop data. With the event in the cycle the write is applied, the bit
