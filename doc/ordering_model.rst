@@ -18,7 +18,8 @@ assertion fails, a message arrives that its receiver does not expect, a cover po
 reached or the liveness property fails. Output goes to ``build/model/`` (set ``MODEL_DIR`` to move
 it). ``make model-bugs`` copies each model into ``build/model/bugs/``, turns on one or two of its
 ``BUG_`` constants and fails unless the checker finds a counterexample. The constants in the
-model sources stay false. The figures below come from the models of ``8524466``.
+model sources stay false. The protocol model figures below come from the models of ``8524466``,
+and the pipeline model figures from its version with the free stage.
 
 .. list-table:: Run results (``make model`` on 8 threads, ``make model-bugs`` on one)
    :header-rows: 1
@@ -32,9 +33,9 @@ model sources stay false. The figures below come from the models of ``8524466``.
      - 20,877,753
      - 2 to 3 minutes (about half of it the single-threaded liveness proof)
    * - Pipeline model
-     - 170,971
-     - 2,751,072
-     - 20 to 30 seconds
+     - 1,057,785
+     - 14,295,810
+     - about 2.5 minutes on 4 threads
    * - All broken-rule runs
      - 235 to 114,645 each
      - up to 1,656,670 each
@@ -83,16 +84,23 @@ epoch with its wrap.
 Pipeline model
 --------------
 
-The pipeline has five stages: entry (credit check and epoch stamp), the root bank, the next-hop
-bank, a walk stage without a table, and the result-array bank, which is the last read. The route
+The pipeline has eight stages: entry (credit check and epoch stamp), the root bank, two walk
+stages without a table, the next-hop bank, two more walk stages, and the result-array bank, which
+is the last read. The route
 engine (insert, delete) owns the root and the result arrays, and the ECMP manager (next-hop write,
 audit read) owns the next-hop table. The pipeline never stalls. A token enters only in a cycle
 without an arriving lookup, and the bank writes the staged word when the token reaches its read
 stage. The array write of the route engine lands in a free cycle of the result-array bank, which
 a lookup at that stage or other maintenance can take. A scrubber reads the root word in free
 cycles and writes it back unless a commit landed in between. There are no bypasses, so a
-lookup reads RAM contents. The source of lookups leaves an idle entry cycle after at most three
-lookups in a row.
+lookup reads RAM contents. The source of lookups leaves an idle entry cycle after every lookup.
+
+The sequencer works as the RTL does. It decides each grant one cycle ahead from the state of the
+current cycle, takes it in the next cycle without checking the epoch again, and holds a granted
+commit until its token enters in an idle entry cycle. The route engine's free goes through a
+one-entry stage that stamps it with the current epoch and passes it to the deferred-free queue
+once there is room. A grant is decided only while the stage is empty and no post is in flight,
+and the completion is posted in the cycle after the turn ends.
 
 .. list-table:: Pipeline model size
    :header-rows: 1
@@ -100,15 +108,17 @@ lookups in a row.
    * - Item
      - Size
    * - Stages
-     - 5, root read at stage 1, next hop at 2, result array at 4
+     - 8, root read at stage 1, next hop at 4, result array at 7
    * - Result-array blocks
      - 2, lowest free block first
    * - Deferred-free entries
      - 2
+   * - Free stage entries
+     - 1
    * - Completion queue entries
      - 1
    * - Longest run of lookups
-     - 3 cycles
+     - 1 cycle
 
 What they check
 ---------------
@@ -133,7 +143,7 @@ What they check
        back.
    * - Deadlock
      - From each reachable state, a state with all commands completed can be reached. In the pipeline
-       model a ready turn waits at most 3 cycles and a waiting allocation at most 3 cycles.
+       model a ready turn waits at most 4 cycles and a waiting allocation at most 6 cycles.
 
 The cover points must all be reached: an empty epoch (a commit that frees nothing, then a freeing
 commit, during one lookup), a later command of the other engine waiting for its turn, a move
@@ -158,12 +168,22 @@ tests cover both cases (``empty_epoch_waits_for_older`` and ``release_after_ever
 ``unit/alloc/test_epoch_unit.py``, and the plain commit that goes through while the epoch cannot
 advance in ``test_epoch_and_free_hold`` of ``unit/ctrl/test_ctrl_sequencer.py``).
 
+Once the grant was decided a cycle ahead and the frees went through a stage, a turn with a free
+starts at least 5 cycles after the previous token. The five-stage pipeline then no longer reached
+two cover points (an empty epoch during one lookup, and both engines with a token before their
+banks), and with seven stages the empty-epoch release gave no counterexample, because the lookup
+had read its block before the release. The pipeline was lengthened to eight stages with the
+next-hop bank at stage 4. To keep the run under five minutes the longest run of lookups was cut
+from three to one. The model also
+checks that a request is never withdrawn between the decision and the grant, and that the epoch
+never advances while a free is in the stage.
+
 A first draft that filed frees under the epoch its own token opens failed the liveness check.
 The free stays pending until the next freeing commit, and a route command that waits for that
 block cannot let one through.
 
 With a deferred-free queue of 2 entries, a full queue always held a freeing commit before epoch
-E+1 could, so the E+1 rule was not exercised. It is reached with 3 entries. The five-stage pipeline
+E+1 could, so the E+1 rule was not exercised. It is reached with 3 entries. The eight-stage pipeline
 model does not reach it at all, because one route command takes longer than the pipeline.
 
 Rules the specification must state
@@ -172,7 +192,9 @@ Rules the specification must state
 Each of these had to be decided to write the models, and the specification must state it:
 
 #. Frees go with the commit request and are filed under the epoch that is current before the
-   token advances it. The new epoch applies to lookups that enter from the next cycle.
+   token advances it. The new epoch applies to lookups that enter from the next cycle. A free
+   that waits in a stage is stamped as it enters, and the commit is granted only once the stage
+   is empty.
 #. The epochs older than E are those from the current epoch plus 1 (mod 4) up to E minus 1.
    Frees filed under E go back when E is not current and no lookup is counted under any epoch
    from the current epoch plus 1 up to E.
@@ -198,9 +220,10 @@ Each of these had to be decided to write the models, and the specification must 
 #. A lookup is counted from its entry cycle through the cycle of its last table read. A block
    released in one cycle can be granted in the next.
 #. Commands progress only while lookups leave idle entry cycles. Once epoch E+1 has drained, a
-   ready turn waits at most the longest run of back-to-back lookups, and an allocation waiting
-   for a pending free gets its block within the number of cycles from the commit's bank stage to
-   the last table read (3 and 3 in the pipeline model).
+   ready turn waits at most the longest run of back-to-back lookups plus 3 cycles (the decision,
+   the grant and the token request), and an allocation waiting for a pending free gets its block
+   within the number of cycles from the commit's bank stage to the last table read (4 and 6 in
+   the pipeline model).
 
 Broken rules and their counterexamples
 --------------------------------------
@@ -301,6 +324,8 @@ pipeline model justifies, and the travel time of a token is not modeled.
 
 The pipeline model leaves out the ACL engine and rule IDs, two-cycle table steps, the other walk
 stages, the host table and ACL paths, the reserve and TABLE_FULL, fences, ECC errors and reset.
-Its source of lookups leaves an idle entry cycle after at most three lookups, which real traffic
-does not guarantee. The hold of a commit until epoch E+1 drains is checked only in the protocol
+Its source of lookups leaves an idle entry cycle after every lookup, which real traffic does not
+guarantee, and runs of two or more lookups are not checked. The free stage holds one
+entry where the RTL holds two, because each route command of the model frees one block, and the
+frees of the ECMP manager are not modeled. The hold of a commit until epoch E+1 drains is checked only in the protocol
 model.

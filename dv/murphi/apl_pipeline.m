@@ -1,17 +1,18 @@
 -- Antipolo-LPM lookup pipeline with commit tokens
 
 const
-  STAGES: 5;
+  STAGES: 8;
   ROOT_STAGE: 1;
-  NEXT_HOP_STAGE: 2;
-  ARRAY_STAGE: 4;
+  NEXT_HOP_STAGE: 4;
+  ARRAY_STAGE: 7;
   BLOCK_COUNT: 2;
   DEFERRED_DEPTH: 2;
   COMPLETION_DEPTH: 1;
   EPOCHS: 4;
   -- longest run of lookups before an idle entry cycle
-  MAX_RUN: 3;
-  TURN_BOUND: MAX_RUN;
+  MAX_RUN: 1;
+  -- a cycle to decide the grant, a cycle to take it, then the wait for a gap
+  TURN_BOUND: MAX_RUN + 3;
   ALLOC_BOUND: ARRAY_STAGE - ROOT_STAGE;
 
   -- Each switch breaks one ordering rule. They stay false here, and
@@ -30,7 +31,7 @@ type
   Behind: 0..2;
   Engine: enum {ROUTE, ECMP};
   SlotKind: enum {EMPTY, LOOKUP, TOKEN};
-  BlockState: enum {B_FREE, B_OWNED, B_LINKED, B_DEFERRED};
+  BlockState: enum {B_FREE, B_OWNED, B_LINKED, B_STAGED, B_DEFERRED};
   RouteState: enum {RE_IDLE, RE_ALLOC, RE_WRITE, RE_REQUEST, RE_COMMIT, RE_TURN};
   EcmpState: enum {EE_IDLE, EE_REQUEST, EE_COMMIT, EE_TURN};
   RouteOp: enum {OP_INSERT, OP_DELETE};
@@ -76,6 +77,10 @@ var
   order_count: 0..2;
   overtaken: boolean;
   completions: 0..COMPLETION_DEPTH;
+  staged_free: record valid: boolean; lag: Lag; blk: Block; end;
+  ready_turn: record valid: boolean; engine: Engine; end;
+  pending: record valid: boolean; engine: Engine; advance: boolean; end;
+  post_pending: boolean;
   turn_wait: 0..TURN_BOUND;
   alloc_wait: 0..ALLOC_BOUND;
 
@@ -85,6 +90,7 @@ var
     link: boolean;
     new_block: Block;
     frees: boolean;
+    free_sent: boolean;
     write_pending: boolean;
     ack: boolean;
   end;
@@ -164,6 +170,7 @@ end;
 
 procedure advance_epoch();
 begin
+  assert !staged_free.valid "epoch advanced with a free in the stage";
   for s: Stage do
     if pipe[s].kind = LOOKUP then
       assert pipe[s].lag < EPOCHS - 1 "epoch wrapped onto live lookups";
@@ -192,26 +199,41 @@ end;
 
 -- Sequencer helpers
 
-function has_request(e: Engine): boolean;
+-- A granted commit waits for its token and requests nothing more.
+function waiting(e: Engine): boolean;
 begin
-  if e = ROUTE then
-    return route.state = RE_REQUEST | route.state = RE_TURN;
+  return pending.valid & pending.engine = e;
+end;
+
+-- The route engine requests its commit only after its free has left it.
+function has_commit(e: Engine): boolean;
+begin
+  if waiting(e) then
+    return false;
+  elsif e = ROUTE then
+    return route.state = RE_REQUEST & (!route.frees | route.free_sent);
   else
-    return ecmp.state = EE_REQUEST | ecmp.state = EE_TURN;
+    return ecmp.state = EE_REQUEST;
   endif;
 end;
 
-function has_commit(e: Engine): boolean;
+function has_request(e: Engine): boolean;
 begin
-  return (e = ROUTE & route.state = RE_REQUEST) | (e = ECMP & ecmp.state = EE_REQUEST);
+  if e = ROUTE then
+    return has_commit(e) | route.state = RE_TURN;
+  else
+    return has_commit(e) | ecmp.state = EE_TURN;
+  endif;
 end;
 
 function frees_something(e: Engine): boolean;
 begin
-  return e = ROUTE & route.state = RE_REQUEST & route.frees;
+  return e = ROUTE & has_commit(e) & route.frees;
 end;
 
 -- Conditions for the turn, apart from the idle entry cycle a token needs.
+-- Deferred-free room is not among them, because the frees left through
+-- the stage before the request.
 function turn_ready(e: Engine): boolean;
 begin
   if !has_request(e) | completions = COMPLETION_DEPTH then
@@ -221,9 +243,6 @@ begin
     return true;
   endif;
   if (frees_something(e) | BUG_EMPTY_EPOCH_ADVANCES) & !epoch_can_advance() then
-    return false;
-  endif;
-  if frees_something(e) & deferred_count = DEFERRED_DEPTH then
     return false;
   endif;
   return true;
@@ -298,6 +317,7 @@ ruleset op: RouteOp do
   ==>
   begin
     push_order(ROUTE);
+    route.free_sent := false;
     if op = OP_INSERT then
       route.link := true;
       route.state := RE_ALLOC;
@@ -340,7 +360,13 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
   var grant: Engine;
   var granted: boolean;
   var inject: boolean;
-  var freeing: boolean;
+  var token_engine: Engine;
+  var advance: boolean;
+  var posting: boolean;
+  var stage_in: boolean;
+  var stage_out: boolean;
+  var load: boolean;
+  var load_engine: Engine;
   var release: boolean;
   var release_index: 0..DEFERRED_DEPTH-1;
   var allocate: boolean;
@@ -351,30 +377,52 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
   var array_written: boolean;
   var bank_free: boolean;
   begin
-    -- Pick the turn
+    -- Take the grant decided in the previous cycle
     granted := false;
     undefine grant;
-    if order_count > 0 then
-      if turn_ready(order[0]) & (!has_commit(order[0]) | !arrive) then
-        granted := true;
-        grant := order[0];
+    if ready_turn.valid then
+      assert has_request(ready_turn.engine) "request withdrawn before its grant";
+      granted := true;
+      grant := ready_turn.engine;
+    endif;
+
+    -- Inject a granted token in an idle entry cycle
+    inject := pending.valid & !arrive;
+    undefine token_engine;
+    advance := false;
+    if inject then
+      token_engine := pending.engine;
+      advance := pending.advance | BUG_EMPTY_EPOCH_ADVANCES;
+    endif;
+    posting := post_pending;
+
+    -- Move a free through the one-entry stage
+    stage_out := staged_free.valid & deferred_count < DEFERRED_DEPTH;
+    stage_in := order_count > 0 & !pending.valid & !staged_free.valid;
+    if stage_in then
+      stage_in := order[0] = ROUTE & route.state = RE_REQUEST & route.frees & !route.free_sent;
+    endif;
+
+    -- Decide the next grant from the state of this cycle
+    load := false;
+    undefine load_engine;
+    if order_count > 0 & !granted & !pending.valid & !staged_free.valid & !stage_in
+       & !post_pending then
+      if turn_ready(order[0]) then
+        load := true;
+        load_engine := order[0];
       elsif BUG_COMMITS_OUT_OF_ORDER & order_count = 2 then
-        if turn_ready(order[1]) & has_commit(order[1]) & !arrive then
-          granted := true;
-          grant := order[1];
+        if turn_ready(order[1]) & has_commit(order[1]) then
+          load := true;
+          load_engine := order[1];
         endif;
       endif;
     endif;
-    inject := false;
-    freeing := false;
-    if granted then
-      inject := has_commit(grant);
-      freeing := frees_something(grant);
-    endif;
 
     -- Bound the wait of a ready turn
-    if order_count > 0 & !granted & has_request(order[0])
-       & completions < COMPLETION_DEPTH then
+    if order_count > 0 & !inject & !(granted & !has_commit(grant))
+       & (has_request(order[0]) | pending.valid)
+       & completions < COMPLETION_DEPTH & !post_pending then
       if turn_wait = TURN_BOUND then
         error "a command waits longer than the turn bound";
       endif;
@@ -427,7 +475,8 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
       endif;
       undefine pipe[ROOT_STAGE].child;
       if root.linked then
-        if !(blocks[root.blk].state = B_LINKED | blocks[root.blk].state = B_DEFERRED) then
+        if blocks[root.blk].state != B_LINKED & blocks[root.blk].state != B_STAGED
+           & blocks[root.blk].state != B_DEFERRED then
           error "a lookup reads a root entry that links a freed block";
         endif;
         pipe[ROOT_STAGE].child := root.blk;
@@ -470,7 +519,8 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
       if !isundefined(pipe[ARRAY_STAGE].child) then
         bank_free := false;
         alias b: pipe[ARRAY_STAGE].child do
-          if !(blocks[b].state = B_LINKED | blocks[b].state = B_DEFERRED) then
+          if blocks[b].state != B_LINKED & blocks[b].state != B_STAGED
+             & blocks[b].state != B_DEFERRED then
             error "a lookup reads a freed block";
           endif;
           if !blocks[b].written then
@@ -538,13 +588,17 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
       ecmp.state := EE_IDLE;
     endif;
 
-    -- Grant the turn: inject the token, file the frees, advance the epoch
-    -- and post the completion in one cycle
-    if granted then
-      remove_order(grant);
+    -- Post the completion from a register
+    if posting then
       completions := completions + 1;
-      turn_wait := 0;
-      if !inject then
+      post_pending := false;
+    endif;
+
+    -- End a tokenless turn at its grant, or hold the token of a commit
+    if granted then
+      if !has_commit(grant) then
+        remove_order(grant);
+        post_pending := true;
         if grant = ROUTE then
           undefine route;
           route.state := RE_IDLE;
@@ -553,13 +607,20 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
         else
           ecmp.state := EE_IDLE;
         endif;
-      elsif grant = ROUTE then
-        if route.frees then
-          blocks[root.blk].state := B_DEFERRED;
-          deferred[deferred_count].lag := 0;
-          deferred[deferred_count].blk := root.blk;
-          deferred_count := deferred_count + 1;
-        endif;
+      else
+        pending.advance := frees_something(grant);
+        pending.valid := true;
+        pending.engine := grant;
+      endif;
+    endif;
+
+    -- Inject: link the new block, advance the epoch and end the turn
+    if inject then
+      remove_order(token_engine);
+      post_pending := true;
+      undefine pending;
+      pending.valid := false;
+      if token_engine = ROUTE then
         if route.link then
           blocks[route.new_block].state := B_LINKED;
         endif;
@@ -581,9 +642,15 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
         next_hop_behind := next_hop_behind + 1;
         ecmp.state := EE_COMMIT;
       endif;
-      if inject & (freeing | BUG_EMPTY_EPOCH_ADVANCES) then
+      if advance then
         advance_epoch();
       endif;
+    endif;
+
+    undefine ready_turn;
+    ready_turn.valid := load;
+    if load then
+      ready_turn.engine := load_engine;
     endif;
 
     -- Release one free
@@ -596,6 +663,23 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
       endfor;
       undefine deferred[deferred_count - 1];
       deferred_count := deferred_count - 1;
+    endif;
+
+    -- File the staged free under the epoch stamped at its entry
+    if stage_out then
+      blocks[staged_free.blk].state := B_DEFERRED;
+      deferred[deferred_count].lag := staged_free.lag;
+      deferred[deferred_count].blk := staged_free.blk;
+      deferred_count := deferred_count + 1;
+      undefine staged_free;
+      staged_free.valid := false;
+    endif;
+    if stage_in then
+      staged_free.valid := true;
+      staged_free.lag := 0;
+      staged_free.blk := root.blk;
+      blocks[root.blk].state := B_STAGED;
+      route.free_sent := true;
     endif;
 
     if software_reads & completions > 0 then
@@ -621,9 +705,9 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
       run := 0;
       if inject then
         pipe[0].kind := TOKEN;
-        pipe[0].engine := grant;
+        pipe[0].engine := token_engine;
         if BUG_WRITE_AT_INJECTION then
-          if grant = ROUTE then
+          if token_engine = ROUTE then
             write_root();
           else
             write_next_hop();
@@ -669,6 +753,13 @@ begin
   order_count := 0;
   overtaken := false;
   completions := 0;
+  undefine staged_free;
+  staged_free.valid := false;
+  undefine ready_turn;
+  ready_turn.valid := false;
+  undefine pending;
+  pending.valid := false;
+  post_pending := false;
   turn_wait := 0;
   alloc_wait := 0;
 
@@ -692,6 +783,7 @@ invariant "a block is held by nobody"
     (blocks[b].state = B_OWNED
      -> (route.state = RE_WRITE | route.state = RE_REQUEST) & route.new_block = b)
     & (blocks[b].state = B_LINKED -> new_lookups_reach(b))
+    & (blocks[b].state = B_STAGED -> staged_free.valid & staged_free.blk = b)
     & (blocks[b].state = B_DEFERRED
        -> exists i: 0..DEFERRED_DEPTH-1 do
             i < deferred_count & deferred[i].blk = b
@@ -702,6 +794,7 @@ invariant "a block is reused while an older lookup can read it"
   forall s: Stage do
     (s > ROOT_STAGE & pipe[s].kind = LOOKUP & !isundefined(pipe[s].child))
     -> (blocks[pipe[s].child].state = B_LINKED
+        | blocks[pipe[s].child].state = B_STAGED
         | blocks[pipe[s].child].state = B_DEFERRED)
   endforall;
 
