@@ -4,6 +4,7 @@ module apl_control
   import apl_pkg::*;
 #(
     parameter int unsigned ERROR_EVENTS = 4,
+    parameter logic [Engines-1:0] ENGINES_PRESENT = '1,
     localparam int BlockAllocators = Allocators,
     localparam int SizeClasses = 6,
     localparam int FreeCountWidth = 20,
@@ -93,13 +94,12 @@ module apl_control
     output logic irq,
 
     // Engines
-    input logic [Engines-1:0] engine_present,
     apl_command_if.dispatcher route_command,
     apl_command_if.dispatcher ecmp_command,
     apl_command_if.dispatcher acl_command,
-    apl_commit_if.sequencer route_commit,
-    apl_commit_if.sequencer ecmp_commit,
-    apl_commit_if.sequencer acl_commit,
+    apl_commit_if.sequencer   route_commit,
+    apl_commit_if.sequencer   ecmp_commit,
+    apl_commit_if.sequencer   acl_commit,
 
     // Front end
     apl_token_if.sequencer commit_token,
@@ -162,10 +162,11 @@ module apl_control
   apl_completion_t                            completion_record;
   logic            [CompletionCountWidth-1:0] completion_count;
   logic            [            SeqWidth-1:0] completion_next_seq;
-  logic                                       completion_posted;
 
   logic                                       dispatcher_busy;
+  logic                                       commit_hold;
   logic                                       epoch_hold;
+  logic                                       idle_next;
   logic                                       idle;
 
   apl_order_if order ();
@@ -237,16 +238,16 @@ module apl_control
       .head_pop   (completion_pop),
       .head_record(completion_record),
       .count      (completion_count),
-      .next_seq   (completion_next_seq),
-      .posted     (completion_posted)
+      .next_seq   (completion_next_seq)
   );
 
   // Dispatch in queue order
-  apl_dispatcher u_dispatcher (
+  apl_dispatcher #(
+      .ENGINES_PRESENT(ENGINES_PRESENT)
+  ) u_dispatcher (
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done      (init_done),
-      .engine_present (engine_present),
       .frees_pending  (frees_pending),
       .head_seq       (completion_next_seq),
       .head_valid     (command_valid),
@@ -279,11 +280,26 @@ module apl_control
       .post_valid       (post_valid),
       .post_ready       (post_ready),
       .post_record      (post_record),
-      .hold             (epoch_hold)
+      .hold             (commit_hold)
   );
 
+  // Register the status bits
+  // HOLD and IDLE show one cycle late, so that no path runs from the engines or the epoch unit
+  // through this unit into the register block.
+  assign idle_next = command_count == '0 && !dispatcher_busy && deferred_level == '0
+      && !frees_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_hold <= 1'b0;
+      idle <= 1'b0;
+    end else begin
+      epoch_hold <= commit_hold;
+      idle <= idle_next;
+    end
+  end
+
   // Registers
-  assign idle = command_count == '0 && !dispatcher_busy && deferred_level == '0 && !frees_pending;
 
   apl_registers #(
       .ERROR_EVENTS(ERROR_EVENTS)
@@ -314,7 +330,6 @@ module apl_control
       .command_next_seq    (command_next_seq),
       .completion_count    (completion_count),
       .completion_next_seq (completion_next_seq),
-      .completion_posted   (completion_posted),
       .epoch               (epoch),
       .deferred_level      (deferred_level),
       .epoch_hold          (epoch_hold),

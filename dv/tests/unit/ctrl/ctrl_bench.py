@@ -374,7 +374,6 @@ class CtrlBench:
         dut.rst_n.value = 0
         idle = {
             "init_done": 0,
-            "engine_present": 0xF,
             "token_taken": 0,
             "epoch_current": 0,
             "epoch_busy": 0,
@@ -508,6 +507,7 @@ class CtrlBench:
             ("w", dut.s_axi_wvalid, dut.s_axi_wready),
             ("ar", dut.s_axi_arvalid, dut.s_axi_arready),
             ("axil_aw", dut.s_axil_awvalid, dut.s_axil_awready),
+            ("axil_w", dut.s_axil_wvalid, dut.s_axil_wready),
             ("axil_ar", dut.s_axil_arvalid, dut.s_axil_arready),
         ):
             if int(valid.value) and int(ready.value):
