@@ -35,11 +35,11 @@ and the pipeline model figures from its version with the free stage.
    * - Pipeline model
      - 1,057,785
      - 14,295,810
-     - about 2.5 minutes on 4 threads
+     - about 2.5 minutes on 2 to 4 cores
    * - All broken-rule runs
-     - 235 to 114,645 each
-     - up to 1,656,670 each
-     - about 80 seconds in total
+     - 235 to 610,216 each
+     - up to 5,685,776 each
+     - about 130 seconds in total
 
 Protocol model
 --------------
@@ -141,6 +141,10 @@ What they check
        In the pipeline model each read of a commit word must hold the commits issued before the
        lookup entered and none issued after, so the versions seen by in-order lookups do not go
        back.
+   * - Epochs
+     - In the pipeline model a lookup does not reach its last read under a closed epoch that
+       nothing was filed under while a newer epoch holds a free. Every commit that advances the
+       epoch files a free, because the model leaves out the reserve.
    * - Deadlock
      - From each reachable state, a state with all commands completed can be reached. In the pipeline
        model a ready turn waits at most 4 cycles and a waiting allocation at most 6 cycles.
@@ -177,6 +181,12 @@ next-hop bank at stage 4. To keep the run under five minutes the longest run of 
 from three to one. The model also
 checks that a request is never withdrawn between the decision and the grant, and that the epoch
 never advances while a free is in the stage.
+
+With turns of at least 4 cycles, at most two tokens enter during one lookup, so the four epochs
+never run out and no commit waits for epoch E+1. A plain commit that advances the epoch is then
+never held, and the turn bound no longer catches it. The pipeline model therefore checks the empty
+epoch itself when a lookup reaches its last read. The check is not an invariant, because with the
+release rule also broken it would hide the block released under the lookup.
 
 A first draft that filed frees under the epoch its own token opens failed the liveness check.
 The free stays pending until the next freeing commit, and a route command that waits for that
@@ -241,10 +251,11 @@ with the tests that cover the case.
    * - Only commits that free something advance the epoch, and release waits for every older
        epoch (``BUG_EMPTY_EPOCH_ADVANCES`` with ``BUG_RELEASE_ONE_EPOCH``)
      - pipeline
-     - A next-hop write and a route delete are queued. A lookup enters in cycle 1 and takes
-       array 0 from the root, the next-hop token enters in cycle 2 and advances to E+1, and the
-       delete token enters in cycle 3, files array 0 under E+1 and advances to E+2. In cycle 4,
-       E+1 counts no lookup, so array 0 is released while the lookup has yet to read it.
+     - A next-hop write and a route insert that replaces array 0 are queued. A lookup enters in
+       cycle 2, and the next-hop token enters in cycle 3 and advances to E+1. In cycle 4 the
+       lookup takes array 0 from the root and the free of array 0 enters the stage under E+1.
+       The insert token enters in cycle 8 and advances to E+2. In cycle 9, E+1 counts no lookup,
+       so array 0 is released while the lookup has yet to read it.
      - ``unit/alloc/test_epoch_unit.py`` (``empty_epoch_waits_for_older``),
        ``top/test_top_routes.py`` (a next-hop write, then a delete with lookups of the route in
        flight and an insert that reuses its block)
@@ -258,9 +269,10 @@ with the tests that cover the case.
        (reclamation safety)
    * - Only commits that free something advance the epoch (``BUG_EMPTY_EPOCH_ADVANCES``)
      - pipeline
-     - A route insert, a next-hop write and a route delete advance the epoch three times in five
-       cycles. The next next-hop write waits one cycle for the free pending under E+1, then three
-       cycles for a run of lookups, 4 cycles against the bound of 3.
+     - A next-hop write and a route insert that replaces array 0 are queued. A lookup enters in
+       cycle 1, and the next-hop token enters in cycle 3 and advances to E+1 with nothing filed
+       under E. The free of array 0 is filed under E+1 in cycle 5. In cycle 9 the lookup reaches
+       its last read under E, which holds no free, while array 0 waits behind it.
      - ``unit/ctrl/test_ctrl_sequencer.py`` (``test_epoch_and_free_hold``, a plain commit while the
        epoch cannot advance)
    * - A commit is requested after every write is acknowledged (``BUG_COMMIT_BEFORE_ACK``)
@@ -272,8 +284,8 @@ with the tests that cover the case.
    * - Same rule
      - pipeline
      - A route insert writes block 1 while other maintenance keeps the result-array bank busy.
-       The token enters in the next idle cycle, a lookup enters one cycle behind it, reads the new
-       root at stage 1 and reads the still unwritten block 1 at stage 4.
+       The token enters in cycle 6 and a lookup in cycle 7. The lookup reads the new root at
+       stage 1 in cycle 9 and the still unwritten block 1 at stage 7 in cycle 15.
      - ``unit/route/test_route_engine.py`` (``test_busy_banks``)
    * - The old copy is removed after the new copy is acknowledged (``BUG_REMOVE_BEFORE_ACK``)
      - protocol

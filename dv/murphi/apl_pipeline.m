@@ -185,6 +185,22 @@ begin
   endfor;
 end;
 
+-- An epoch closed with nothing filed under it, while a newer epoch holds a free
+function closed_empty(lag: Lag): boolean;
+begin
+  if lag = 0 then
+    return false;
+  endif;
+  if exists i: 0..DEFERRED_DEPTH-1 do
+       i < deferred_count & deferred[i].lag = lag
+     endexists then
+    return false;
+  endif;
+  return exists i: 0..DEFERRED_DEPTH-1 do
+    i < deferred_count & deferred[i].lag < lag
+  endexists;
+end;
+
 function pending_blocks(): 0..BLOCK_COUNT;
 var count: 0..BLOCK_COUNT;
 begin
@@ -516,6 +532,11 @@ ruleset arrive: boolean; scrub_go: boolean; busy: boolean; software_reads: boole
     array_written := false;
     bank_free := true;
     if pipe[ARRAY_STAGE].kind = LOOKUP then
+      -- Check for an empty epoch at the last read and not as an invariant, so that with
+      -- the release rule also broken the block released under the lookup is reported first.
+      if closed_empty(pipe[ARRAY_STAGE].lag) then
+        error "a lookup retires from an empty epoch with a free filed behind it";
+      endif;
       if !isundefined(pipe[ARRAY_STAGE].child) then
         bank_free := false;
         alias b: pipe[ARRAY_STAGE].child do
