@@ -10,6 +10,13 @@ interface apl_lookup_if #(
   logic              commit;
   logic [ADDR_W-1:0] addr;
 
+  // Raised by the slot's owner from a flop in the cycle before every read or commit
+  // The instantiating module drives it, because the flop often sits in the stage before. A bank
+  // that buffers its requests ignores it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic              reserve;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Read data, BankReadLatency cycles after the read cycle
   logic [DATA_W-1:0] data;
   logic              single_error;
@@ -26,6 +33,7 @@ interface apl_lookup_if #(
   modport bank(
       input read,
       input commit,
+      input reserve,
       input addr,
       output data,
       output single_error,

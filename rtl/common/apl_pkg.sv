@@ -361,9 +361,9 @@ package apl_pkg;
   localparam int unsigned OutputFifoDepth = 2 ** $clog2(LookupLatency + 8);
 
   // Maintenance requests one bank port can hold between handshake and response
-  // A bank answers BankReadLatency cycles after the grant, and a bank with the input register
-  // holds one more request ahead of it.
-  localparam int unsigned MaintInFlight = BankReadLatency + 1;
+  // A bank answers BankReadLatency cycles after the grant, and a bank with the request buffer
+  // holds two more requests ahead of it.
+  localparam int unsigned MaintInFlight = BankReadLatency + 2;
 
   function automatic int unsigned node_read_cycle(input int unsigned stage);
     return FirstNodeReadCycle + (stage - 1) * StepCycles;

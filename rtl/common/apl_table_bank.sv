@@ -12,8 +12,8 @@ module apl_table_bank
     parameter bit EARLY_SLOT = 1'b0,
     // Serve the maintenance port one slice of the word at a time, merging it into the stored word
     parameter int unsigned SLICES = 1,
-    // Take each maintenance request into a one-entry register and grant it from there, so that no
-    // path runs from the maintenance port to the RAM. The lookup slot still drives the RAM directly.
+    // Take maintenance requests into a two-entry buffer and grant them from there, for a bank whose
+    // owner cannot reserve its slot a cycle ahead. The lookup slot still drives the RAM directly.
     parameter bit MAINT_REGISTER = 1'b0
 ) (
     input  logic                                         clk,
@@ -74,8 +74,8 @@ module apl_table_bank
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                   slot_used;
+  logic                                   slot_busy;
   logic                                   word_op;
-  logic                                   word_refused;
   logic                                   maint_grant;
   logic                                   maint_read;
   logic                                   maint_write;
@@ -83,6 +83,10 @@ module apl_table_bank
   logic                                   merge_read;
   logic                                   merge_p1;
   logic                                   merge_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // A bank that buffers its requests does not look a cycle ahead.
+  logic                                   merge_write_next;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                   merge_store;
   logic                                   maint_holds;
   logic                                   port_free;
@@ -96,6 +100,7 @@ module apl_table_bank
   logic              [ BankAddrWidth-1:0] sweep_addr;
 
   logic                                   staged;
+  logic                                   commit_done;
   logic              [ BankAddrWidth-1:0] maint_addr;
   logic              [        SLICES-1:0] take_slice;
   logic              [        SLICES-1:0] keep_slice;
@@ -171,7 +176,7 @@ module apl_table_bank
     $error("apl_table_bank reports at most %0d lanes, got DATA_W %0d", MaintLanes, DATA_W);
   end
 
-  if (BankReadLatency + 32'(MAINT_REGISTER) > MaintInFlight) begin : gen_flight_check
+  if (BankReadLatency + 2 * 32'(MAINT_REGISTER) > MaintInFlight) begin : gen_flight_check
     $error("apl_table_bank can hold more maintenance requests than MaintInFlight");
   end
 
@@ -179,60 +184,83 @@ module apl_table_bank
     $error("apl_table_bank needs two data bits per lane for injection, got DATA_W %0d", DATA_W);
   end
 
-  // Hold the request in the input register, or take it from the port
-  // The register takes a new request in the cycle its last one is granted, so requests still
-  // pass at one per free slot. Its ready depends only on the register and the bank's own state.
+  // Buffer the request, or take it from the port
   if (MAINT_REGISTER) begin : gen_maint_register
-    assign maint.req_ready = rst_n && init_done && (!request_valid || request_ready);
+    localparam int unsigned BufferWidth = $bits(apl_maint_op_e) + BankAddrWidth + SliceWidth
+        + MaintTagWidth + SliceIdWidth;
 
+    logic request_space;
+    logic word_refused;
+
+    apl_skid #(
+        .WIDTH(BufferWidth)
+    ) u_request_skid (
+        .clk      (clk),
+        .rst_n    (rst_n && init_done),
+        .in_valid (maint.req_valid),
+        .in_ready (request_space),
+        .in_data  ({maint.req_op, BankAddrWidth'(maint.req_addr), SliceWidth'(maint.req_data),
+                    maint.req_tag, SliceIdWidth'(maint.req_slice)}),
+        .out_valid(request_valid),
+        .out_ready(request_ready),
+        .out_data ({request_op, request_addr, request_data, request_tag, request_slice})
+    );
+
+    // Arbitrate the head in the slot's own cycle
+    // A stage, and with slices a write, takes the code-word register. It waits while an
+    // injection or a deferred scrub correction needs the free register, so that neither starves
+    // behind a run of stages. While a word is staged only a stage to the same address may take it.
+    assign slot_busy = slot_used;
+    assign word_refused = word_op && (staged ?
+        !(request_op == MaintStage && request_addr == maint_addr) :
+        inject_busy || scrub_deferred);
+    assign request_ready = rst_n && init_done && !slot_busy && !merge_p1 && !merge_write
+        && !word_refused;
+    assign maint.req_ready = request_space;
+  end else begin : gen_maint_port
+    logic slot_reserved;
+    logic port_open;
+
+    assign request_valid = maint.req_valid;
+    assign request_op    = maint.req_op;
+    assign request_addr  = BankAddrWidth'(maint.req_addr);
+    assign request_data  = maint.req_data;
+    assign request_tag   = maint.req_tag;
+    assign request_slice = maint.req_slice;
+
+    // Open the port for the next cycle from the reservation and the bank's own state
+    // Ready is this flop alone, so it can still be high in the first cycle of a reset. The grant
+    // ignores that handshake, because the engine is in reset too. The injection and scrub holds
+    // are a cycle late, which lets at most one more word operation in ahead of them.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        request_valid <= 1'b0;
-      end else if (maint.req_ready) begin
-        request_valid <= maint.req_valid;
+        slot_reserved <= 1'b0;
+        port_open     <= 1'b0;
+      end else begin
+        slot_reserved <= slot.reserve;
+        port_open     <= init_done && !slot.reserve && !merge_read && !merge_write_next
+            && (staged || !(inject_busy || scrub_deferred));
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (maint.req_valid && maint.req_ready) begin
-        request_op    <= maint.req_op;
-        request_addr  <= maint.req_addr;
-        request_data  <= maint.req_data;
-        request_tag   <= maint.req_tag;
-        request_slice <= maint.req_slice;
-      end
-    end
-  end else begin : gen_maint_port
-    assign request_valid   = maint.req_valid;
-    assign request_op      = maint.req_op;
-    assign request_addr    = maint.req_addr;
-    assign request_data    = maint.req_data;
-    assign request_tag     = maint.req_tag;
-    assign request_slice   = maint.req_slice;
-    assign maint.req_ready = request_ready;
+    // Grant every handshake, since an engine stages a staged word again only at its own address
+    assign slot_busy = slot_reserved;
+    assign request_ready = rst_n && port_open;
+    assign maint.req_ready = port_open;
   end
 
-  // Arbitrate the request
-  // A stage, and with slices a write, takes the code-word register. It waits while an injection
-  // or a deferred scrub correction needs the free register, so that neither starves behind a run
-  // of stages. While a word is staged only a stage to the same address may take it again.
   assign slot_used = slot.read || slot.commit;
   assign word_op = request_op == MaintStage || (SLICES > 1 && request_op == MaintWrite);
-  assign word_refused = word_op && (staged ?
-      !(request_op == MaintStage && request_addr == maint_addr) :
-      inject_busy || scrub_deferred);
-  assign request_ready = rst_n && init_done && !slot_used && !merge_p1 && !merge_write
-      && !word_refused;
   assign maint_grant = request_valid && request_ready;
   assign maint_read = maint_grant && request_op == MaintRead;
   assign maint_write = maint_grant && request_op == MaintWrite && SLICES == 1;
   assign maint_take = maint_grant && word_op;
   assign maint_holds = staged || merge_p1 || merge_write;
-  assign merge_store = merge_write && !slot_used;
+  assign merge_store = merge_write && !slot_busy;
   assign table_write = slot.commit || maint_write || merge_store;
 
   // Give free cycles to a slice write-back, then an injection, then the sweep
-  assign port_free = !slot_used && !maint_grant && !merge_write;
+  assign port_free = !slot_busy && !maint_grant && !merge_write;
   assign sweep_free = port_free && !inject_busy;
 
   // Load the scrub word only while no one else needs the register
@@ -305,14 +333,15 @@ module apl_table_bank
     // Read the word in the grant cycle, unless the stage goes into the staged word
     assign merge_read = maint_take && !staged;
 
+    assign merge_write_next = (merge_p1 && !grant_stage) || (merge_write && !merge_store);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         merge_p1    <= 1'b0;
         merge_write <= 1'b0;
       end else begin
-        merge_p1 <= merge_read;
-        if (merge_p1 && !grant_stage) merge_write <= 1'b1;
-        else if (merge_store) merge_write <= 1'b0;
+        merge_p1    <= merge_read;
+        merge_write <= merge_write_next;
       end
     end
 
@@ -355,9 +384,10 @@ module apl_table_bank
   end else begin : gen_whole
     logic hold_read;
 
-    assign merge_read  = 1'b0;
-    assign merge_p1    = 1'b0;
-    assign merge_write = 1'b0;
+    assign merge_read       = 1'b0;
+    assign merge_p1         = 1'b0;
+    assign merge_write      = 1'b0;
+    assign merge_write_next = 1'b0;
     assign take_slice  = 1'b1;
     assign keep_slice  = 1'b0;
     assign kept_lane   = '0;
@@ -385,8 +415,17 @@ module apl_table_bank
     if (maint_take) maint_addr <= request_addr;
   end
 
+  // Report the commit in the cycle after its write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_done <= 1'b0;
+    end else begin
+      commit_done <= slot.commit;
+    end
+  end
+
   assign maint.staged = staged;
-  assign maint.commit_done = slot.commit;
+  assign maint.commit_done = commit_done;
 
   // Load the code-word register
   // An injection keeps the word raw and flips it on the way out, so the register shares the
@@ -413,7 +452,7 @@ module apl_table_bank
       || inject_write;
 
   always_comb begin
-    if (slot.commit) begin
+    if (slot_busy) begin
       side_addr = maint_addr;
     end else if (maint_grant) begin
       side_addr = request_addr;
@@ -435,7 +474,7 @@ module apl_table_bank
   if (SLICES > 1) begin : gen_word_write
     assign ram_wdata = write_code;
   end else begin : gen_direct_write
-    assign ram_wdata = request_valid && request_op == MaintWrite && !slot.commit ?
+    assign ram_wdata = request_valid && request_op == MaintWrite && !slot_busy ?
         slice_code : write_code;
   end
 
