@@ -12,6 +12,8 @@ module apl_acl_bucket_table
     // Read in the bucket read cycle, compare in the next
     input logic                          read,
     input logic                          commit,
+    // Raised in the cycle before each read or commit
+    input logic                          reserve,
     input logic [AclBucketAddrWidth-1:0] index,
     input logic [       AclKeyWidth-1:0] key,
 
@@ -37,9 +39,10 @@ module apl_acl_bucket_table
   logic                 word_usable;
 
   // Drive the bank slot
-  assign slot.read   = read;
-  assign slot.commit = commit;
-  assign slot.addr   = index;
+  assign slot.read    = read;
+  assign slot.commit  = commit;
+  assign slot.reserve = reserve;
+  assign slot.addr    = index;
 
   apl_table_bank #(
       .TABLE_ID  (TABLE_ID),

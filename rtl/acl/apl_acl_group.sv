@@ -16,6 +16,7 @@ module apl_acl_group
     // Hash, read and compare in the three cycles from AclHashCycle
     input logic                   read,
     input logic [            1:0] commit,
+    input logic [            1:0] reserve,
     input logic [AclKeyWidth-1:0] hash_key,
     input logic [AclKeyWidth-1:0] compare_key,
 
@@ -84,6 +85,7 @@ module apl_acl_group
       .rst_n         (rst_n),
       .read          (read),
       .commit        (commit[0]),
+      .reserve       (reserve[0]),
       .index         (index0),
       .key           (compare_key),
       .candidates    (table0_candidates),
@@ -102,6 +104,7 @@ module apl_acl_group
       .rst_n         (rst_n),
       .read          (read),
       .commit        (commit[1]),
+      .reserve       (reserve[1]),
       .index         (index1),
       .key           (compare_key),
       .candidates    (table1_candidates),

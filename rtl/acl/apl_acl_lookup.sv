@@ -98,6 +98,10 @@ module apl_acl_lookup
   logic               [      AclGroups-1:0]               group_ecc;
   logic               [      AclTables-1:0]               bucket_init_done;
   logic               [      AclTables-1:0]               bucket_commit;
+  logic               [      AclTables-1:0]               bucket_reserve_in;
+  logic               [      AclTables-1:0]               bucket_reserve;
+  logic                                                   candidate_seen;
+  logic                                                   rule_reserve_in;
   logic                                                   rule_init_done;
   logic                                                   overflow_init_done;
   // verilator lint_off UNUSEDSIGNAL
@@ -140,6 +144,23 @@ module apl_acl_lookup
       .rst_n    (rst_n),
       .in_state (entry_pass),
       .out_state(read_pass)
+  );
+
+  // Reserve each bucket table a cycle ahead of its read or commit
+  for (genvar bank = 0; bank < AclTables; bank++) begin : gen_bucket_reserve
+    assign bucket_reserve_in[bank] = key_valid ||
+        commits(token, TableAclBucket0 + apl_table_t'(bank));
+  end
+
+  apl_step_delay #(
+      .state_t(logic [AclTables-1:0]),
+      .CYCLES (AclBucketReadCycle - AclKeyCycle - 1),
+      .CONTROL('1)
+  ) u_bucket_reserve_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_state (bucket_reserve_in),
+      .out_state(bucket_reserve)
   );
 
   apl_step_delay #(
@@ -198,6 +219,7 @@ module apl_acl_lookup
         .pattern_value    (pattern_write_value),
         .read             (read_pass.valid),
         .commit           (bucket_commit[2*group+:2]),
+        .reserve          (bucket_reserve[2*group+:2]),
         .hash_key         (hash_key),
         .compare_key      (compare_key),
         .table0_candidates(bucket_candidates[2*group]),
@@ -219,7 +241,7 @@ module apl_acl_lookup
       .clk       (clk),
       .rst_n     (rst_n),
       .lookup    (compare_pass.valid),
-      .commit    (commits(compare_pass.token, TableOverflow)),
+      .commit_early(commits(read_pass.token, TableOverflow)),
       .key       (compare_key),
       .candidates(overflow_candidates),
       .maint     (overflow_maint),
@@ -292,6 +314,28 @@ module apl_acl_lookup
       .rst_n    (rst_n),
       .in_state (resolve_in),
       .out_state(resolve_out)
+  );
+
+  // Reserve the rule table for a lookup with a candidate, since one of them will win
+  always_comb begin
+    candidate_seen = 1'b0;
+    for (int index = 0; index < AclCandidates; index++) begin
+      candidate_seen = candidate_seen || candidates[index].valid;
+    end
+  end
+
+  assign rule_reserve_in = (candidate_pass.valid && candidate_seen)
+      || commits(candidate_pass.token, TableRule);
+
+  apl_step_delay #(
+      .state_t(logic),
+      .CYCLES (AclPriorityCycles - 1),
+      .CONTROL(1'b1)
+  ) u_rule_reserve_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_state (rule_reserve_in),
+      .out_state(rule_slot.reserve)
   );
 
   // Read the rule table

@@ -7,9 +7,9 @@ module apl_acl_overflow
     input logic clk,
     input logic rst_n,
 
-    // Compare in AclOverflowCycle
+    // Compare in AclOverflowCycle, and take the commit a cycle ahead of its write
     input logic                   lookup,
-    input logic                   commit,
+    input logic                   commit_early,
     input logic [AclKeyWidth-1:0] key,
 
     output apl_acl_candidate_t [AclOverflow-1:0] candidates,
@@ -23,6 +23,8 @@ module apl_acl_overflow
   apl_acl_slot_t                            entries          [AclOverflow];
   logic                                     entry_valid      [AclOverflow];
 
+  logic                                     commit;
+  logic                                     port_open;
   logic                                     maint_grant;
   logic                                     maint_write;
   logic                                     maint_stage;
@@ -32,6 +34,7 @@ module apl_acl_overflow
   apl_acl_slot_t                            write_entry;
 
   logic                                     staged;
+  logic                                     commit_done;
   logic          [AclOverflowAddrWidth-1:0] staged_addr;
   apl_acl_slot_t                            staged_entry;
 
@@ -46,8 +49,20 @@ module apl_acl_overflow
 
   // Arbitrate the port
   // The token's commit writes in the compare cycle, so the port is closed then, as in a bank.
-  assign maint.req_ready = rst_n && init_done && !commit;
-  assign maint_grant = maint.req_valid && maint.req_ready;
+  // Ready is a flop that can still be high in the first cycle of a reset, and the grant ignores
+  // that handshake because the engine is in reset too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit    <= 1'b0;
+      port_open <= 1'b0;
+    end else begin
+      commit    <= commit_early;
+      port_open <= (init_done || 32'(sweep_addr) == AclOverflow - 1) && !commit_early;
+    end
+  end
+
+  assign maint.req_ready = port_open;
+  assign maint_grant = rst_n && maint.req_valid && port_open;
   assign maint_write = maint_grant && maint.req_op == MaintWrite;
   assign maint_stage = maint_grant && maint.req_op == MaintStage;
 
@@ -126,8 +141,17 @@ module apl_acl_overflow
     end
   end
 
+  // Report the commit in the cycle after its write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_done <= 1'b0;
+    end else begin
+      commit_done <= commit;
+    end
+  end
+
   assign maint.staged      = staged;
-  assign maint.commit_done = commit;
+  assign maint.commit_done = commit_done;
 
   // Answer in request order, BankReadLatency cycles after the grant
   always_ff @(posedge clk) begin

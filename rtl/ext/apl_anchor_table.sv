@@ -18,6 +18,7 @@ module apl_anchor_table
     output apl_walk_context_t                    context_out,
     output logic                                 node_valid_out,
     output logic              [NodePtrWidth-1:0] node_addr_out,
+    output logic                                 node_reserve,
     output logic                                 inline_hit,
     output apl_route_word_t                      inline_route,
 
@@ -37,6 +38,7 @@ module apl_anchor_table
   // Lookup state carried through the way read
   typedef struct packed {
     logic                      read;
+    logic                      reserve;
     apl_walk_context_t         lookup;
     logic [VrfFieldWidth-1:0]  vrf;
     logic [AnchorKeyWidth-1:0] upper;
@@ -45,6 +47,7 @@ module apl_anchor_table
   function automatic probe_t probe_control();
     probe_t bits = '0;
     bits.read = 1'b1;
+    bits.reserve = 1'b1;
     bits.lookup.valid = 1'b1;
     bits.lookup.token.valid = 1'b1;
     return bits;
@@ -110,6 +113,8 @@ module apl_anchor_table
     probe_in = '0;
     probe_in.read = entry.lookup.valid && !entry.lookup.bad_vrf &&
         entry.lookup.family == FamilyIpv6;
+    probe_in.reserve = probe_in.read ||
+        (entry.token.valid && entry.token.table_id == ext_table(ExtFirstStage));
     probe_in.lookup.valid = entry.lookup.valid;
     probe_in.lookup.family = entry.lookup.family;
     probe_in.lookup.bad_vrf = entry.lookup.bad_vrf;
@@ -120,11 +125,14 @@ module apl_anchor_table
   end
 
   // Drive the way slots in cycle 0, beside the root read
+  // The intake register is loaded only in the cycle before, so no flop can reserve these slots
+  // and the way banks buffer their requests instead.
   for (genvar way = 0; way < AnchorWays; way++) begin : gen_way_slot
     localparam apl_table_t TableId = TableAnchorWay0 + apl_table_t'(way);
 
-    assign way_slot[way].read   = probe_in.read;
-    assign way_slot[way].commit = entry.token.valid && entry.token.table_id == TableId;
+    assign way_slot[way].read    = probe_in.read;
+    assign way_slot[way].commit  = entry.token.valid && entry.token.table_id == TableId;
+    assign way_slot[way].reserve = 1'b0;
     assign way_slot[way].addr   = hash_index[way];
     assign way_word[way]        = way_slot[way].data;
   end
@@ -230,6 +238,10 @@ module apl_anchor_table
 
   assign node_valid_out = trie_usable && node_child_valid;
 
+  // Reserve the first extension bank for every probe and for its token
+  // The probe's own flop is a cycle ahead of the extension read, before the match is known.
+  assign node_reserve = probe.reserve;
+
   // Way banks and stash
   apl_inject_fanout #(
       .TARGETS(AnchorWays)
@@ -240,9 +252,10 @@ module apl_anchor_table
 
   for (genvar way = 0; way < AnchorWays; way++) begin : gen_way
     apl_table_bank #(
-        .TABLE_ID(TableAnchorWay0 + apl_table_t'(way)),
-        .DEPTH   (AnchorBuckets),
-        .DATA_W  (BucketWordWidth)
+        .TABLE_ID      (TableAnchorWay0 + apl_table_t'(way)),
+        .DEPTH         (AnchorBuckets),
+        .DATA_W        (BucketWordWidth),
+        .MAINT_REGISTER(1'b1)
     ) u_bank (
         .clk           (clk),
         .rst_n         (rst_n),

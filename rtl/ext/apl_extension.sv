@@ -47,6 +47,7 @@ module apl_extension
   apl_walk_context_t                    ext_context      [ExtFirstStage-1:ExtLastStage];
   logic                                 ext_node_valid   [ExtFirstStage-1:ExtLastStage];
   logic              [NodePtrWidth-1:0] ext_node_addr    [ExtFirstStage-1:ExtLastStage];
+  logic                                 ext_reserve      [ExtFirstStage-1:ExtLastStage];
   // verilator lint_on UNUSEDSIGNAL
   logic              [   ExtStages-1:0] bank_init_done;
   logic                                 anchor_init_done;
@@ -68,6 +69,7 @@ module apl_extension
       .context_out   (ext_context[ExtFirstStage-1]),
       .node_valid_out(ext_node_valid[ExtFirstStage-1]),
       .node_addr_out (ext_node_addr[ExtFirstStage-1]),
+      .node_reserve  (ext_reserve[ExtFirstStage-1]),
       .inline_hit    (inline_in.hit),
       .inline_route  (inline_in.route),
       .way_maint     (anchor_way_maint),
@@ -89,11 +91,12 @@ module apl_extension
     ) slot ();
 
     apl_walk_stage #(
-        .TABLE_ID (TableId),
-        .DEPTH    (ExtDepth),
-        .NIBBLE   (stage - 1),
-        .LAST     (stage == ExtLastStage),
-        .IPV4_LAST(stage == ExtLastStage)
+        .TABLE_ID     (TableId),
+        .NEXT_TABLE_ID(stage < ExtLastStage ? ext_table(stage + 1) : TableNone),
+        .DEPTH        (ExtDepth),
+        .NIBBLE       (stage - 1),
+        .LAST         (stage == ExtLastStage),
+        .IPV4_LAST    (stage == ExtLastStage)
     ) u_stage (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -103,8 +106,12 @@ module apl_extension
         .slot          (slot),
         .context_out   (ext_context[stage]),
         .node_valid_out(ext_node_valid[stage]),
-        .node_addr_out (ext_node_addr[stage])
+        .node_addr_out (ext_node_addr[stage]),
+        .next_reserve  (ext_reserve[stage])
     );
+
+    // Take the reservation from the step before, which holds the lookup a cycle ahead
+    assign slot.reserve = ext_reserve[stage-1];
 
     apl_table_bank #(
         .TABLE_ID(TableId),

@@ -84,6 +84,8 @@ module apl_host_table
   logic                  [             Ways-1:0][IndexWidth-1:0] hash_index;
   probe_t                                                        probe_in;
   probe_t                                                        probe;
+  logic                  [             Ways-1:0]                 reserve_in;
+  logic                  [             Ways-1:0]                 way_reserve;
   probe_data_t                                                   probe_data_in;
   probe_data_t                                                   probe_data;
   logic                  [DelayPointerWidth-1:0]                 delay_pointer;
@@ -127,6 +129,23 @@ module apl_host_table
       .out_state(probe)
   );
 
+  // Reserve each way a cycle ahead of its read or commit
+  for (genvar way = 0; way < Ways; way++) begin : gen_reserve
+    assign reserve_in[way] = probe_in.read ||
+        (token.valid && token.table_id == TableHostWay0 + apl_table_t'(way));
+  end
+
+  apl_step_delay #(
+      .state_t(logic [Ways-1:0]),
+      .CYCLES (ProbeCycles - 1),
+      .CONTROL('1)
+  ) u_reserve_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_state (reserve_in),
+      .out_state(way_reserve)
+  );
+
   // Delay the key and its homes in a register file
   // Every cycle writes one word and reads the word written ProbeCycles - 1 cycles earlier, so
   // the registered read data lines up with the control bits. The data is used only under read.
@@ -154,12 +173,14 @@ module apl_host_table
   );
 
   // Drive the way slots
-  assign way_slot[0].read   = probe.read;
-  assign way_slot[0].commit = probe.token.valid && probe.token.table_id == TableHostWay0;
-  assign way_slot[0].addr   = probe_data.index[0];
-  assign way_slot[1].read   = probe.read;
-  assign way_slot[1].commit = probe.token.valid && probe.token.table_id == TableHostWay1;
-  assign way_slot[1].addr   = probe_data.index[1];
+  assign way_slot[0].read    = probe.read;
+  assign way_slot[0].commit  = probe.token.valid && probe.token.table_id == TableHostWay0;
+  assign way_slot[0].addr    = probe_data.index[0];
+  assign way_slot[0].reserve = way_reserve[0];
+  assign way_slot[1].read    = probe.read;
+  assign way_slot[1].commit  = probe.token.valid && probe.token.table_id == TableHostWay1;
+  assign way_slot[1].addr    = probe_data.index[1];
+  assign way_slot[1].reserve = way_reserve[1];
 
   always_comb begin
     compare_in       = '0;

@@ -48,9 +48,9 @@ module apl_result_stage
   localparam int unsigned InjectNextHop = 3;
   localparam int unsigned InjectTargets = 4;
 
-  // Register each bank's maintenance request, because the late engine input, the bank's request
+  // Buffer each bank's maintenance requests, because the late engine input, the bank's request
   // decode and the wire to a macro across the unit do not fit one cycle. The lookup slots still
-  // run from the unit inputs to the RAM pins.
+  // run from the unit inputs to the RAM pins, and they are decided too late to reserve.
   localparam bit MaintRegister = 1'b1;
 
   apl_lookup_if #(
@@ -72,6 +72,11 @@ module apl_result_stage
       .ADDR_W(NextHopAddrWidth),
       .DATA_W(NextHopWordWidth)
   ) next_hop_slot ();
+
+  assign result_slot.reserve   = 1'b0;
+  assign group_slot.reserve    = 1'b0;
+  assign bucket_slot.reserve   = 1'b0;
+  assign next_hop_slot.reserve = 1'b0;
 
   apl_route_state_t                      route_state;
   apl_hop_state_t                        hop_state;

@@ -15,7 +15,8 @@ module apl_root_stage
 
     output apl_walk_context_t                    context_out,
     output logic                                 node_valid,
-    output logic              [NodePtrWidth-1:0] node_addr
+    output logic              [NodePtrWidth-1:0] node_addr,
+    output logic                                 node_reserve
 );
 
   apl_walk_context_t entry_context;
@@ -65,6 +66,15 @@ module apl_root_stage
   assign short_b_slot.read = entry_read;
   assign short_b_slot.commit = entry.token.valid && entry.token.table_id == TableShortB;
   assign short_b_slot.addr = ShortBAddrWidth'({entry.lookup.vrf, entry.lookup.family, nibble0});
+
+  // Reserve the stage-1 bank for every root read and for its token
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      node_reserve <= 1'b0;
+    end else begin
+      node_reserve <= entry_read || (entry.token.valid && entry.token.table_id == node_table(1));
+    end
+  end
 
   // Carry the lookup over the bank latency
   // Only the valid bits are reset. The payload is qualified by them and needs no reset.

@@ -40,6 +40,10 @@ module apl_walk
   apl_walk_context_t                    walk_context[Stages+1];
   logic                                 node_valid  [Stages+1];
   logic              [NodePtrWidth-1:0] node_addr   [Stages+1];
+  // verilator lint_off UNUSEDSIGNAL
+  // The last stage has no bank after it to reserve.
+  logic                                 node_reserve[Stages+1];
+  // verilator lint_on UNUSEDSIGNAL
   apl_walk_result_t                     walk_result;
 
   // Hand-off state, with the valid bits as its control
@@ -77,13 +81,22 @@ module apl_walk
       .short_b_slot(short_b_slot),
       .context_out (walk_context[0]),
       .node_valid  (node_valid[0]),
-      .node_addr   (node_addr[0])
+      .node_addr   (node_addr[0]),
+      .node_reserve(node_reserve[0])
   );
 
+  // Buffer the root and short banks' requests
+  // Their slots come from the intake register, which is loaded in the cycle before the read, so
+  // no flop can reserve them ahead.
+  assign root_slot.reserve    = 1'b0;
+  assign short_a_slot.reserve = 1'b0;
+  assign short_b_slot.reserve = 1'b0;
+
   apl_table_bank #(
-      .TABLE_ID(TableRoot),
-      .DEPTH   (RootDepth),
-      .DATA_W  (RootWordWidth)
+      .TABLE_ID      (TableRoot),
+      .DEPTH         (RootDepth),
+      .DATA_W        (RootWordWidth),
+      .MAINT_REGISTER(1'b1)
   ) u_root_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -96,9 +109,10 @@ module apl_walk
   );
 
   apl_table_bank #(
-      .TABLE_ID(TableShortA),
-      .DEPTH   (ShortADepth),
-      .DATA_W  (ShortWordWidth)
+      .TABLE_ID      (TableShortA),
+      .DEPTH         (ShortADepth),
+      .DATA_W        (ShortWordWidth),
+      .MAINT_REGISTER(1'b1)
   ) u_short_a_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -111,9 +125,10 @@ module apl_walk
   );
 
   apl_table_bank #(
-      .TABLE_ID(TableShortB),
-      .DEPTH   (ShortBDepth),
-      .DATA_W  (ShortWordWidth)
+      .TABLE_ID      (TableShortB),
+      .DEPTH         (ShortBDepth),
+      .DATA_W        (ShortWordWidth),
+      .MAINT_REGISTER(1'b1)
   ) u_short_b_bank (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -141,11 +156,12 @@ module apl_walk
     ) maint ();
 
     apl_walk_stage #(
-        .TABLE_ID (TableId),
-        .DEPTH    (NodeDepth[stage]),
-        .NIBBLE   (stage + 1),
-        .LAST     (stage == Stages),
-        .IPV4_LAST(stage >= Ipv4LastStage)
+        .TABLE_ID     (TableId),
+        .NEXT_TABLE_ID(stage < Stages ? node_table(stage + 1) : TableNone),
+        .DEPTH        (NodeDepth[stage]),
+        .NIBBLE       (stage + 1),
+        .LAST         (stage == Stages),
+        .IPV4_LAST    (stage >= Ipv4LastStage)
     ) u_stage (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -155,8 +171,12 @@ module apl_walk
         .slot          (slot),
         .context_out   (walk_context[stage]),
         .node_valid_out(node_valid[stage]),
-        .node_addr_out (node_addr[stage])
+        .node_addr_out (node_addr[stage]),
+        .next_reserve  (node_reserve[stage])
     );
+
+    // Take the reservation from the stage before, which holds the lookup a cycle ahead
+    assign slot.reserve = node_reserve[stage-1];
 
     // Narrow the node port to the bank depth
     // The route engine keeps node addresses below the depth, so the upper bits are dropped.

@@ -5,6 +5,7 @@ module apl_walk_stage
   import apl_walk_pkg::*;
 #(
     parameter apl_table_t TABLE_ID = TableNode1,
+    parameter apl_table_t NEXT_TABLE_ID = TableNone,
     parameter int unsigned DEPTH = 64,
     // Index of the key nibble that the stage's node consumes
     parameter int unsigned NIBBLE = 2,
@@ -26,7 +27,10 @@ module apl_walk_stage
 
     output apl_walk_context_t                    context_out,
     output logic                                 node_valid_out,
-    output logic              [NodePtrWidth-1:0] node_addr_out
+    output logic              [NodePtrWidth-1:0] node_addr_out,
+
+    // Reservation of the next stage's slot, one cycle ahead of its read or commit
+    output logic next_reserve
 );
 
   localparam int unsigned BankAddrWidth = width_of(DEPTH);
@@ -35,6 +39,7 @@ module apl_walk_stage
   apl_walk_context_t context_b;
   logic read_a;
   logic read_b;
+  logic last_in;
   apl_node_word_t node;
   logic [Stride-1:0] nibble;
   logic double_error;
@@ -50,6 +55,20 @@ module apl_walk_stage
   assign slot.read   = node_valid_in;
   assign slot.commit = context_in.token.valid && context_in.token.table_id == TABLE_ID;
   assign slot.addr   = node_addr_in[BankAddrWidth-1:0];
+
+  // Reserve the next bank for a walk that can go on, or for its token
+  // Whether the walk goes on is known only from the node word, so every read of a family that
+  // has a next stage reserves it.
+  assign last_in = LAST || (IPV4_LAST && context_in.family == FamilyIpv4);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_reserve <= 1'b0;
+    end else begin
+      next_reserve <= (node_valid_in && !last_in)
+          || (context_in.token.valid && context_in.token.table_id == NEXT_TABLE_ID);
+    end
+  end
 
   // Carry the lookup over the bank latency
   // Only the valid bits are reset. The payload is qualified by them and needs no reset.
