@@ -119,11 +119,14 @@ module apl_cuckoo_plan #(
   end
 
   // Issue probe reads of h0 and h1, then one chain read at a time
+  // The h1 read waits for the h0 answer, because a buffered bank can answer out of order with
+  // the other table's bank, and the answers share one path.
   always_comb begin
     read_valid  = 1'b0;
     read_table  = 1'b0;
     read_bucket = home0;
-    if (state == StateProbe && probe_issued < 2'd2) begin
+    if (state == StateProbe &&
+        (probe_issued == 2'd0 || (probe_issued == 2'd1 && probe_second))) begin
       read_valid  = 1'b1;
       read_table  = probe_issued[0];
       read_bucket = probe_issued[0] ? home1 : home0;

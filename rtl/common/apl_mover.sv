@@ -142,7 +142,7 @@ module apl_mover
     case (state)
       StateReadTarget: req_valid = 1'b1;
       StateReadSource: begin
-        req_valid  = 1'b1;
+        req_valid  = reads_open == 2'd0;
         req_table  = previous_table;
         req_bucket = previous_bucket;
         req_slot   = previous_slot;
@@ -187,7 +187,9 @@ module apl_mover
           end
         end
 
-        // Read the free end, and the first source while that read is in flight
+        // Read the free end, then the first source once the free end has answered
+        // One read at a time keeps the answers apart, since the two tables' banks can answer in
+        // either order.
         StateReadTarget: begin
           if (req_fire) begin
             reads_open <= 2'd1;
