@@ -89,8 +89,8 @@ module apl_acl_lookup_chk
   end
 
   // Hold the overflow port closed in reset, before init and in the commit cycle
-  assert property (@(posedge clk) !rst_n |-> !req_ready)
-  else $error("overflow port ready in reset");
+  assert property (@(posedge clk) !rst_n |=> !req_ready)
+  else $error("overflow port ready after a reset cycle");
 
   assert property (@(posedge clk) !init_done |-> !req_ready)
   else $error("overflow port ready before init is done");
@@ -123,7 +123,7 @@ module apl_acl_lookup_chk
   assert property (@(posedge clk) grant && req_op == MaintStage |-> !staged)
   else $error("overflow stage while an entry is staged");
 
-  assert property (@(posedge clk) commit_done == overflow_commit)
-  else $error("overflow commit_done not in the commit cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done == $past(overflow_commit))
+  else $error("overflow commit_done not in the cycle after the commit");
 
 endmodule

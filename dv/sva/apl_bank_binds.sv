@@ -1,16 +1,22 @@
 // Table bank checker binds
 
 // Check grants and responses on the request the bank arbitrates, which is the port's request
-// without the input register
+// without the request buffer
 bind apl_table_bank apl_table_bank_chk #(
-    .TABLE_ID(TABLE_ID),
-    .SLICES  (SLICES)
+    .TABLE_ID      (TABLE_ID),
+    .SLICES        (SLICES),
+    .MAINT_REGISTER(MAINT_REGISTER)
 ) u_table_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .slot_read        (slot.read),
     .slot_commit      (slot.commit),
+    .slot_reserve     (slot.reserve),
     .slot_double_error(slot.double_error),
+    .port_valid       (maint.req_valid),
+    .port_ready       (maint.req_ready),
+    .port_op          (maint.req_op),
+    .port_addr        (TableAddrWidth'(maint.req_addr)),
     .req_valid        (request_valid),
     .req_ready        (request_ready),
     .req_op           (request_op),
@@ -45,10 +51,10 @@ bind apl_table_bank apl_table_bank_chk #(
     .inject_capture   (inject_capture)
 );
 
-// Check the port itself for order only, since the input register adds a wait of its own
+// Check the port itself for order only, since the request buffer adds a wait of its own
 bind apl_table_bank apl_maint_port_chk #(
     .TABLE_ID (TABLE_ID),
-    .IN_FLIGHT(BankReadLatency + 32'(MAINT_REGISTER))
+    .IN_FLIGHT(BankReadLatency + 2 * 32'(MAINT_REGISTER))
 ) u_maint_port_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -39,7 +39,7 @@ module apl_maint_port_chk
   assign accept = req_valid && req_ready;
 
   // Keep the port closed in reset and until init is done
-  assert property (@(posedge clk) !rst_n |-> !req_ready)
+  assert property (@(posedge clk) !rst_n |=> !req_ready)
   else $error("bank %0d: maintenance port ready in reset", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !init_done |-> !req_ready)

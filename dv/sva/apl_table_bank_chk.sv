@@ -3,14 +3,20 @@
 module apl_table_bank_chk
   import apl_pkg::*;
 #(
-    parameter apl_table_t  TABLE_ID = TableNone,
-    parameter int unsigned SLICES   = 1
+    parameter apl_table_t  TABLE_ID       = TableNone,
+    parameter int unsigned SLICES         = 1,
+    parameter bit          MAINT_REGISTER = 1'b0
 ) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               slot_read,
     input logic                               slot_commit,
+    input logic                               slot_reserve,
     input logic                               slot_double_error,
+    input logic                               port_valid,
+    input logic                               port_ready,
+    input apl_maint_op_e                      port_op,
+    input logic          [TableAddrWidth-1:0] port_addr,
     input logic                               req_valid,
     input logic                               req_ready,
     input apl_maint_op_e                      req_op,
@@ -104,6 +110,30 @@ module apl_table_bank_chk
   assert property (@(posedge clk) !rst_n |-> !req_ready)
   else $error("bank %0d: maintenance ready in reset", TABLE_ID);
 
+  // Reserve every read and commit a cycle ahead, and take each handshake as the grant
+  if (!MAINT_REGISTER) begin : gen_reserve
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        slot_used |-> $past(slot_reserve))
+    else $error("bank %0d: lookup read or commit without a reservation", TABLE_ID);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        $past(slot_reserve) |-> !port_ready)
+    else $error("bank %0d: maintenance ready in a reserved cycle", TABLE_ID);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        port_valid && port_ready |-> grant)
+    else $error("bank %0d: handshake not granted", TABLE_ID);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        port_valid && port_ready && staged && (port_op == MaintStage ||
+        (SLICES > 1 && port_op == MaintWrite)) |-> port_op == MaintStage && port_addr == staged_addr)
+    else $error("bank %0d: word operation offered to another address while a word is staged", TABLE_ID);
+
+    cover_reserved_idle :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        $past(slot_reserve) && !slot_used && port_valid);
+  end
+
   // Commit only a staged word
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |-> staged)
   else $error("bank %0d: commit with nothing staged", TABLE_ID);
@@ -145,8 +175,8 @@ module apl_table_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scrub_write |-> owner == OwnerScrub)
   else $error("bank %0d: scrub written back after another unit reloaded the word", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == slot_commit)
-  else $error("bank %0d: commit_done not in the commit cycle", TABLE_ID);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == $past(slot_commit))
+  else $error("bank %0d: commit_done not in the cycle after the commit", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |=> !staged)
   else $error("bank %0d: staged still set after the commit", TABLE_ID);

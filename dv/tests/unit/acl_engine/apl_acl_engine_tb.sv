@@ -142,10 +142,25 @@ module apl_acl_engine_tb
       .downstream(bank_inject)
   );
 
+  // Use each busy slot a cycle after the bench names it, which is when it reserves it
+  logic [BucketTables:0] slot_busy_q;
+  logic [BucketTables:0] token_commit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_q    <= '0;
+      token_commit_q <= '0;
+    end else begin
+      slot_busy_q    <= slot_busy;
+      token_commit_q <= token_commit;
+    end
+  end
+
   // Rule table bank
-  assign rule_slot.read   = slot_busy[0] && !token_commit[0];
-  assign rule_slot.commit = token_commit[0];
-  assign rule_slot.addr   = '0;
+  assign rule_slot.read    = slot_busy_q[0] && !token_commit_q[0];
+  assign rule_slot.commit  = token_commit_q[0];
+  assign rule_slot.reserve = slot_busy[0] || token_commit[0];
+  assign rule_slot.addr    = '0;
 
   apl_table_bank #(
       .TABLE_ID(TableRule),
@@ -171,9 +186,10 @@ module apl_acl_engine_tb
 
   // Bucket table banks
   for (genvar bank = 0; bank < BucketTables; bank++) begin : gen_bucket
-    assign bucket_slot[bank].read   = slot_busy[bank+1] && !token_commit[bank+1];
-    assign bucket_slot[bank].commit = token_commit[bank+1];
-    assign bucket_slot[bank].addr   = '0;
+    assign bucket_slot[bank].read    = slot_busy_q[bank+1] && !token_commit_q[bank+1];
+    assign bucket_slot[bank].commit  = token_commit_q[bank+1];
+    assign bucket_slot[bank].reserve = slot_busy[bank+1] || token_commit[bank+1];
+    assign bucket_slot[bank].addr    = '0;
 
     apl_table_bank #(
         .TABLE_ID  (TableAclBucket0 + apl_table_t'(bank)),

@@ -87,6 +87,7 @@ module apl_inject_tree_harness
 
     assign slot.read       = 1'b0;
     assign slot.commit     = 1'b0;
+    assign slot.reserve    = 1'b0;
     assign slot.addr       = '0;
     assign maint.req_valid = 1'b0;
     assign maint.req_op    = MaintRead;

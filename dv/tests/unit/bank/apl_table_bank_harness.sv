@@ -17,6 +17,7 @@ module apl_table_bank_harness
     input  logic                          rst_n,
     input  logic                          slot_read,
     input  logic                          slot_commit,
+    input  logic                          slot_reserve,
     input  logic [     BankAddrWidth-1:0] slot_addr,
     output logic [            DATA_W-1:0] slot_data,
     output logic                          slot_single_error,
@@ -72,6 +73,7 @@ module apl_table_bank_harness
   // Flatten the lookup slot
   assign slot.read         = slot_read;
   assign slot.commit       = slot_commit;
+  assign slot.reserve      = slot_reserve;
   assign slot.addr         = slot_addr;
   assign slot_data         = slot.data;
   assign slot_single_error = slot.single_error;

@@ -151,6 +151,13 @@ class BankBench:
         self.scrub_repairs = 0
         self.seen = deque(maxlen=BANK_READ_LATENCY)
 
+        # The slot is planned a cycle ahead, so the owner can reserve it
+        self.planned = (None, False)
+        self.extra_reserve = 0.0
+        self.reserved = False
+        self.reserved_cycles = 0
+        self.previous = None
+
     def _clear_model(self):
         self.words = {}
         self.faults = {}
@@ -211,6 +218,15 @@ class BankBench:
         request = self.injection
         return (request is not None and request["owned"] and request["start"] is not None
                 and request["start"] < self.cycle)
+
+    def expected_open(self):
+        """Without the buffer, ready follows the last cycle's reservation and bank state"""
+        previous = self.previous
+        if previous is None or not previous["init_done"] or previous["reserved"]:
+            return False
+        if self.merge is not None:
+            return False
+        return previous["staged"] or not (previous["inject_busy"] or previous["deferred"])
 
     def expected_ready(self, head, init_done, slot_used):
         if not init_done or slot_used or self.merge is not None:
@@ -313,17 +329,24 @@ class BankBench:
             if index > 0 or not from_traffic:
                 self._drive_idle()
             await ReadOnly()
-            assert int(dut.maint_req_ready.value) == 0, "maintenance ready in reset"
+
+            # Ready is a flop, cleared by the first reset edge
+            if index > 0:
+                assert int(dut.maint_req_ready.value) == 0, "maintenance ready in reset"
         self.in_reset = True
         self._clear_model()
         self.maint_queue.clear()
         self.held = None
         self.injection = None
+        self.planned = (None, False)
+        self.reserved = False
+        self.previous = None
 
     def _drive_idle(self):
         dut = self.dut
         dut.slot_read.value = 0
         dut.slot_commit.value = 0
+        dut.slot_reserve.value = 0
         dut.slot_addr.value = 0
         dut.maint_req_valid.value = 0
         dut.maint_req_op.value = 0
@@ -340,11 +363,18 @@ class BankBench:
         dut.scrub_interval.value = self.scrub_interval
 
     async def step(self, read=None, commit=False):
+        """Plan the slot of the next cycle, reserving it now, and drive the one planned before"""
         dut = self.dut
         await RisingEdge(dut.clk)
         self.cycle += 1
         if self.cycle > self.cycle_limit:
             raise AssertionError(f"watchdog: test ran past {self.cycle_limit} cycles")
+        (read, commit), self.planned = self.planned, (read, commit)
+        reserve = self.planned[0] is not None or self.planned[1]
+        if not reserve and self.extra_reserve and self.random.random() < self.extra_reserve:
+            reserve = True
+        self.reserved = reserve
+        dut.slot_reserve.value = int(reserve)
 
         # Drive the slot, the head request and the scrub interval
         dut.rst_n.value = 1
@@ -403,9 +433,12 @@ class BankBench:
         if self.register_cycles:
             grant = self.held is not None and self.expected_ready(self.held, init_done, slot_used)
             expected = bool(init_done) and (self.held is None or grant)
+            slot_busy = slot_used
         else:
-            expected = self.expected_ready(head, init_done, slot_used)
+            expected = self.expected_open()
             grant = head is not None and expected
+            slot_busy = self.previous is not None and self.previous["reserved"]
+        previous_commit = self.previous is not None and self.previous["commit"]
         assert ready == int(expected), (
             f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}, "
             f"staged {self.staged is not None}, merge {self.merge is not None}, "
@@ -414,9 +447,17 @@ class BankBench:
         assert int(dut.maint_staged.value) == int(self.staged is not None), (
             f"cycle {cycle}: staged flag does not match"
         )
-        assert int(dut.maint_commit_done.value) == int(commit), (
-            f"cycle {cycle}: commit_done does not match the commit cycle"
+        assert int(dut.maint_commit_done.value) == int(previous_commit), (
+            f"cycle {cycle}: commit_done does not follow the commit cycle"
         )
+        self.previous = {
+            "init_done": bool(init_done),
+            "reserved": self.reserved,
+            "staged": self.staged is not None,
+            "inject_busy": bool(int(dut.u_bank.inject_busy.value)),
+            "deferred": bool(int(dut.u_bank.u_scrubber.waiting.value)),
+            "commit": commit,
+        }
         self._check_slot(cycle)
         self._check_response(cycle)
         self._check_error(cycle)
@@ -425,8 +466,10 @@ class BankBench:
             self._follow_scrub()
 
         # Apply this cycle's accesses to the model
-        if init_done and not slot_used:
+        if init_done and not slot_busy:
             self.free_cycles += 1
+        if slot_busy and not slot_used:
+            self.reserved_cycles += 1
         if read is not None:
             self.lookups += 1
             status = self.status(read)
@@ -436,7 +479,7 @@ class BankBench:
             assert self.staged is not None, f"cycle {cycle}: test committed with nothing staged"
             self._store(*self.staged)
             self.staged = None
-        if self.merge is not None and self.merge["op"] == MAINT_WRITE and not slot_used:
+        if self.merge is not None and self.merge["op"] == MAINT_WRITE and not slot_busy:
             self._write_merge(cycle)
         if grant:
             request = self.held if self.register_cycles else head
@@ -741,7 +784,10 @@ async def test_init(dut):
         await bench.drain()
         accepted = bench.accepted[tag] - bench.reset_end
         granted = bench.granted[tag] - bench.reset_end
-        assert accepted == bench.depth, f"first request accepted in cycle {accepted} after reset"
+        # Ready is a flop that follows init_done by one cycle
+        assert accepted == bench.depth + 1, (
+            f"first request accepted in cycle {accepted} after reset"
+        )
         assert granted == accepted + bench.register_cycles, (
             f"first request granted in cycle {granted} after reset"
         )

@@ -112,6 +112,7 @@ module apl_anchor_table_tb
       .context_out   (step),
       .node_valid_out(node_valid),
       .node_addr_out (node_addr),
+      .node_reserve  (),
       .inline_hit    (inline_hit),
       .inline_route  (inline_route),
       .way_maint     (way_maint),

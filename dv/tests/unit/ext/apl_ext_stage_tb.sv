@@ -80,7 +80,8 @@ module apl_ext_stage_tb
       .slot          (slot),
       .context_out   (context_out),
       .node_valid_out(node_valid_out),
-      .node_addr_out (node_addr_out)
+      .node_addr_out (node_addr_out),
+      .next_reserve  ()
   );
 
   apl_table_bank #(

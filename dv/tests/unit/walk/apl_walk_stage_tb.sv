@@ -45,7 +45,8 @@ module apl_walk_stage_tb
       .slot          (slot),
       .context_out   (context_out),
       .node_valid_out(node_valid_out),
-      .node_addr_out (node_addr_out)
+      .node_addr_out (node_addr_out),
+      .next_reserve  ()
   );
 
   // Stand in for the bank
