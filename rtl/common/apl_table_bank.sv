@@ -474,8 +474,12 @@ module apl_table_bank
   if (SLICES > 1) begin : gen_word_write
     assign ram_wdata = write_code;
   end else begin : gen_direct_write
-    assign ram_wdata = request_valid && request_op == MaintWrite && !slot_busy ?
-        slice_code : write_code;
+    logic write_offered;
+
+    // Select the write data ahead of the grant only where a lookup slot is the one refusal
+    // The port form can close on an injection, and that write-back must not take an offered write.
+    assign write_offered = MAINT_REGISTER ? request_valid && !slot_busy : maint_grant;
+    assign ram_wdata = write_offered && request_op == MaintWrite ? slice_code : write_code;
   end
 
   apl_ram_sp #(
