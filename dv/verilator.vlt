@@ -11,8 +11,8 @@ public_flat_rd -module "apl_cuckoo_plan" -var "done"
 public_flat_rd -module "apl_cuckoo_plan" -var "plan_found"
 public_flat_rd -module "apl_mover" -var "target_loaded"
 public_flat_rd -module "apl_table_bank" -var "inject_read"
-public_flat_rd -module "apl_table_bank" -var "inject_busy"
 public_flat_rd -module "apl_bank_scrubber" -var "sweep_addr"
+public_flat_rd -module "apl_bank_scrubber" -var "scrub_read"
 public_flat_rd -module "apl_bank_scrubber" -var "waiting"
 public_flat_rd -module "apl_intake" -var "credits"
 public_flat_rd -module "apl_epoch_counter" -var "count"

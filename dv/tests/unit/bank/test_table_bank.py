@@ -131,7 +131,8 @@ class BankBench:
         self.backdoor = None
         self.backdoor_actions = []
         self.maint_queue = deque()
-        self.held = None
+        self.held = deque()
+        self.buffer_open = False
         self.accepted = {}
         self.granted = {}
         self.next_tag = 0
@@ -214,13 +215,30 @@ class BankBench:
         return op == MAINT_STAGE or (op == MAINT_WRITE and self.slices > 1)
 
     def injection_busy(self):
-        """The bank works on an injection from the cycle after the request is first seen"""
+        """The bank works on an injection from the cycle after it first sees it with init done"""
         request = self.injection
-        return (request is not None and request["owned"] and request["start"] is not None
-                and request["start"] < self.cycle)
+        return (request is not None and request["owned"] and request["claim"] is not None
+                and request["claim"] < self.cycle)
+
+    def may_offer(self, head):
+        """An engine offers a port without the buffer no word operation to another staged word"""
+        op, addr = head[0], head[1]
+        if self.register_cycles or not self.needs_word(op):
+            return True
+        if self.staged is not None:
+            staged_addr = self.staged[0]
+        elif self.merge is not None and self.merge["op"] == MAINT_STAGE:
+            staged_addr = self.merge["addr"]
+        else:
+            return True
+        return op == MAINT_STAGE and addr == staged_addr
+
+    def can_commit(self):
+        """A word is staged and no commit of it is planned yet"""
+        return self.staged is not None and not self.planned[1]
 
     def expected_open(self):
-        """Without the buffer, ready follows the last cycle's reservation and bank state"""
+        """Ready of a bank without the buffer, from the last cycle's reservation and state"""
         previous = self.previous
         if previous is None or not previous["init_done"] or previous["reserved"]:
             return False
@@ -295,6 +313,7 @@ class BankBench:
             "owned": owned,
             "expect_skip": expect_skip,
             "start": None,
+            "claim": None,
         }
 
     async def start(self):
@@ -336,7 +355,8 @@ class BankBench:
         self.in_reset = True
         self._clear_model()
         self.maint_queue.clear()
-        self.held = None
+        self.held.clear()
+        self.buffer_open = False
         self.injection = None
         self.planned = (None, False)
         self.reserved = False
@@ -382,6 +402,8 @@ class BankBench:
         dut.slot_commit.value = int(commit)
         dut.slot_addr.value = read if read is not None else self.random.randrange(self.depth)
         head = self.maint_queue[0] if self.maint_queue else None
+        if head is not None and not self.may_offer(head):
+            head = None
         dut.maint_req_valid.value = int(head is not None)
         dut.maint_req_op.value = MAINT_READ
         if head is not None:
@@ -428,11 +450,11 @@ class BankBench:
         if self.merge is not None and self.merge["op"] == MAINT_STAGE and cycle >= self.merge["due"]:
             self.staged = self.merge["staged"]
             self.merge = None
-        # A bank with the input register grants the held request and takes the next one in the
-        # same cycle, and otherwise takes a request only into the empty register
+        # A buffered bank grants its oldest request and is ready while it held at most one
+        # request at the end of the last cycle
         if self.register_cycles:
-            grant = self.held is not None and self.expected_ready(self.held, init_done, slot_used)
-            expected = bool(init_done) and (self.held is None or grant)
+            grant = bool(self.held) and self.expected_ready(self.held[0], init_done, slot_used)
+            expected = self.buffer_open
             slot_busy = slot_used
         else:
             expected = self.expected_open()
@@ -442,7 +464,7 @@ class BankBench:
         assert ready == int(expected), (
             f"cycle {cycle}: req_ready {ready} with init_done {init_done} slot used {slot_used}, "
             f"staged {self.staged is not None}, merge {self.merge is not None}, "
-            f"held {self.held is not None}, expected {expected}"
+            f"held {len(self.held)}, expected {expected}"
         )
         assert int(dut.maint_staged.value) == int(self.staged is not None), (
             f"cycle {cycle}: staged flag does not match"
@@ -454,7 +476,7 @@ class BankBench:
             "init_done": bool(init_done),
             "reserved": self.reserved,
             "staged": self.staged is not None,
-            "inject_busy": bool(int(dut.u_bank.inject_busy.value)),
+            "inject_busy": self.injection_busy(),
             "deferred": bool(int(dut.u_bank.u_scrubber.waiting.value)),
             "commit": commit,
         }
@@ -482,14 +504,14 @@ class BankBench:
         if self.merge is not None and self.merge["op"] == MAINT_WRITE and not slot_busy:
             self._write_merge(cycle)
         if grant:
-            request = self.held if self.register_cycles else head
-            self.held = None
+            request = self.held.popleft() if self.register_cycles else head
             self._grant(cycle, request)
         if head is not None and ready:
             self.maint_queue.popleft()
             self.accepted[head[3]] = cycle
             if self.register_cycles:
-                self.held = head
+                self.held.append(head)
+        self.buffer_open = bool(init_done) and len(self.held) <= 1
 
         # Remember what a scrub read in this cycle sees, for its event two cycles later
         self.seen.append((cycle, {addr: self.status(addr) for addr in self.faults}))
@@ -631,6 +653,8 @@ class BankBench:
         assert owned == int(request["owned"]), (
             f"cycle {cycle}: injection owned {owned}, model {request['owned']}"
         )
+        if request["claim"] is None and int(dut.init_done.value):
+            request["claim"] = cycle
         waited = cycle - request["start"]
         if not done:
             assert request["owned"], f"cycle {cycle}: unowned injection not answered at once"
@@ -699,7 +723,7 @@ class BankBench:
     async def drain(self):
         """Step idle until every request has been answered"""
         while (self.maint_queue or self.held or self.merge or self.expected_response
-               or self.expected_slot):
+               or self.expected_slot or self.planned != (None, False)):
             await self.step()
 
     async def wait_granted(self):
@@ -821,6 +845,7 @@ async def test_arbitration(dut):
     bench = await start_bench(dut, seed=23, cycle_limit=60000)
     await bench.wait_init()
     bench.scrub_interval = 5
+    bench.extra_reserve = 0.1
     cycles = 6000
     stage_pending = False
     start_grants = bench.grants
@@ -839,7 +864,7 @@ async def test_arbitration(dut):
         read = None
         commit = False
         if bench.random.random() < 0.83:
-            if bench.staged is not None and bench.random.random() < 0.05:
+            if bench.can_commit() and bench.random.random() < 0.05:
                 commit = True
                 stage_pending = False
             else:
@@ -854,8 +879,12 @@ async def test_arbitration(dut):
     bench.log.info("arbitration: %d maintenance grants in %d free cycles (%.1f%%)", grants, free,
                    100.0 * grants / free)
     assert grants > cycles // 10, "maintenance port starved"
+    bench.log.info("arbitration: %d reserved cycles without a lookup granted nothing",
+                   bench.reserved_cycles)
 
-    # Reset in mid-traffic and check the sweep again
+    # Reset in mid-traffic and check the sweep again, without spare reservations that would
+    # slow the sweep
+    bench.extra_reserve = 0.0
     for _ in range(20):
         bench.request(MAINT_WRITE, bench.random.randrange(bench.depth), bench.random_data())
         await bench.step(read=bench.random.randrange(bench.depth))
@@ -883,19 +912,19 @@ async def test_commit_timing(dut):
         await bench.wait_granted()
         variant = trial % 3
 
-        # Commit right after the stage grant, or between two reads
+        # Plan the commit in the cycle after the stage grant, or between two reads
         if variant == 1:
             await bench.step(commit=True)
         else:
             await bench.step(read=addr)
             await bench.step(commit=True)
-        assert bench.words[addr] == new
 
         # Read at once, or stage again first and read behind it
         if variant == 2:
             bench.request(MAINT_STAGE, addr, old)
             bench.request(MAINT_READ, addr)
             await bench.step()
+            assert bench.words[addr] == new
             await bench.step(read=addr)
             await bench.drain()
             await bench.step(read=addr)
@@ -903,6 +932,7 @@ async def test_commit_timing(dut):
             await bench.step(read=addr)
         else:
             await bench.step(read=addr)
+            assert bench.words[addr] == new
             await bench.step(read=addr)
         await bench.drain()
     bench.log.info("commit timing: %d commits, each read saw the old word before it and the new "
@@ -1164,7 +1194,11 @@ async def test_inject(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
 async def test_inject_race(dut):
-    """A write between the injection's read and write-back skips it, a staged word holds it off"""
+    """A write between the injection's read and write-back skips it, a staged word holds it off
+
+    A bank that opens its port from the reserved slot takes no request while the injection is in
+    progress, so there a write after the read waits and the injection lands first.
+    """
     bench = await start_bench(dut, seed=79, cycle_limit=40000)
     await bench.wait_init()
     variants = [
@@ -1188,7 +1222,7 @@ async def test_inject_race(dut):
         if variant == 2:
             bench.request(MAINT_STAGE, addr, fresh)
             await bench.drain()
-        bench.inject(addr, lane, count, expect_skip=skip)
+        bench.inject(addr, lane, count, expect_skip=skip and bool(bench.register_cycles))
 
         # Hold the read off behind lookups, so the write goes first
         if variant == 4:
@@ -1209,13 +1243,10 @@ async def test_inject_race(dut):
         if variant == 0:
             bench.request(MAINT_WRITE, addr, fresh)
         elif variant == 1:
-            # Queue the write so that it is granted in the first free cycle after the lookups
-            for index in range(3):
-                if index == 3 - bench.register_cycles:
-                    bench.request(MAINT_WRITE, addr, fresh)
+            # Queue the write so that the buffer grants it in the first free cycle after the lookups
+            for _ in range(3):
                 await bench.step(read=other)
-            if not bench.register_cycles:
-                bench.request(MAINT_WRITE, addr, fresh)
+            bench.request(MAINT_WRITE, addr, fresh)
         elif variant == 3:
             bench.request(MAINT_WRITE, other, fresh)
         elif variant >= 5:
@@ -1228,7 +1259,7 @@ async def test_inject_race(dut):
             granted = bench.completed[tag] - BANK_READ_LATENCY
             assert granted > done, f"stage granted in cycle {granted}, injection done in {done}"
             await bench.step(commit=True)
-            await bench.step()
+            await bench.idle(2)
         bench.check_stored(addr)
         await bench.lookup(addr)
         await bench.maint_read(addr)
@@ -1279,7 +1310,19 @@ async def test_inject_scrub(dut):
         bit = bench.random.choice(list(bench.lanes[lane])[2:])
         bench.flip(addr, [bit])
         other = (addr + 1) % bench.depth
-        await bench.wait_scrub(addr, limit)
+
+        # Find the scrub read of the word, then hold the write-back off behind lookups
+        for _ in range(limit):
+            await bench.step()
+            scrubber = dut.u_bank.u_scrubber
+            if int(scrubber.scrub_read.value) and int(scrubber.sweep_addr.value) == addr:
+                break
+        seen = len(bench.scrub_events)
+        await bench.step()
+        await bench.step(read=other)
+        assert any(event[1] == addr for event in bench.scrub_events[seen:]), (
+            f"no scrub event at {addr} two cycles after its read"
+        )
         bench.inject(addr, lane, 1)
         for _ in range(4):
             await bench.step(read=other)
@@ -1313,7 +1356,7 @@ async def test_inject_traffic(dut):
 
         # Start an injection at a word no queued write or staged word touches
         if bench.injection is None and bench.random.random() < 0.05:
-            waiting = [*bench.maint_queue, *([bench.held] if bench.held else [])]
+            waiting = [*bench.maint_queue, *bench.held]
             taken = {addr for op, addr, _, _, _ in waiting if op != MAINT_READ}
             if bench.staged is not None:
                 taken.add(bench.staged[0])
@@ -1326,7 +1369,7 @@ async def test_inject_traffic(dut):
         read = None
         commit = False
         if bench.random.random() < 0.83:
-            if bench.staged is not None and bench.random.random() < 0.05:
+            if bench.can_commit() and bench.random.random() < 0.05:
                 commit = True
                 stage_pending = False
             else:
@@ -1335,6 +1378,10 @@ async def test_inject_traffic(dut):
         if index % 2000 == 1999:
             bench.log.info("inject traffic: %d cycles, %d lookups, %d injections", index + 1,
                            bench.lookups, len(bench.inject_results))
+
+    # Commit the last staged word, which an injection would wait for
+    if bench.can_commit():
+        await bench.step(commit=True)
     if bench.injection is not None:
         await bench.finish_injection()
     await bench.drain()

@@ -215,7 +215,7 @@ async def test_slice_ecc(dut):
     bench.request(MAINT_STAGE, addr, bench.random_slice(), 1)
     await bench.drain()
     await bench.step(commit=True)
-    await bench.step()
+    await bench.idle(2)
     bench.check_stored(addr)
     assert bench.status(addr) == ECC_UNCORRECTABLE
     await bench.lookup(addr)
@@ -424,7 +424,7 @@ async def test_slice_traffic(dut):
         read = None
         commit = False
         if bench.random.random() < 0.83:
-            if bench.staged is not None and bench.random.random() < 0.05:
+            if bench.can_commit() and bench.random.random() < 0.05:
                 commit = True
             else:
                 read = bench.random.randrange(bench.depth)
@@ -436,7 +436,7 @@ async def test_slice_traffic(dut):
 
     # Commit what is staged, then let every request finish
     while bench.maint_queue or bench.merge or bench.staged is not None:
-        await bench.step(commit=bench.staged is not None)
+        await bench.step(commit=bench.can_commit())
     if bench.injection is not None:
         await bench.finish_injection()
     await bench.drain()
