@@ -34,6 +34,7 @@ WALK_TABLES = trie.TABLE_NODE1 + trie.STAGES
 TABLE_ADDR_WIDTH = 20
 # Tokens for tables past the walk (result, group descriptor, next hop) only pass through
 PASSING_TABLES = (trie.TABLE_RESULT, 20, 22)
+BUFFERED_TABLES = (trie.TABLE_ROOT, trie.TABLE_SHORT_A, trie.TABLE_SHORT_B)
 ROUTES_PER_TABLE = {"small": 60, "scale16": 200}
 WATCHDOG_CYCLES = 200000
 
@@ -185,7 +186,7 @@ class WalkBench:
 
     def drive_maint(self):
         valid = op = addr = data = 0
-        if self.maint is not None and not self.maint["granted"]:
+        if self.maint is not None and not self.maint["accepted"]:
             table = self.maint["table"]
             valid = 1 << table
             op = self.maint.get("op", MAINT_STAGE) << (2 * table)
@@ -227,9 +228,9 @@ class WalkBench:
 
     def sample(self):
         dut = self.dut
-        if self.maint is not None and not self.maint["granted"]:
+        if self.maint is not None and not self.maint["accepted"]:
             table = self.maint["table"]
-            self.maint["granted"] = bool((int(dut.maint_req_ready.value) >> table) & 1)
+            self.maint["accepted"] = bool((int(dut.maint_req_ready.value) >> table) & 1)
 
         # Count bank reads and error events
         reads = int(dut.bank_read.value)
@@ -426,8 +427,8 @@ async def test_commit_under_traffic(dut):
         upper = {trie.TABLE_SHORT_A: 4, trie.TABLE_SHORT_B: 8}.get(table, trie.KEY_BITS + 1)
 
         # Stage a zero word and wait for the bank to hold it
-        bench.maint = dict(table=table, address=address, data=0, granted=False)
-        while not bench.maint["granted"]:
+        bench.maint = dict(table=table, address=address, data=0, accepted=False)
+        while not bench.maint["accepted"]:
             await bench.step()
         while not (int(dut.maint_staged.value) >> table) & 1:
             await bench.step()
@@ -441,9 +442,13 @@ async def test_commit_under_traffic(dut):
         del bench.image.words[table][address]
         removed = len(prefixes) - len(bench.routes[(vrf, family)])
 
-        # The bank writes in the token's read cycle
+        # The bank writes in the token's read cycle and reports it in the next
         while bench.cycle < token_cycle + read_cycle(table):
             await bench.step()
+        assert not (int(dut.maint_commit_done.value) >> table) & 1, (
+            f"table {table}: commit_done in the write cycle"
+        )
+        await bench.step()
         assert (int(dut.maint_commit_done.value) >> table) & 1, f"table {table}: no commit"
         commits[table] += 1
         bench.log.info("cycle %d: committed table %d word %d, %d prefixes gone",
@@ -466,13 +471,20 @@ async def test_maint_round_trip(dut):
     checked = 0
 
     async def request(table, address, word, op):
-        bench.maint = dict(table=table, address=address, data=word, op=op, granted=False)
-        while not bench.maint["granted"]:
+        bench.maint = dict(table=table, address=address, data=word, op=op, accepted=False)
+        while not bench.maint["accepted"]:
             await bench.step(offer=False)
-        grant_cycle = bench.cycle
+        accept_cycle = bench.cycle
         bench.maint = None
-        while bench.cycle < grant_cycle + 2:
+
+        # With no lookups a bank answers 2 cycles after the handshake, and a buffered bank 3
+        latency = 3 if table in BUFFERED_TABLES else 2
+        while bench.cycle < accept_cycle + latency - 1:
             await bench.step(offer=False)
+            assert not (int(dut.maint_rsp_valid.value) >> table) & 1, (
+                f"table {table}: response {bench.cycle - accept_cycle} cycles after the handshake"
+            )
+        await bench.step(offer=False)
         assert (int(dut.maint_rsp_valid.value) >> table) & 1, f"table {table}: no response"
         data = int(dut.maint_rsp_data.value) >> (bench.data_width * table)
         return data & ((1 << bench.geometry.width(table)) - 1)
