@@ -257,11 +257,41 @@ The latency budget, from the request handshake to the first cycle of the result 
 The root stage and walk stages 1 to 14 take 30 cycles beside the probe and the extension stages, so
 a build with extension depth 0 has a latency of 41 cycles. Both families take the same time, because
 an IPv4 lookup passes stages 7 to 14 and the extension without reading them. A bank is free in a
-cycle when the lookup at its read cycle is absent or does not need it (an IPv4 lookup at banks 7 to
-14, the anchor ways, the extension banks and the host table, a walk that has ended, an extension
-walk that has ended or has no trie anchor, a bad VRF, a route that is not a group at the ECMP banks,
-a host hit or an inline hit at the result table). Update writes, audit reads, scrubbing, error
-injection and init use only these free cycles.
+cycle that its owner has not reserved for a read or a commit (see Table bank). The host ways and the
+ACL bucket and rule tables reserve exactly the cycles they read, because the read is decided a
+cycle or more ahead. A walk or extension bank is reserved for every lookup that read the bank
+before it (the root for node bank 1, the anchor ways for the first extension bank), unless that
+bank is the last of the lookup's family, because only the node word tells whether the walk goes
+on. A walk that ends early therefore still takes one bank past its end. The root and short
+banks, the anchor ways and the result-stage banks are not reserved. They are free when the lookup
+at their read cycle is absent or does not need them (a bad VRF, a route that is not a group at the
+ECMP banks, a host hit or an inline hit at the result table). Update writes, audit reads,
+scrubbing, error injection and init use only free cycles.
+
+Only a present lookup or a token reserves or uses a slot, so with requests on 83% of cycles every
+bank keeps at least 17% of its cycles free for maintenance. The shares below are reasoned from the
+reservation rule for the worst case, in which every lookup walks as far as its family allows, and
+have not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Banks
+     - Free on IPv4 load
+     - Free on IPv6 load
+   * - Root, short A, short B, node banks 1 to 6
+     - 17%
+     - 17%
+   * - Node banks 7 to 14
+     - 100%
+     - 17%
+   * - Host ways, anchor ways, extension banks
+     - 100%
+     - 17%
+   * - ACL bucket and rule tables, result-stage banks
+     - 17%
+     - 17%
 
 Results leave in request order through a 64-entry output FIFO, the smallest power of two that is
 at least the latency plus 8. The front end holds one credit per free FIFO entry, takes one for
@@ -1000,7 +1030,8 @@ free cycles. Each bank reports every error on its own sideband.
 The overflow array keeps its 670-bit entries in flops. Its maintenance port follows the bank
 protocol. Reads return the entry with ``EccClean`` two cycles after the grant, ``MaintStage``
 holds one entry that the token for table 42 writes in cycle 30, and the port is closed in that
-cycle. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
+cycle. The lookup hands the array that token in cycle 29, so its ready is a flop as in a bank,
+and ``commit_done`` pulses in cycle 31. ``MaintWrite`` writes the entry at once. Because lookups compare every entry in every
 cycle, the engine must use it only on an entry that no lookup can match, and it must make every
 other change by ``MaintStage`` and a token. After reset the array clears one entry per cycle and
 then raises its ``init_done``.
@@ -1089,10 +1120,11 @@ Cuckoo planner
 Steps 1 and 2 of the placement run in ``apl_cuckoo_plan``, which the ACL engine and the host table
 share. It owns no RAM. For one group it asks its client to read buckets and takes back, for each
 slot, the used bit and the home bucket of the slot's item in the other table, which the client
-computes by hashing the item. A request in free-slot mode reads h0 and h1 (both reads in flight
-at once) and reports the lowest free slot or failure. A request in chain mode does the same and
-then walks the chain from h0 and from h1 with one read per move, reusing the contents of h0 and h1
-from the first two reads. An uncorrectable bucket ends the plan with an error once every read has
+computes by hashing the item. A request in free-slot mode reads h0 and then h1, which it sends only
+after the h0 answer, and reports the lowest free slot or failure. The anchor ways buffer their
+requests and can answer in either order, so this keeps the two answers apart on the shared path.
+A request in chain mode does the same and then walks the chain from h0 and from h1 with one read
+per move, reusing the contents of h0 and h1 from the first two reads. An uncorrectable bucket ends the plan with an error once every read has
 been answered.
 
 .. list-table::
@@ -1159,10 +1191,10 @@ An insert checks its fields, waits while its rule ID is pending, and reads the r
 It then computes h0 and h1 for each eligible group in turn and runs the planner, first in
 free-slot mode over every eligible group and then in chain mode. A plan is executed by the mover
 (``apl_mover``, shared with the host table update) from the free end. It reads the free slot, to
-find an uncorrectable word before anything is written, and the slot of the last victim, writes
-the victim into the free slot, and waits for the acknowledgement before it reads the next source
-slot and overwrites the old copy. Each read is issued only after the previous write has been
-acknowledged, and the bank merges each slot into the word as it is at that time, so a bucket that
+find an uncorrectable word before anything is written, then, after that answer, the slot of the
+last victim. It writes the victim into the free slot and waits for the acknowledgement before it
+reads the next source slot and overwrites the old copy. Each read is issued only after the previous
+write has been acknowledged, and the bank merges each slot into the word as it is at that time, so a bucket that
 appears twice in a chain keeps both writes. Each move is reported to the rule table update queue
 when its write is acknowledged. The queue reads each moved rule's entry and writes it back with
 the new location while the moves continue. It has nine entries, one more than a chain can report,
@@ -1657,22 +1689,36 @@ the maintenance port, the write of a merged slice, an error injection, and the s
 fans the injection request out to its banks by table id, and the fan-out at the top level answers a
 request that no bank owns (an address or lane that the word does not have) at once with SKIPPED. The
 register block starts no injection at a table or allocator that the build does not contain.
-``maint.req_ready`` is low in a cycle whose slot is used, until init is done, and in the cases
-listed below. Maintenance responses return in request order ``BankReadLatency`` (2) cycles after the
-grant, except that a slice write answers 2 cycles after its RAM write. Reads return corrected data,
-the word's status and the status of each lane of the word (``rsp_lane_ecc``, lane k at index k, so
-``MaintLanes`` is 24), and writes and stages return an acknowledgement.
+The owner of the lookup slot raises ``slot.reserve`` in the cycle before every ``read`` or
+``commit``, from one of its own flops. It may also reserve a cycle that it then leaves unused, which
+only costs that cycle's maintenance slot. A bank opens its maintenance port for the next cycle from
+the reservation, so ``maint.req_ready`` is a flop and does not depend on the request. It is high in
+a cycle when, in the cycle before, init was done, the slot was not reserved, no slice merge was
+read or left waiting for its write, and either a word was staged or no injection or deferred scrub
+correction was in progress. Every handshake is the grant, and a maintenance response returns
+``BankReadLatency`` (2) cycles after it, in request order. A slice write answers 2 cycles after its
+RAM write. Reads return corrected data, the word's status and the status of each lane of the word
+(``rsp_lane_ecc``, lane k at index k, so ``MaintLanes`` is 24), and writes and stages return an
+acknowledgement.
 
-A bank built with ``MAINT_REGISTER`` takes each maintenance request into a one-entry input
-register and arbitrates it there as above, so no path runs from the maintenance port to the RAM.
-Once reset and init are over, its ``maint.req_ready`` is high whenever the register is empty or
-its request is granted in that cycle, so requests still pass at one per free cycle, and it does not
-depend on the request. A request is granted at the earliest in the cycle after its handshake, and
-its response comes ``BankReadLatency`` cycles after the grant. An engine must therefore take
-responses by order and tag, never at a fixed time after its handshake, and it can have up to
-``MaintInFlight`` (3) requests accepted and not answered on one port. The four banks of the result
-stage use this option. Their lookup slots are not registered, so the walk's result pointer, the
-route index and the commit token still reach the RAM pins through the slot in their cycle.
+Because ``req_ready`` is a flop, it can still be high in the first cycle of a reset. The bank
+ignores a handshake in that cycle, and so does the engine, which is in reset too. From the second
+reset cycle until the cycle after ``init_done`` rises, ``req_ready`` is low.
+
+A bank built with ``MAINT_REGISTER`` has no owner that can reserve its slot a cycle ahead. The
+root, short-A and short-B banks and the anchor ways are read from the intake register, which is
+loaded only in the cycle before the read, and the four result-stage banks decode their reads from
+the walk's result in the read cycle. Such a bank takes maintenance requests into a two-entry buffer
+(``apl_skid``) with a registered ready and arbitrates the oldest one in its own cycle. It is granted
+when the slot is unused, no slice merge holds the port, and it is not a word operation that must
+wait (see below). Its ``maint.req_ready`` is high in a cycle when the buffer held at most one
+request at the end of the cycle before, so requests still pass at one per free cycle. A request is
+granted at the earliest in the cycle after its handshake, so its response comes at least 3 cycles
+after the handshake. An engine must take responses by order and tag, and it can have up to
+``MaintInFlight`` (4, that is ``BankReadLatency`` + 2) requests accepted and not answered on one
+port. Two buffered banks can answer in either order or in the same cycle, so an engine whose
+banks share one answer path sends to the second bank only after the first has answered. The
+cuckoo planner and the mover work this way.
 
 A bank built with ``EARLY_SLOT`` drives the corrected word and its error flags on the lookup port
 in the cycle after the read, unregistered. Its read register then holds only maintenance read
@@ -1686,12 +1732,15 @@ word of a slice write between its read and its RAM write, the word an injection 
 the word a scrub writes back. Only one of them holds it at a time:
 
 * A stage, and in a bank with slices a write, takes the register at its grant and keeps it until
-  the commit or the RAM write. ``req_ready`` is low for such a request while an injection is in
-  progress or the scrubber has a deferred correction (see below), so that neither waits behind a
-  run of stages.
+  the commit or the RAM write. While an injection is in progress or the scrubber has a deferred
+  correction (see below) and no word is staged, a bank without the buffer closes its port to
+  every request, and a buffered bank holds back only such word operations. Neither then waits
+  behind a run of stages. The port closes in the cycle after the injection or correction starts,
+  so it can still grant one request ahead of it.
 * While a word is staged, a stage to the same address is accepted and replaces its slice in the
-  staged word. A stage to another address, and a slice write, wait for the commit. Reads, and
-  writes of a one-slice bank, are served as usual and return or change the RAM word.
+  staged word. The engine must offer no stage to another address and no slice write until the
+  commit, because the port stays open. A buffered bank holds such a request back itself. Reads,
+  and writes of a one-slice bank, are served as usual and return or change the RAM word.
 * An injection reads its word only while no maintenance request holds the register, so an
   injection requested while a word is staged waits for that word's commit.
 * A scrub read that finds a correctable error loads the register only if it is free. When it is
@@ -1700,9 +1749,8 @@ the word a scrub writes back. Only one of them holds it at a time:
   register is free. A deferred correction is dropped when scrubbing is turned off.
 
 ``staged`` stays high until the token's commit writes the staged word, and ``commit_done`` pulses
-in the write cycle. A commit needs ``staged``. With one slice it is set in the cycle after the
-stage grant. With
-slices it is set two cycles after the grant, together with the stage response, because the word
+in the cycle after the write, which is the first cycle with ``staged`` low. A commit needs
+``staged``. With one slice it is set in the cycle after the stage grant. With slices it is set two cycles after the grant, together with the stage response, because the word
 is read in the grant cycle and merged in the next, so the token must not reach the bank before
 the stage response.
 

@@ -695,7 +695,11 @@ output leaves a flop at extraction. The last three rows are the signals that pas
 more than one unit within the cycle, each split along its whole path. A walk stage steps through
 its node from the bank's registered word and delivers the next address by 0.55 of the period, the
 next stage passes it and its read through buffers to its bank and compares the commit token of
-the context by 0.7, and the bank has the rest of the period to the RAM pins. The credit bypass
+the context by 0.7, and the bank has the rest of the period to the RAM pins. The slot's
+``reserve`` is not on that row, because its owner drives it from a flop a cycle ahead, and the bank
+rows list it as flop-driven. The bank's arbitration and its maintenance ready take the reservation
+rather than the late slot, so the slot reaches only the RAM pins, the read register and the commit
+flags. The credit bypass
 enters the result stage as the chip input ``m_axis_res_tready`` (555.4 ps), takes 250 ps there,
 crosses 278 ps of wire and leaves the front end as ``s_axis_req_tready`` against the chip's output
 share. The arc had 100 ps at first, but in the result stage's layout the port buffers took 75 ps

@@ -1601,10 +1601,13 @@ Requests that meet
      - Queue order. Later commands see every entry of the bucket cleared, so a delete of a prefix
        whose /64 had its entry there gives NOT_FOUND and an insert places a new entry
    * - Error injection and a write to the same word
-     - A maintenance write to a table without slices between the injection's read and its
-       write-back wins, the injection is dropped and SKIPPED is set. A stage, or a write to a table
-       with slices, waits until the injection is done. A write before the read is kept, and the
-       injection lands on the new word
+     - A write before the injection's read is kept, and the injection lands on the new word. Once
+       the injection is under way, a table whose bank opens its port from the lookup slot's
+       reservation (every table but the root, short, anchor way and result-stage tables) takes no
+       maintenance request until the injection is done, unless a word is staged, so a later write
+       replaces the injected word. In the root, short, anchor way and result-stage tables, a write
+       to a table without slices between the injection's read and its write-back wins, the
+       injection is dropped and SKIPPED is set, and a stage waits until the injection is done
    * - Error injection and a staged word in the same bank
      - The injection waits for the commit of the staged word, then lands on the stored word. GO
        stays 1 until then

@@ -143,11 +143,12 @@ Unit tests
    * - ``unit/common/test_crc.py``
      - the parallel CRC-32 and CRC-32C against a bitwise model, check values and random words
    * - ``unit/bank/test_table_bank.py``
-     - init sweep, port arbitration at 83% lookup load, commit timing, ECC at every bit, scrub
-       and its write-back rule, error injection and its races with writes, stages and staged
-       words, each in six bank shapes of one slice, one of them built with ``EARLY_SLOT`` and one
-       with ``MAINT_REGISTER``, whose model grants each request in the first free cycle after its
-       port handshake
+     - init sweep, port arbitration at 83% lookup load with the slot reserved a cycle ahead and
+       10% of cycles reserved without a read, commit timing, ECC at every bit, scrub and its
+       write-back rule, error injection and its races with writes, stages and staged words, each
+       in six bank shapes of one slice, one of them built with ``EARLY_SLOT`` and one with
+       ``MAINT_REGISTER``, whose model holds two requests and grants the oldest in the first free
+       cycle after its port handshake
    * - ``unit/bank/test_table_bank_slices.py``
      - a 2,680-bit word in four slices: slice writes, reads of each slice, stages into the staged
        word and commits, requests held while a word is staged, reset between a slice write's read
@@ -169,7 +170,8 @@ Unit tests
    * - ``unit/walk/test_walk.py``
      - root stage, 14 stages and real banks against a longest-prefix search, the result exactly
        at the result read (cycle 33, three cycles after stage 14) for both families, ECC stops,
-       commits under traffic, maintenance round trips, reset
+       commits under traffic with ``commit_done`` in the cycle after the write, maintenance round
+       trips answered 2 cycles after the handshake (3 at the buffered root and short banks), reset
    * - ``unit/ext/test_anchor_table.py``
      - the anchor probe with its two way banks and stash against an anchor reference, entries
        written through the maintenance ports: a hit in every slot of both ways and in every stash
@@ -218,7 +220,7 @@ Unit tests
        array (``acl_slot_bank_range``)
    * - ``unit/route/test_route_engine.py``
      - the route engine's own testbench: banks, allocators and sequencer modelled in Python with
-       random free slots (the result table with its maintenance input register), an independent
+       random free slots (the result table with its maintenance request buffer), an independent
        walk of the table image after every command, one commit per command, block ownership,
        TABLE_FULL changing nothing, free counts back at reset values, busy banks at commit time,
        audits, and the rate per command. Two deletes at a full node bank each take the reserve
@@ -269,7 +271,7 @@ Unit tests
        whose donors give buckets out of bucket order, an uncorrectable bucket word in the middle of
        the count, reset during the sort and the pick walk, and every command's cycles against the
        bounds of the interface specification. The bound test and the random mix model the banks
-       with the maintenance input register that the result stage builds them with, and the other
+       with the maintenance request buffer that the result stage builds them with, and the other
        tests without it
    * - ``unit/cuckoo/test_cuckoo_plan.py``
      - the shared cuckoo planner against a Python model of the placement procedure with random

@@ -44,7 +44,7 @@ interface apl_maint_if #(
   apl_ecc_e      [   MaintLanes-1:0] rsp_lane_ecc;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Staged commit word
+  // Staged commit word, its write reported a cycle later
   logic                              staged;
   logic                              commit_done;
 
