@@ -64,6 +64,7 @@ module apl_table_bank
 
   logic                                   request_valid;
   logic                                   request_ready;
+  logic                                   request_open;
   apl_maint_op_e                          request_op;
   logic              [ BankAddrWidth-1:0] request_addr;
   logic              [    SliceWidth-1:0] request_data;
@@ -214,8 +215,8 @@ module apl_table_bank
     assign word_refused = word_op && (staged ?
         !(request_op == MaintStage && request_addr == maint_addr) :
         inject_busy || scrub_deferred);
-    assign request_ready = rst_n && init_done && !slot_busy && !merge_p1 && !merge_write
-        && !word_refused;
+    assign request_open = rst_n && init_done && !merge_p1 && !merge_write && !word_refused;
+    assign request_ready = request_open && !slot_busy;
     assign maint.req_ready = request_space;
   end else begin : gen_maint_port
     logic slot_reserved;
@@ -245,7 +246,8 @@ module apl_table_bank
 
     // Grant every handshake, since an engine stages a staged word again only at its own address
     assign slot_busy = slot_reserved;
-    assign request_ready = rst_n && port_open;
+    assign request_open = rst_n && port_open;
+    assign request_ready = request_open;
     assign maint.req_ready = port_open;
   end
 
@@ -451,10 +453,12 @@ module apl_table_bank
   assign ram_write = slot.commit || maint_write || merge_store || init_write || scrub_write
       || inject_write;
 
+  // Select the request without the slot, which the first branch already covers
+  // A buffered bank's slot is late, and this keeps it on one mux level ahead of the lookup address.
   always_comb begin
     if (slot_busy) begin
       side_addr = maint_addr;
-    end else if (maint_grant) begin
+    end else if (request_valid && request_open) begin
       side_addr = request_addr;
     end else if (merge_write) begin
       side_addr = maint_addr;
