@@ -22,6 +22,7 @@ COMMIT_DELAY = {
     model.TABLE_BUCKET: 4,
     model.TABLE_NEXT_HOP: 6,
 }
+COMMIT_DONE_DELAY = 1
 OUTPUT_FIFO_DEPTH = 64
 
 # Table sizes of each build, told apart by the width of the result pointer
@@ -463,7 +464,9 @@ class ResultBench:
             expected_retire = self.retire_line.popleft()
             self.retire_line.append(slot.lookup.walk.epoch if slot.lookup else None)
             if slot.token in COMMIT_DELAY:
-                self.commit_line.append((self.cycle + COMMIT_DELAY[slot.token], slot.token))
+                # A bank reports its commit in the cycle after the write
+                done = self.cycle + COMMIT_DELAY[slot.token] + COMMIT_DONE_DELAY
+                self.commit_line.append((done, slot.token))
             self._drive_maint()
             ready = int(self.ready_policy())
             dut.m_axis_res_tready.value = ready
