@@ -14,6 +14,7 @@ module apl_ext_stage_tb
     input  apl_walk_context_t                    context_in,
     input  logic                                 node_valid_in,
     input  logic              [NodePtrWidth-1:0] node_addr_in,
+    input  logic                                 slot_reserve,
     output apl_walk_context_t                    context_out,
     output logic                                 node_valid_out,
     output logic              [NodePtrWidth-1:0] node_addr_out,
@@ -100,6 +101,8 @@ module apl_ext_stage_tb
   );
 
   // Flatten the slot, maintenance and injection ports
+  // The stage before reserves this stage's slot, so the testbench drives it.
+  assign slot.reserve = slot_reserve;
   assign slot_read = slot.read;
   assign slot_commit = slot.commit;
 

@@ -91,11 +91,13 @@ class ExtStageBench:
         self.inject_answers = []
         self.last_inject_done = -10
         self.stats = Counter()
+        self.planned = None
 
     def drive_idle(self):
         dut = self.dut
         for name in (
-            "context_in", "node_valid_in", "node_addr_in", "req_valid", "req_op", "req_addr", "req_data",
+            "context_in", "node_valid_in", "node_addr_in", "slot_reserve", "req_valid", "req_op",
+            "req_addr", "req_data",
             "inject_valid", "inject_flip_count", "inject_table", "inject_addr",
         ):
             getattr(dut, name).value = 0
@@ -110,6 +112,7 @@ class ExtStageBench:
         self.log.info("cycle %d: reset for %d cycles", self.cycle, cycles)
         self.dut.rst_n.value = 0
         self.drive_idle()
+        self.planned = None
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             self.cycle += 1
@@ -170,11 +173,23 @@ class ExtStageBench:
         context["token"] = TOKEN.pack(valid=1, table_id=table_id, epoch_advance=0)
         return context
 
+    def uses_slot(self, slot):
+        """The slot reads this stage's bank or commits its table"""
+        if slot is None:
+            return False
+        context, read, _ = slot
+        token = TOKEN.unpack(context["token"])
+        return bool(read or (token["valid"] and token["table_id"] == self.table_id))
+
     async def step(self, slot=None):
-        """Drive one cycle with slot = (context, read, address), or a bubble"""
+        """Plan the next cycle's slot = (context, read, address) or a bubble, and drive the last one"""
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         dut = self.dut
+
+        # Reserve the planned slot a cycle ahead, as the stage before does
+        slot, self.planned = self.planned, slot
+        dut.slot_reserve.value = int(self.uses_slot(self.planned))
         if len(self.in_flight) == STEP_CYCLES:
             self.check(*self.in_flight.popleft())
         self.collect()
