@@ -454,9 +454,10 @@ module apl_table_bank
       || inject_write;
 
   // Select the request without the slot, which the first branch already covers
-  // A buffered bank's slot is late, and this keeps it on one mux level ahead of the lookup address.
+  // A buffered bank's slot is late, so there the first branch takes the commit alone, because a
+  // read cycle takes the lookup address on the last level and writes nothing.
   always_comb begin
-    if (slot_busy) begin
+    if (MAINT_REGISTER ? slot.commit : slot_busy) begin
       side_addr = maint_addr;
     end else if (request_valid && request_open) begin
       side_addr = request_addr;
