@@ -22,7 +22,13 @@ input register of the result stage's banks. Findings 44 to 47 come from the revi
 IPv6 prefixes of 65 to 127 bits, by a reviewer who had the requirements, the architecture and that
 plan, findings 48 to 53 from the review of the concrete long-prefix design, finding 54 from the
 review of the per-engine command fields, and findings 55 and 56 from the review of carrying the
-walk's best match as a result base and offset. Every fix is part of :doc:`architecture` and
+walk's best match as a result base and offset. Findings 57 to 93 come from the reviews of the
+registers that unit timing at 360 MHz needed on every crossing, each change with a reviewer of its
+own, and from the built changes: the banks' slot reservation, flop ready and buffered ports (57 to
+67), the registered error-injection path (68 to 75), the allocators' registered offer (76 to 79),
+the control unit's grant decided a cycle ahead (80 to 85), the ACL engine's request buffers and
+registered answer chain (86 to 89), and the host update's flop outputs and the layout extraction
+(90 to 93). Every fix is part of :doc:`architecture` and
 :doc:`interface`. The last column names the test or run that covers each finding (paths below
 ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
 cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
@@ -668,3 +674,367 @@ sound.
        build with the extension. The root stage and the anchor table keep their counts, because
        their best fields enter as constants.
      - ``make synth-units`` (walk and extension stage rows)
+   * - 57
+     - Two buffered home banks (host or anchor ways) both hold the h0 and h1 probes behind a
+       lookup read and grant them in one free cycle, so the two answers meet on the shared answer
+       path and the cuckoo planner waits for an h1 answer that never comes.
+     - high
+     - Host ways reserve their slots exactly, so their handshake stays the grant and the answers
+       keep handshake order. The anchor ways read from the intake register and cannot reserve,
+       so they buffer their requests, and the cuckoo planner now issues h1 only after the h0
+       answer.
+     - Not yet covered. An anchor_update case with both ways reserved after the h0 handshake is
+       still to be written.
+   * - 58
+     - The mover reads the target and the source in consecutive cycles with both in flight. Two
+       banks that answer in one cycle leave one read open forever and lose the target word.
+     - high
+     - Every bank with an exact reservation answers in handshake order. The mover also reads the
+       source only after the target has answered, which covers the buffered anchor ways.
+     - Not yet covered. The acl_engine and host_update chain cases under 83% reserve are still to
+       be written.
+   * - 59
+     - ACL probe slices of two bucket tables are granted together behind a backlog, and the
+       answer merge ORs tags and data of two slices, so the planner sees wrong used bits.
+     - high
+     - Does not arise. The bucket tables reserve exactly from the ACL lookup's delay line, so
+       every handshake is the grant and the answers come back in handshake order, one per cycle.
+       The cuckoo planner change above also keeps the h1 probe behind the h0 answer.
+     - Bank checker assertion that every handshake is granted (``unit/bank``, top-level ACL tests)
+   * - 60
+     - A maintenance ready taken as a flop output through an AND with rst_n is timed as logic.
+     - medium
+     - Ready is now the bare reset flop (``port_open``, or the skid's ``in_ready``). It can be
+       high in the first cycle of a reset, and the bank's grant ignores that handshake because the
+       engine is in reset too. The port checker requires ready low from the second reset cycle.
+     - ``apl_maint_port_chk``, bank bench reset cases
+   * - 61
+     - A walk or extension stage that drives its bank's reservation from its own inputs has an
+       input-to-output arc that cannot meet the budget.
+     - medium
+     - The stage before holds the flop. Walk stage s registers ``next_reserve`` from its read and
+       the token for stage s+1, the root stage and the anchor probe do the same for the first
+       node and extension banks, and ``apl_walk`` and ``apl_extension`` wire it to the bank.
+     - Bank checker assertion that every read and commit follows a reservation (walk and
+       extension top-level tests, not yet rerun)
+   * - 62
+     - The two-entry request buffer takes acl_bucket_bank past 40,000 cells.
+     - medium
+     - Does not arise. The ACL bucket banks reserve exactly and take requests straight from the
+       port, so they hold no buffer.
+     - ``make synth-unit-acl_bucket_bank`` (not yet rerun)
+   * - 63
+     - The documented free-cycle rule and the mover's two reads in flight no longer hold.
+     - low
+     - The Table bank section states the reservation, the flop ready, the buffered form and the
+       later ``commit_done``. The Lookup path section states the free-cycle rule and the free
+       share per bank on IPv4 and IPv6 load, reasoned from the rule, and the planner and mover
+       paragraphs state one read at a time.
+     - Document review
+   * - 64
+     - Root, short and anchor way banks read in cycle 0 from the intake register, which is loaded
+       only in the cycle before, so no flop can reserve them a cycle ahead.
+     - medium
+     - They buffer their requests like the result-stage banks. MaintInFlight grows to
+       BankReadLatency + 2, which the 3-bit route port counter still holds. The route engine
+       reads these banks one at a time, and the anchor update relies on the planner and mover
+       changes above.
+     - ``unit/walk/test_walk.py`` (``test_maint_round_trip`` answers 3 cycles after the handshake
+       at the root and short banks, ``test_commit_under_traffic`` takes ``commit_done`` in the
+       cycle after the write)
+   * - 65
+     - An injection or deferred scrub correction starting in the cycle before a word operation
+       is seen one cycle late by the flop ready.
+     - low
+     - None needed. The injection read and the scrub capture wait for the staged word or merge,
+       so the late hold only lets one word operation in ahead of them. All operations wait while
+       the hold is on, which delays reads by the few cycles of an injection. In the port form a
+       write can therefore no longer come between the injection's read and its write-back, and
+       the interface specification now says so per table.
+     - ``unit/bank/test_table_bank.py`` (``test_inject_race``, skip expected only in the buffered
+       shape)
+   * - 66
+     - In the port form a one-slice bank closes its port during an injection, but its write data
+       select still looked at the offered request. An injection write-back in a cycle with a
+       write offered and not granted stored the offered write's data at the injected address.
+     - high
+     - The port form selects the write data from the grant. The buffered form keeps the early
+       select, because only a lookup slot refuses its writes and a lookup slot writes nothing.
+     - ``unit/bank/test_table_bank.py`` (``test_inject_race``, write to another word after the
+       read)
+   * - 67
+     - The buffered root and short banks take ``slot.read`` at 0.76 of the period, and it reached
+       their read register and flop-array write decode through the grant and the side-address
+       select. short_a_bank missed by 4.0 ps and the root and short-B banks passed by 59.5 and
+       39.0 ps.
+     - medium
+     - The side address selects the offered request without the slot, and a buffered bank's first
+       branch takes the commit alone, because a read cycle takes the lookup address on the last
+       level and writes nothing. short_a_bank then passes at +0.6 ps (``slot.commit`` to the
+       flop array), root_bank at +114.3 ps and short_b_bank at +173.8 ps, with the injection
+       arcs left out.
+     - ``make synth-unit-short_a_bank``, ``unit/bank`` (buffered shape)
+   * - 68
+     - With the answer registered, a finished bank waits in a hold state for its request to fall,
+       and the checker's open condition (valid, owned and not done) was true again in every hold
+       cycle. An injection into a walk bank with assertions on then stopped at the first hold with
+       "injection request dropped before done", and the field-hold assertion shared the fault.
+     - medium
+     - The bank checker notes a finished injection until its request falls and keeps the open
+       condition low over that time, and it fails any read, write-back or done of the bank while
+       the note is set.
+     - ``unit/bank/test_inject_tree.py``, ``unit/bank/test_table_bank.py``
+   * - 69
+     - The top fan-out waited a fixed number of cycles before it answered a request no target
+       owns. Two pass-through fan-outs added above one bank made the tree deeper with no warning.
+       An owned request was then answered with SKIPPED while the bank still wrote its flip, and
+       the bank's own done arrived later with GO at 0 or completed the next request early.
+     - low
+     - Every target drives its request-to-owned latency as a constant (``owned_latency``, 1 for a
+       bank or allocator) and every fan-out drives 2 more than its slowest child. The top fan-out
+       takes its wait from that figure. The fan-out checker fails when a child's owned rises later
+       than the child reports, when the figure nears the field's range, when two children own one
+       request, when a child answers with no request held, and when the top answers twice.
+     - ``unit/bank/test_inject_tree.py``,
+       ``top/test_top_scrub.py`` (``test_top_inject_every_target_small``)
+   * - 70
+     - The hold state was left out of the bank's busy signal, so a stage or a slice write could
+       take the word before GO read 0. A slice write to the injected lane then cleaned the word
+       with SKIPPED clear, and a lookup accepted after GO read 0 saw no error.
+     - low
+     - The bank stays busy through the hold state, which ends only after the request falls, so
+       stages, slice writes and the scrubber wait until GO reads 0. A one-slice write is never
+       held by an injection, and the interface now states that one landing after the write-back
+       replaces the injected word with SKIPPED clear.
+     - ``unit/bank/test_table_bank.py``, ``unit/bank/test_table_bank_slices.py``
+   * - 71
+     - Every consumer listed with a flop-driven injection request was timed with its arrival at a
+       tenth of the period, but the request crossed up to six units as wires from the register
+       block, and each wire crossing was only bound by the logic deadline. The budgets did not add
+       up along the chain.
+     - low
+     - Every fan-out level registers the request (valid and fields) as well as the answer, so each
+       crossing of the injection path in both directions starts at a flop. A request reaches an
+       ACL bucket bank three cycles later, and an answer climbs one level per cycle.
+     - ``make synth-units`` (bank, allocator, result stage and wrapper rows)
+   * - 72
+     - A granted allocator injection stays requested while its registered done climbs the fan-out.
+       Without a flag the allocator would grant it again in its next idle cycle and invert the
+       same bits back, leaving the word clean with GO at 0.
+     - medium
+     - The allocator sets a taken flag at the injection's grant and clears it only when its
+       registered claim falls, and it requests arbitration only while the claim is set and the
+       flag clear. The allocator checker fails a second start on one request. Mutant m068 clears
+       the flag early.
+     - ``unit/alloc/test_buddy_allocator.py`` (``bitmap_errors``), mutant m068
+   * - 73
+     - A bank that left its hold state on the cycle after done restarted on the request still
+       held for the climb of its done and inverted its word twice.
+     - medium
+     - The bank leaves the hold state only once its registered claim is low. The tree test holds
+       each request 20 cycles past done and requires one inversion. Mutant m067 drops the
+       condition.
+     - ``unit/bank/test_inject_tree.py``, mutant m067
+   * - 74
+     - The fan-out checker required a child's owned to rise exactly as late as the child
+       declared. A fan-out declares its slowest path, so the ACL rule bank under the ACL lookup
+       fan-out (declared 5) answered after 3 cycles and stopped every top-level ACL and
+       long-prefix error test at the first injection.
+     - medium
+     - The checker requires owned to rise no later than the child declares, which is the bound
+       that the top fan-out's unowned answer relies on.
+     - ``top/test_top_acl.py`` (``test_top_acl_small``), ``top/test_top_long.py``
+       (``test_top_long_errors_small``)
+   * - 75
+     - The request now reaches a bank 2 or 3 cycles after GO is set, and the bank starts one
+       cycle later, so a stage or a slice write arriving in that window is granted first. The
+       interface still said that a stage waits until GO reads 0, and the bank traffic test hung
+       waiting for an injection held behind a staged word it never committed.
+     - low
+     - The interface states that a stage or slice write reaching the bank in the first 5 cycles
+       in which GO reads 1 can go first, and that the injection then lands on the new word after
+       the commit. The traffic test commits that staged word before it waits for the injection.
+     - ``unit/bank/test_table_bank.py`` (``test_inject_traffic``)
+   * - 76
+     - The allocator offers the port that its round robin picked in the previous cycle, and the
+       injection's taken flag is set from the live pick. With the turn at the injection and an
+       allocation asking, the allocation is accepted in the cycle the injection is claimed, the
+       flag is set without a grant, and the injection request stays low while the register block
+       holds it. Done never comes, and later injections are ignored until reset.
+     - high
+     - The grant of an injection is the accept of the offered port (``accept && offer ==
+       RequestInject``), and the taken flag is set from it alone.
+     - ``unit/alloc/test_buddy_allocator.py`` (``injection_meets_allocation``, an injection
+       started one cycle before to two cycles after the handshake of an allocation, done exactly
+       once within the accept bound)
+   * - 77
+     - With the same flag set from the live pick, an injection accepted in the cycle a refused
+       allocation arrives leaves the flag clear. The refusal ends while the claim is still high, the
+       injection is granted a second time, and the two flips cancel, so the word holds no error
+       although the injection reported success.
+     - high
+     - The same grant condition as above.
+     - ``unit/alloc/test_buddy_allocator.py`` (``injection_meets_allocation``, a refused allocation
+       arriving one cycle before to two cycles after an injection, one done and one flip scored by
+       the reference model)
+   * - 78
+     - A checker property that every ready is low while ``rst_n`` is low can never fail under the
+       checker's default disable, which includes the reset. An allocator without the ``rst_n`` gate
+       on its readies passes it.
+     - low
+     - The property has its own disable, on the first time step only.
+     - mutant m065 (readies without the ``rst_n`` gate) fires the property in
+       ``unit/alloc/test_buddy_allocator.py`` (``init_and_first_access``)
+   * - 79
+     - With synchronous reset, the state is already StateInit in every cycle that starts in reset.
+       The only cycle that shows a missing ``rst_n`` gate on the readies is the one in which
+       ``rst_n`` falls, before the first edge that samples it. A test that checks the readies from
+       the first reset edge on passes with the gate removed.
+     - low
+     - The test drops ``rst_n`` after a rising edge while the release port is offered by default,
+       and again while an allocation and a free are offered, and checks every ready in that same
+       cycle.
+     - ``unit/alloc/test_buddy_allocator.py`` (``ready_low_in_reset``), which kills mutant m065
+   * - 80
+     - Moving the completion event into the control unit left the post logic on a path from the
+       front end's ``commit_token.taken`` and every engine's ``req_valid`` to a pin of the register
+       block, which becomes an output of the control layout unit with a negative budget. The unit
+       run could not show it, because it does not time the part pins.
+     - high
+     - The completion is posted from a register in the sequencer, and the register block forms
+       COMPLETION from ``CPL_NEXT_SEQ`` against its value of the previous cycle. The bit is shown in
+       the cycle ``CPL_COUNT`` counts the record, and an event seen in the clear cycle stays set.
+     - ``top/test_top_irq.py`` (``test_top_irq_clear_race_small``, with the event one cycle after
+       the token), ``unit/ctrl/test_ctrl_registers.py`` (``test_interrupts``)
+   * - 81
+     - ``EPOCH.HOLD`` and ``STATUS.IDLE`` reached the register block through logic from the
+       engines' requests, ``epoch_can_advance``, ``frees_pending`` and ``deferred_level``, and the
+       completion post through logic from the live token and requests, so the control layout unit
+       still had input-to-output arcs through its part pins.
+     - medium
+     - HOLD and IDLE are registered in the control unit and show their condition one cycle later.
+       The post is driven from a flop. ``registered=post`` on the completion queue and
+       ``idle,epoch_hold`` on the register block.
+     - ``unit/ctrl/test_ctrl_sequencer.py`` (``test_fence``, ``test_epoch_and_free_hold``,
+       ``test_free_stage_holds_grant``), ``make synth-unit-completion_queue`` and
+       ``make synth-unit-registers``
+   * - 82
+     - Forming every next state of the error log twice, once per pop outcome, grew it to 40,429
+       cells, past the 40,000-cell bound of a layout unit.
+     - medium
+     - The pop outcome is the merged array of the no-pop outcome, built one slot longer, shifted
+       down by one slot. A pop that empties a one-entry log takes the new entries from slot 0,
+       because it switches the repeat skip off. The unit has 38,491 cells at +552.8 ps.
+     - ``make synth-unit-error_log``, ``unit/ctrl/test_ctrl_registers.py``
+       (``test_error_log_pop_race``, a pop before, in and after the cycle of a burst)
+   * - 83
+     - With the last free taken in the cycle before the request, the grant comes 2 cycles after
+       the request and the token 3 cycles after it, so the stated idle entry cycle of the count was
+       one cycle early.
+     - low
+     - The rule is stated from the grant. The token enters in the first cycle after the grant in
+       which ``s_axis_req`` accepts no request, and the count follows 2 cycles later. The member
+       command bound is the table value plus 8 with the post from a register.
+     - ``unit/ctrl/test_ctrl_sequencer.py`` (``test_grant_timing``)
+   * - 84
+     - The control testbench no longer had the ``engine_present`` input that
+       ``test_absent_engines`` drove, so ECMP and ACL commands went to engines the test does not
+       answer.
+     - low
+     - ``ENGINES_PRESENT`` is a testbench parameter, and the test runs in its own build with
+       4'b0011.
+     - ``unit/ctrl/test_ctrl_command.py`` (``test_ctrl_absent_engines``)
+   * - 85
+     - The pipeline model still filed the frees and injected the token in one sequencer step,
+       while the RTL decides the grant a cycle ahead and files the frees through a stage.
+     - low
+     - The model decides the grant one cycle ahead without checking the epoch again, holds the
+       granted token until an idle entry cycle, passes the route free through a one-entry stage,
+       and posts from a register. Two cover points and one broken-rule run then needed an
+       eight-stage pipeline, and the run of lookups was cut to one to stay under five minutes.
+     - ``make model``
+   * - 86
+     - The planner's read ready was to be taken from the push into the sequencer's slot buffer
+       (the planner's valid ANDed with the buffer's ready). The planner drives its valid from
+       logic, so the valid would reach ``plan_read_ready`` through logic inside
+       ``acl_engine_sequencer`` and miss the port budget.
+     - medium
+     - ``plan_read_ready`` is the buffer's ready (a flop) in ``StatePlanWait`` on the last slice,
+       without the valid, because the planner qualifies its own handshake. The slice count still
+       advances on the push.
+     - ``make synth-unit-acl_engine_sequencer`` (455.2 ps, no failing arc), mutant m061
+   * - 87
+     - A star of group answers ORed in the lookup wrapper drops each group's ``answer_in`` port,
+       so the bound ``apl_acl_answer_chk`` of every group no longer elaborates, and the 6,579
+       answer bits become pins of the ``acl_lookup`` layout unit (about 12,630 pins).
+     - low
+     - The chain is kept, with one answer register in every group. A bank of group g answers
+       G - g cycles after the bank's own latency and the overflow array G cycles after it. This is
+       safe because the engine has answers open in one group at a time, which the unchanged
+       checker at each merge asserts. ``answer_in`` of ``acl_group`` is listed as flop-driven.
+     - ``make lint-scale16``, ``unit/acl/test_acl_lookup.py`` (``acl_answer_chain``),
+       ``make synth-unit-acl_group``
+   * - 88
+     - The overflow array closes its port and raises ``commit_done`` from the lookup's commit
+       token in the same cycle (``commit`` to ``maint.req_ready`` and ``commit`` to
+       ``maint.commit_done`` in ``acl_overflow``), so its ready stays a logic-driven input of the
+       slot port decode.
+     - low
+     - Left to the table bank change, which owns ``apl_acl_overflow`` and adds an early commit pin
+       that ``apl_acl_lookup`` drives one cycle ahead. Once it lands, ``StateCommitWait`` of an
+       overflow commit ends one cycle later. The engine's slot buffer takes a bank ready from
+       logic or from a flop, so nothing in the engine depends on it.
+     - None yet (table bank change)
+   * - 89
+     - A planner read that waits in front of a busy bank carried the sequencer's slot word as its
+       data, and the answers of the reads before it rewrote that word, so the request changed
+       while valid and not ready.
+     - low
+     - Planner reads send zero data. Found by the buffer's handshake checker in the first run.
+     - ``unit/acl_engine/test_acl_engine.py`` (``acl_bank_holdback``)
+   * - 90
+     - The layout extraction of a unit with parts counted a part output as flop-driven only where
+       the port itself was written in an ``always_ff``. An output assigned from a register
+       (``finish_ecc``, ``finish_data``, ``held_status`` of the host update) stopped the Q cone at
+       the register's wire and counted as logic, so every part output of the route engine arrived
+       at 0.6 of the period.
+     - high
+     - The extraction matches every bit of a part output against the flops' Q nets of the part's
+       JSON netlist, where connected wires share one net. A bit driven by logic, a constant or an
+       input still fails. The route engine now lists the host update's ``done``, ``finish_valid``,
+       ``finish_table``, ``finish_status``, ``finish_ecc`` and ``finish_data``, and the anchor
+       update's same ports with ``held``, ``held_status``, ``staged_valid`` and ``staged_table``.
+       ``found`` and ``found_entry`` and every request port stay on the logic budget. The host
+       table lists its way banks' ``slot.data`` and ``slot.double_error``, which both leave the
+       bank's registers.
+     - ``registered.txt`` of the ``route_engine`` and ``host_table`` extractions
+   * - 91
+     - With ``finish_ready`` registered in the route control as a fallback, a host Report accepted
+       at T is still requested at T+1, because ``commit.req_valid`` follows the host's
+       ``finish_valid`` for one more cycle, and the commit sequencer takes it twice.
+     - low
+     - None needed. ``finish_ready`` is not registered in the route control. The commit
+       sequencer decides each grant a cycle ahead and drives ``req_ready`` from a register that
+       an accept clears, so the route engine's row lists ``commit.req_ready`` as flop-driven and
+       the arc to ``finish_ready`` starts at 0.1 of the period.
+     - ``make synth-unit-route_engine``, the route engine's layout
+   * - 92
+     - A one-cycle reset that starts in the settle state as the stage answer arrives loads the
+       registered ``finish_valid`` from the next state (commit), so it is high in the first cycle
+       after reset while the unit is idle.
+     - low
+     - ``finish_valid``, ``held``, ``staged_valid`` and ``done`` reset to 0 and ``finish_table``
+       to TableNone, in the same branch as the state.
+     - ``unit/host_update/test_host_update.py`` (``test_reset_mid_command``), checker
+       ``apl_host_update_chk``
+   * - 93
+     - The registered outputs had no check that ties them to the state they stand for. A target
+       table loaded from another field, or a status overridden in the wrong order, would pass
+       while ``finish_valid`` is low or give a commit request with ECC_ERROR.
+     - low
+     - The checker asserts ``finish_valid``, ``held`` and ``staged_valid`` against the state,
+       ``finish_table`` against the target bank while ``finish_valid`` is high, OK status through
+       the commit state and ``staged_table`` against the target bank while the unit is busy. The
+       last one is not checked while idle, because the target registers hold random values until
+       the first command.
+     - ``unit/host_update/test_host_update.py``, ``unit/host_update/test_anchor_update.py``
