@@ -730,7 +730,7 @@ sound.
        later ``commit_done``. The Lookup path section states the free-cycle rule and the free
        share per bank on IPv4 and IPv6 load, reasoned from the rule, and the planner and mover
        paragraphs state one read at a time.
-     - Document review
+     - None, a document change
    * - 64
      - Root, short and anchor way banks read in cycle 0 from the intake register, which is loaded
        only in the cycle before, so no flop can reserve them a cycle ahead.
