@@ -240,7 +240,7 @@ async def test_slice_ecc(dut):
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def test_slice_inject(dut):
-    """Injection at every lane, held off by a staged word and restarted by a slice write"""
+    """Injection at every lane, held off by a staged word, with slice writes waiting behind it"""
     bench = await start_bench(dut, seed=131, cycle_limit=60000)
     await bench.wait_init()
 
@@ -277,7 +277,9 @@ async def test_slice_inject(dut):
     bench.check_stored(addr)
     bench.log.info("slice inject: held while staged, done %d cycles after the request", waited)
 
-    # Take the word register from an injection with a slice write, to this word or another
+    # Offer a slice write after the injection's read, to this word or another
+    # The port stays closed through the injection and its hold, so the write lands on the
+    # injected word.
     for trial in range(4):
         addr = bench.random.randrange(bench.depth)
         target = addr if trial % 2 == 0 else (addr + 1) % bench.depth
@@ -285,15 +287,19 @@ async def test_slice_inject(dut):
         bench.inject(addr, bench.random.randrange(len(bench.lanes)), 1 + trial // 2)
         while not int(dut.u_bank.inject_read.value):
             await bench.step()
-        bench.request(MAINT_WRITE, target, bench.random_slice(), bench.random.randrange(bench.slices))
-        _, waited, skipped = await bench.finish_injection()
+        tag = bench.request(MAINT_WRITE, target, bench.random_slice(),
+                            bench.random.randrange(bench.slices))
+        done, waited, skipped = await bench.finish_injection()
         assert not skipped
         await bench.drain()
+        assert bench.granted[tag] > done, (
+            f"slice write granted in cycle {bench.granted[tag]}, injection done in {done}"
+        )
         bench.check_stored(addr)
         bench.check_stored(target)
         await bench.lookup(addr)
-        bench.log.info("slice inject: write to %s word took the register, injection landed after "
-                       "%d cycles", "the same" if target == addr else "another", waited)
+        bench.log.info("slice inject: write to %s word waited for the injection, which landed "
+                       "after %d cycles", "the same" if target == addr else "another", waited)
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
