@@ -1604,18 +1604,18 @@ Requests that meet
        whose /64 had its entry there gives NOT_FOUND and an insert places a new entry
    * - Error injection and a write to the same word
      - The order is set by the bank's write-back, not by GO. A write before the injection's read is
-       kept, and the injection lands on the new word. The request takes up to 5 cycles after GO
-       is set to reach the deepest banks, so a stage or write that reaches the bank in that time
-       can go first, and the injection then lands on the new word, after the commit for a stage.
-       Once the bank has started the injection, a table whose bank opens its port from the lookup
-       slot's reservation (every table but the root, short, anchor way and result-stage tables)
-       takes no maintenance request until GO reads 0, unless a word is staged, so a write offered
-       meanwhile replaces the injected word afterwards and SKIPPED stays clear. In the root, short,
-       anchor way and result-stage tables, a write to a table without slices between the
-       injection's read and its write-back wins, the injection is dropped and SKIPPED is set. Such
-       a write after the write-back but while GO still reads 1 replaces the injected word, and
-       SKIPPED stays clear. A stage, or a write to a table with slices, waits there until GO
-       reads 0
+       kept, and the injection lands on the new word. A stage or write that reaches the bank in
+       the first 5 cycles in which GO reads 1 can go first, because the request takes that long
+       to reach the deepest banks. In a table whose bank opens its port from the lookup slot's
+       reservation (every table but the root, short, anchor way and result-stage tables) this
+       window is 6 cycles. The injection then lands on the new word, after the commit for a stage.
+       After the window such a table takes no maintenance request until GO reads 0, unless a word
+       is staged, so a write offered meanwhile replaces the injected word later and SKIPPED stays
+       clear. In the root, short, anchor way and result-stage tables, a write to a table without
+       slices between the injection's read and its write-back wins, the injection is dropped and
+       SKIPPED is set. Such a write after the write-back but while GO still reads 1 replaces the
+       injected word, and SKIPPED stays clear. A stage, or a write to a table with slices, that
+       arrives after the window waits there until GO reads 0
    * - Error injection and a staged word in the same bank
      - The injection waits for the commit of the staged word, then lands on the stored word. GO
        stays 1 until then
