@@ -37,41 +37,39 @@ A layout unit is a module of the design, listed in `syn/units.txt`. A unit large
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. The figures below were printed by `make synth-units` for
-all 85 units on `b8e7903`, two units at a time, with the worst setup slack at the slow corner
+all 85 units on `a50acc7`, four units at a time, with the worst setup slack at the slow corner
 against the port budgets of Port delays (Layout). The table gives the layout units. The units that
-each stands for print the same figures within a few ps, and the default-build node bank 5 has
-10,265 cells and -856.8 ps.
+each stands for have similar cell counts and slacks of the same sign (the walk stages 557 to 653 cells and
++62.9 to +125.4 ps, the node allocators from +456.7 to +538.3 ps), and the default-build node bank
+5 has 10,231 cells and +218.1 ps.
 
-26 units meet 360 MHz: the root stage, the 14 walk stages and the three extension stages, the
-host table, the anchor table, the extension wrapper, the ACL bucket table, the command queue, the
-register file, `top` and the route engine. The least margin is +80.6 ps in walk stages 5, 9, 11 and
-12, on the commit compare of the context passed in from the previous stage. The ACL priority unit
-missed by 85.5 ps on `b8e7903`, on 34 logic levels from its candidates input, which the bucket
-tables and the overflow array drive from flops. With that input listed as flop-driven on
-`c952f42` it meets 360 MHz at +1,249.3 ps. On `f4e4522` the front end's range audit read and commit token
-inputs, the range matchers' read index and the ECMP manager's staged flags of its banks are listed
-as flop-driven, because the ACL engine's decode, the commit sequencer and the banks drive them from
-registers. The front end then meets 360 MHz at +66.5 ps, the range matchers at +441.9 ps and the
-ECMP manager at +276.0 ps, which makes 31 units. On `65720ff` the host and anchor updates raise
-done and their handshake outputs from flops and take their banks' staged flags as flop-driven.
-The host update then meets 360 MHz at +348.8 ps and the anchor update at +280.3 ps, which makes
-33 units. The route engine (68,473 cells), the host update (41,457) and the anchor update (40,349)
-are over the 40,000-cell bound of a layout unit.
+84 of the 85 units meet 360 MHz. The least margins are +39.3 ps in the front end, on the credit
+return to the commit token's taken flag, and +44.9 ps in the short-A bank, on its slot commit into
+the buffered maintenance port. The anchor way bank misses by 2.1 ps, from its slot read (arriving
+at 0.76 of the period) through the grant of its buffered port to the enable of the whole code-word
+register (20 logic levels). Loading that register when a word operation is offered rather than when
+it is granted would take the slot off the path, a change that has not been made (Known issues in
+the README). The route engine (68,689 cells), the host update (41,561) and the anchor update
+(40,218) are over the 40,000-cell bound of a layout unit.
 
-The other 52 units miss, each on a signal that enters the unit and leaves it again through logic
-in the same cycle, for which the shares of its two crossings leave a negative budget. They fall
-into these groups:
+Every arc that entered a unit and left it through logic in the same cycle is cut by a register on
+one side of its crossing, and the input that the register now drives is listed as flop-driven on
+the consumer's row of `syn/units.txt`:
 
-- every table bank, whose maintenance ready depends on whether the lookup slot reads or commits
-  in that cycle (``slot.read`` or ``slot.commit`` to ``maint.req_ready``), and the result stage,
-  whose banks are inside it, from the walk's hand-off to the same ready
-- every buddy allocator, whose ready depends on the error-injection address compare
-  (``inject.addr`` to ``alloc.free_ready``), and the epoch unit and the allocator set, whose
-  release outputs depend on the current epoch input
-- the command engines, whose requests depend on a bank's status in the same cycle (the ACL engine
-  and its sequencer), and the control unit, whose commit ready depends on the frees pending
-- the ACL lookup's slot request decode and ready select, the overflow array's commit to its maintenance ready, the
-  ACL groups' answer chain, the completion queue's post and the error log's pop
+- a bank opens its maintenance port from the lookup slot's reservation, which the slot's owner
+  raises from a flop a cycle ahead, so ``maint.req_ready`` and ``maint.commit_done`` leave flops
+  (the root, short and anchor way banks and the result stage's banks buffer their requests in two
+  entries instead, with a registered ready)
+- every fan-out of the error-injection path registers the request on the way down and the gathered
+  answer on the way up, and every bank and allocator registers its claim
+- every buddy allocator offers the port that its round robin picked in the cycle before, and the
+  epoch counter registers its busy flags
+- the control unit decides each commit grant a cycle ahead, passes frees through a two-entry stage
+  that stamps the epoch, and posts completions from a register, and the error log forms its drop
+  flag for both pop outcomes from flops
+- the ACL engine drives its slot and rule requests from two-entry buffers and its pattern and range
+  writes from registers, and each ACL group registers its link of the answer chain
+- the host and anchor updates drive ``done`` and their handshake outputs from flops
 
 .. list-table::
    :header-rows: 1
@@ -85,17 +83,17 @@ into these groups:
      - Failing path
    * - `top`
      - every other unit
-     - 290
-     - 181
-     - 2,631.3
+     - 930
+     - 261
+     - 2,290.4
      -
-   * - `front_end` (`a931031`)
+   * - `front_end`
      - `u_src_range`, `u_dst_range`
      - 2,232
      - 997
      - 39.3
      -
-   * - `src_range` (`f4e4522`)
+   * - `src_range`
      -
      - 22,452
      - 4,304
@@ -103,135 +101,135 @@ into these groups:
      -
    * - `root_stage`
      -
-     - 471
-     - 220
-     - 649.0
+     - 476
+     - 221
+     - 614.1
      -
    * - `walk_stage_8`
      -
-     - 640
-     - 262
-     - 91.2
+     - 647
+     - 263
+     - 70.0
      -
    * - `walk_stage_6`
      -
-     - 634
-     - 262
-     - 91.2
+     - 652
+     - 263
+     - 70.1
      -
    * - `walk_stage_5`
      -
-     - 549
-     - 262
-     - 80.6
+     - 562
+     - 263
+     - 114.7
      -
    * - `root_bank`
      -
-     - 1,259
-     - 167
-     - -871.0
-     - ``slot.commit`` to ``maint.req_ready``
+     - 1,437
+     - 248
+     - 157.0
+     -
    * - `short_a_bank`
      -
-     - 6,265
-     - 1,344
-     - -847.9
-     - ``slot.commit`` to ``maint.req_ready``
+     - 6,651
+     - 1,439
+     - 44.9
+     -
    * - `short_b_bank`
      -
-     - 1,524
-     - 178
-     - -849.0
-     - ``slot.read`` to ``maint.req_ready``
+     - 1,928
+     - 281
+     - 91.2
+     -
    * - `node_bank_8`
      -
-     - 2,677
-     - 242
-     - -831.8
-     - ``slot.commit`` to ``maint.req_ready``
+     - 2,329
+     - 248
+     - 283.4
+     -
    * - `node_bank_6`
      -
-     - 1,941
-     - 245
-     - -872.8
-     - ``slot.read`` to ``maint.req_ready``
+     - 1,895
+     - 251
+     - 392.8
+     -
    * - `node_bank_5`
      -
-     - 2,816
-     - 257
-     - -863.8
-     - ``slot.commit`` to ``maint.req_ready``
+     - 2,787
+     - 263
+     - 280.6
+     -
    * - `result_stage`
      -
-     - 12,183
-     - 2,148
-     - -762.2
-     - ``route.walk[51]`` to ``result_maint.req_ready``
+     - 13,525
+     - 2,503
+     - 188.8
+     -
    * - `host_table`
      - `u_way0_bank`, `u_way1_bank`
-     - 14,940
-     - 2,564
-     - 578.4
+     - 15,186
+     - 2,654
+     - 599.6
      -
    * - `host_way_0`
      -
-     - 13,771
-     - 1,406
-     - -870.7
-     - ``slot.read`` to ``maint.req_ready``
+     - 13,718
+     - 1,412
+     - 302.6
+     -
    * - `extension`
      - `u_anchor_table`, 15 stages and 15 banks
-     - 624
-     - 540
+     - 1,038
+     - 578
      - 1,285.4
      -
    * - `anchor_table`
      - `gen_way[0].u_bank`, `gen_way[1].u_bank`
-     - 16,344
-     - 2,273
-     - 443.9
+     - 15,945
+     - 2,313
+     - 426.9
      -
    * - `anchor_way_0`
      -
-     - 14,339
-     - 1,468
-     - -861.8
-     - ``slot.read`` to ``maint.req_ready``
+     - 19,564
+     - 2,813
+     - -2.1
+     - ``slot.read`` to ``_34769_``
    * - `ext_stage_2`
      -
-     - 549
-     - 262
-     - 110.4
+     - 562
+     - 263
+     - 114.9
      -
    * - `ext_stage_9`
      -
-     - 551
-     - 262
-     - 127.9
+     - 560
+     - 263
+     - 104.5
      -
    * - `ext_stage_16`
      -
-     - 644
-     - 262
-     - 110.4
+     - 650
+     - 263
+     - 111.5
      -
    * - `ext_bank_2`
      -
-     - 1,818
-     - 230
-     - -898.8
-     - ``slot.commit`` to ``maint.req_ready``
-   * - `acl_lookup` (`a7d5389`)
-     - groups, overflow array, priority unit, rule bank
-     - 1,633
-     - 1,283
-     - 803.7
+     - 1,826
+     - 236
+     - 386.5
      -
-   * - `acl_group` (`a7d5389`)
+   * - `acl_lookup`
+     - groups, overflow array, priority unit, rule bank
+     - 2,784
+     - 1,742
+     - 760.4
+     -
+   * - `acl_group`
      - `u_table0`, `u_table1`
-     - 4,979
-     - 1,061
-     - 567.3
+     - 5,056
+     - 1,099
+     - 582.3
      -
    * - `acl_bucket_table`
      - `u_bank`
@@ -241,17 +239,17 @@ into these groups:
      -
    * - `acl_bucket_bank`
      -
-     - 38,858
-     - 3,707
-     - -940.9
-     - ``slot.commit`` to ``maint.req_ready``
+     - 38,737
+     - 3,713
+     - 326.3
+     -
    * - `acl_overflow`
      -
-     - 38,079
-     - 6,973
-     - -363.3
-     - ``commit`` to ``maint.req_ready``
-   * - `acl_priority` (`c952f42`)
+     - 36,824
+     - 6,976
+     - 491.4
+     -
+   * - `acl_priority`
      -
      - 12,378
      - 792
@@ -259,16 +257,16 @@ into these groups:
      -
    * - `acl_rule_bank`
      -
-     - 2,036
-     - 246
-     - -858.9
-     - ``slot.read`` to ``maint.req_ready``
+     - 2,127
+     - 252
+     - 349.1
+     -
    * - `control`
      - `u_command_queue`, `u_completion_queue`, `u_registers`
-     - 10,858
-     - 1,813
-     - -633.0
-     - ``frees_pending`` to ``ecmp_commit.req_ready``
+     - 11,700
+     - 2,139
+     - 369.0
+     -
    * - `command_queue`
      -
      - 1,269
@@ -277,53 +275,53 @@ into these groups:
      -
    * - `completion_queue`
      -
-     - 232
+     - 233
      - 44
-     - -361.2
-     - ``post_valid`` to ``posted``
+     - 694.9
+     -
    * - `registers`
      - `u_error_log`
-     - 7,419
-     - 292
-     - 843.2
+     - 7,484
+     - 308
+     - 854.4
      -
    * - `error_log`
      -
-     - 35,412
+     - 38,260
      - 4,128
-     - -790.6
-     - ``pop`` to ``drop_seen``
+     - 569.0
+     -
    * - `route_engine`
      - `u_host`, `gen_anchor.u_anchor`
-     - 68,473
-     - 8,839
-     - 180.1
+     - 68,689
+     - 8,872
+     - 241.5
      -
-   * - `host_update` (`65720ff`)
+   * - `host_update`
      -
-     - 41,457
+     - 41,561
      - 4,600
-     - 348.8
+     - 376.7
      -
-   * - `anchor_update` (`65720ff`)
+   * - `anchor_update`
      -
-     - 40,349
+     - 40,218
      - 4,541
-     - 280.3
+     - 293.4
      -
-   * - `ecmp_manager` (`f4e4522`)
+   * - `ecmp_manager`
      -
-     - 34,841
+     - 34,492
      - 6,137
-     - 276.0
+     - 249.4
      -
-   * - `acl_engine` (`a7d5389`)
+   * - `acl_engine`
      - `u_sequencer`
-     - 31,973
+     - 32,078
      - 6,360
-     - 561.1
+     - 608.2
      -
-   * - `acl_engine_sequencer` (`a7d5389`)
+   * - `acl_engine_sequencer`
      -
      - 18,889
      - 2,834
@@ -331,46 +329,47 @@ into these groups:
      -
    * - `alloc_set`
      - 16 allocators
-     - 11,914
-     - 2,192
-     - 492.3
+     - 12,521
+     - 2,230
+     - 465.1
      -
-   * - `alloc_node_1` (`a931031`)
+   * - `alloc_node_1`
      -
-     - 5,500
-     - 746
-     - -531.1
-     - ``inject.addr[12]`` to ``inject.owned``
-   * - `alloc_node_6` (`a931031`)
+     - 5,591
+     - 749
+     - 456.7
      -
-     - 5,887
-     - 783
-     - -484.2
-     - ``inject.addr[12]`` to ``inject.owned``
-   * - `alloc_node_5` (`a931031`)
+   * - `alloc_node_6`
      -
-     - 7,258
-     - 982
-     - -491.9
-     - ``inject.table_id[0]`` to ``inject.owned``
-   * - `alloc_result` (`a931031`)
+     - 5,792
+     - 786
+     - 543.1
      -
-     - 9,841
-     - 1,354
-     - -533.0
-     - ``inject.addr[8]`` to ``inject.owned``
-   * - `alloc_bucket` (`a931031`)
+   * - `alloc_node_5`
      -
-     - 4,596
-     - 540
-     - -494.7
-     - ``inject.allocator`` to ``inject.owned``
-   * - `alloc_ext_2` (`a931031`)
+     - 7,224
+     - 985
+     - 449.9
      -
-     - 5,574
-     - 716
-     - -520.9
-     - ``inject.addr[13]`` to ``inject.owned``
+   * - `alloc_result`
+     -
+     - 9,907
+     - 1,357
+     - 525.2
+     -
+   * - `alloc_bucket`
+     -
+     - 4,627
+     - 543
+     - 481.8
+     -
+   * - `alloc_ext_2`
+     -
+     - 5,418
+     - 719
+     - 511.8
+     -
+
 
 The anchor probe drives the way macro addresses in cycle 0 from the CRC hash of the VRF and the
 upper 64 address bits, but the way banks are parts of `anchor_table`, so its own run does not time
@@ -753,9 +752,10 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass, did not
 finish or left out a report.
 
-The units below are those that meet 360 MHz in `make synth-units` against the port budgets above
-(Synthesis), less the route engine, which is over 40,000 cells, and with the front end. They were
-laid out on `b8e7903`,
+The units below were laid out before the crossings were registered, when they met 360 MHz in
+`make synth-units` against the port budgets above, less the route engine, which is over 40,000
+cells, and with the front end. The RTL of each of them has changed since, so the table records
+those runs and no layout has been made of `a50acc7`. They were laid out on `b8e7903`,
 three at a time on two cores each beside unit and chip synthesis and `make ci` at a load of about
 10 to 13 on 8 cores. `acl_priority` was laid out on one core on `c952f42`, whose RTL and
 constraints are those of `b8e7903` but for that unit's own `registered=` entry, and `front_end` on
@@ -784,23 +784,12 @@ runtime and peak memory are summed and taken over the flow's steps.
    `front_end`, `f4e4522`, "3,865", 594, 46.6%, -455.2, 43.4, -359.3, 10.5, 0, 10 min, 1.8 GB, fails setup
 
 Every net of these units is routed with no DRC violation. Eleven pass. The four units with parts
-that fail (`top`, `extension`, `host_table` and `anchor_table`) miss on the error-injection answer,
-which each gathers from its banks' ``inject.done`` outputs by OR and passes on to its parent in the
-same cycle, from the banks up through the wrappers to the register file. A bank's ``inject.done``
-is a compare of its injection state, so extraction counts it as driven through logic, and the
-gather is an arc from an input to an output of each wrapper, which also misses hold in the
-extension wrapper. The host table also misses hold at the fast corner by 2.5 ps, from a key input
-to the write data of its probe register file, whose hold time is 50 ps. The unit synthesis of these four does not show the
-miss, because it keeps the parts as black boxes and so times no path from a part's output. The
-front end meets its unit timing on `f4e4522`, where its range audit read and commit token inputs
-are listed as flop-driven, but its layout misses on the range table write, whose valid the ACL
-engine drives through its commit logic and the front end decodes into the write of a range
-matcher, a part of the unit, in the same cycle.
-
-No other unit has a layout at 2,777 ps against these budgets, because each misses its unit timing
-on an arc from an input through logic to an output, which layout cannot close (Synthesis). Their
-layouts on earlier trees were timed at 2,780 ps against port budgets that did not add up across a
-crossing, and they no longer count.
+that fail (`top`, `extension`, `host_table` and `anchor_table`) missed on the error-injection
+answer, which each gathered from its banks' ``inject.done`` outputs by OR and passed on to its
+parent in the same cycle, and the extension wrapper also missed hold on it. Every fan-out now
+registers that answer. The host table also missed hold at the fast corner by 2.5 ps, from a key
+input to the write data of its probe register file, whose hold time is 50 ps. The front end missed
+on the range table write, which the ACL engine now drives from a register.
 
 Detailed routing of a unit on a large die needs more memory than its cell count suggests. On
 earlier trees the root bank (4,428 cells on a 187 µm die) took 7.5 GB, node bank 5 (264 µm) 9.0 GB,

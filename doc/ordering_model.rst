@@ -99,8 +99,9 @@ The sequencer works as the RTL does. It decides each grant one cycle ahead from 
 current cycle, takes it in the next cycle without checking the epoch again, and holds a granted
 commit until its token enters in an idle entry cycle. The route engine's free goes through a
 one-entry stage that stamps it with the current epoch and passes it to the deferred-free queue
-once there is room. A grant is decided only while the stage is empty and no post is in flight,
-and the completion is posted in the cycle after the turn ends.
+once there is room. The RTL's stage has two entries, so the model leaves out a second free waiting
+behind the first. A grant is decided only while the stage is empty and no post is in flight, and
+the completion is posted in the cycle after the turn ends.
 
 .. list-table:: Pipeline model size
    :header-rows: 1
