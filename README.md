@@ -182,12 +182,12 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,858. `route_engine` (68,473), `anchor_update` (41,631) and `host_update` (41,599) are over (Known issues) | `make synth-units`, `b8e7903` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 26 of 85 units meet it (the root stage, all walk and extension stages, the host and anchor tables, the extension wrapper, the ACL bucket table, the command queue, the register file, `top` and the route engine), least walk stages 5, 9, 11 and 12 at +80.6 ps. The ACL priority unit meets it at +1,249.3 ps on `c952f42` with its flop-driven candidates, and the ACL engine, its sequencer, the ACL lookup and the ACL group meet it at +455.2 to +803.7 ps on `a7d5389`. The other 58 miss by 334 to 991 ps on arcs through the unit (Known issues) | `make synth-units`, `b8e7903` |
+| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,737. `route_engine` (68,689), `host_update` (41,561) and `anchor_update` (40,218) are over (Known issues) | `make synth-units`, `a50acc7` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 84 of 85 units meet it, least the front end at +39.3 ps and the short-A bank at +44.9 ps. The anchor way bank misses by 2.1 ps from its slot read to its code-word register (Known issues). 8 minutes, four units at a time | `make synth-units`, `a50acc7` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2` | `make synth-small`, `b8e7903` |
 | The same, 1/16-scale build | 0 or more | +638.2 ps, 0 failing endpoints (1,985,687 cells, 176,985 flops), credit bypass +1,555.6 ps. The worst path runs from the command queue's register file through the control unit back to the queue's head register (56 logic levels). 54 minutes with `SYNTH_JOBS=2` beside layout runs at a load of about 12 | `make synth` (`synth-scale16`), `b8e7903` |
 | The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
-| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 11 of the 16 units laid out pass: the root stage, walk stages 5, 6 and 8, extension stages 2, 9 and 16, the ACL bucket table, the command queue and the register file on `b8e7903`, and the ACL priority unit on `c952f42`. `top`, `extension`, `host_table` and `anchor_table` miss setup by 318.7 to 580.8 ps on their banks' error-injection answer, gathered through them in the same cycle, and `front_end` by 455.2 ps on the range table write (`f4e4522`). Every net is routed with no DRC violation. The other units were not laid out (Known issues) | `make pnr` (implementation document, Layout) |
+| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | Not measured on `a50acc7`. Before the crossings were registered, 11 of 16 units passed on `b8e7903`, `c952f42` and `f4e4522`, and `top`, `extension`, `host_table`, `anchor_table` and `front_end` missed setup by 318.7 to 580.8 ps on paths that are now registered. The RTL of every one of those units has changed since (Known issues) | `make pnr` (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension. 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `489addd`, `66b2427` and `86036e8` |
@@ -202,27 +202,37 @@ Each entry is a missing feature, a missed or unmeasured target, or a weakness fo
 review, with its reason. The implementation document (Layout, Single units) gives the
 layout detail.
 
-- Against port budgets that add up across each unit crossing (implementation document, Port
-  delays), 54 of the 85 units of `make synth-units` miss 360 MHz (on `b8e7903`, and on
-  `f4e4522` for the units whose `registered=` entries it adds). Each miss is a
-  signal that enters a unit and leaves it through logic in the same cycle, so that a handshake runs
-  through three or more units within one cycle: a table bank's maintenance ready from its lookup
-  slot (every bank and the result stage), an allocator's ready from the error-injection address
-  (every allocator), the epoch unit's and allocator set's releases from the current epoch, an
-  engine's request from a bank's status (host and anchor updates, ACL engine and sequencer,
-  control), the ACL slot decode, the overflow array's commit, the ACL groups' answer chain, the completion queue's post
-  and the error log's pop. Each group needs its signal registered on one side of a crossing, an RTL change
-  with its review, and none has been made. These units were not laid out against the new budgets,
-  and their layout rows on earlier trees, timed at 2,780 ps against budgets that did not add up,
-  no longer count.
-- Of the units that meet their unit timing, `top`, `extension`, `host_table` and `anchor_table` miss
-  setup in layout by 318.7 to 580.8 ps on `b8e7903`, and the extension wrapper and host table also
-  miss hold by up to 16.9 ps. Each gathers its banks' error-injection answer (`inject.done`, a
-  compare of the bank's injection state) by OR and passes it up in the same cycle. The host
-  table's 2.5 ps hold miss is on a key input into its probe register file. `front_end` misses by
-  455.2 ps on `f4e4522` on the range table write from the ACL engine's commit logic. The unit
-  synthesis keeps parts as black boxes and so does not time these paths. `route_engine` is over
-  the cell bound and was not laid out.
+- On `a50acc7` the anchor way bank misses 360 MHz in `make synth-units` by 2.1 ps, from its slot
+  read (at 0.76 of the period) through the grant of its buffered maintenance port to the enable of
+  its whole code-word register. A pointer form of the request buffer was reviewed and dropped,
+  because the buffer's flops are not on that path. Loading the code-word register when a word
+  operation is offered rather than when it is granted would take the slot read off the path, a
+  change that needs its own review and has not been made. The other 84 units meet 360 MHz.
+- No unit has been laid out on `a50acc7`, and `make synth` of both builds was last run on
+  `b8e7903`, so the registered crossings are checked by unit synthesis only. The layout rows are
+  from `b8e7903`, `c952f42` and `f4e4522`, before the crossings were registered. There `top`,
+  `extension`, `host_table` and `anchor_table` missed setup by 318.7 to 580.8 ps on the
+  error-injection answer gathered by OR through them, which every fan-out now registers, the
+  extension and host table missed hold by up to 16.9 ps, and `front_end` missed by 455.2 ps on the
+  range table write, which the ACL engine now drives from a register. The host table's 2.5 ps
+  fast-corner hold miss, on a key input into its probe register file, has no change behind it.
+- The unit synthesis keeps parts as black boxes and so does not time the paths of a wrapper through
+  its parts' pins. Timing the control unit's extracted netlist with its part pins as ports shows
+  four arcs from the command queue's head descriptor to the queue's head ready and the engines'
+  command valids missing by up to 919.8 ps, a path that predates the registered crossings and that
+  only the control unit's layout would time.
+- The walk and extension stages reserve the next stage's bank slot for every lookup of a family
+  that uses that stage, whether or not its walk goes on, because the walk's next read is known only
+  from the node word in the cycle of the read. A walk bank under full lookup load therefore has only
+  the intake's idle cycles for maintenance. The free shares in the architecture document (Lookup
+  path) are reasoned from the reservation rule, not measured.
+- The root, short and anchor way banks and the result stage's banks buffer their maintenance
+  requests, so a response comes at a variable time after its handshake, and the cuckoo planner and
+  the mover send their second read only after the first answer. The route and rule change rates of
+  Measured results name trees before this change, and their top-level tests still pass in
+  `make test`.
+- The bank testbench takes the cycle in which an injection's flip reaches the RAM from the bank's
+  internal write-back signal rather than from the specification's timing.
 - The split rows of the port budgets (the walk step and the banks' lookup slots) were set from the
   unit runs, and every wire share assumes that the two units of a crossing are neighbours. No
   top-level floorplan or clock tree checks the wire shares or the 20 ps hold skew budget between
@@ -283,8 +293,8 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Seven rows left the table (verification plan, Mutants).
-- `route_engine` (68,473 cells), `anchor_update` (41,631) and `host_update` (41,599) are over the
-  40,000-cell bound of a layout unit on `b8e7903`, so they cannot be laid out as they stand. The
+- `route_engine` (68,689 cells), `host_update` (41,561) and `anchor_update` (40,218) are over the
+  40,000-cell bound of a layout unit on `a50acc7`, so they cannot be laid out as they stand. The
   route engine's long-prefix modules need to be layout units of their own, and the host table
   update, which both table updates instantiate, has to shrink.
 - The min build has no extension, so no test builds a small nonzero extension depth other than
