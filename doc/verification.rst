@@ -1058,7 +1058,8 @@ first and more as each new unit's own tests passed. They are deliberate test bug
 only to a copy under ``build/mutants``. Rows m021, m024 and m037 left the table because they did not build, m023
 and m031 because their lines went with the ECMP member CAM, and m028 and m052 because their lines
 went when the route engine's issue unit and the host table update were generalised for long
-prefixes. Each row names the narrowest test
+prefixes. Rows m001 and m049 follow the registers that replaced their lines (the epoch counter's
+busy flag and the host update's finish valid) with the same fault. Each row names the narrowest test
 that kills it: a pytest node, optionally followed by one cocotb test of that node. ``make
 mutants`` builds every mutant and runs only that test, stopping at its first failure, and in the
 same pool runs each named test once on the unchanged design. A kill counts only where that
