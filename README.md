@@ -233,6 +233,9 @@ layout detail.
   `make test`.
 - The bank testbench takes the cycle in which an injection's flip reaches the RAM from the bank's
   internal write-back signal rather than from the specification's timing.
+- The interface document gives a window of 6 cycles in which a stage or slice write can reach a
+  bank that opens its port from the reservation before an injection (5 for a buffered bank). No
+  test drives a write at the edge of that window.
 - The split rows of the port budgets (the walk step and the banks' lookup slots) were set from the
   unit runs, and every wire share assumes that the two units of a crossing are neighbours. No
   top-level floorplan or clock tree checks the wire shares or the 20 ps hold skew budget between
