@@ -1155,7 +1155,7 @@ visibility proofs. Run directories are written to ``build/formal``.
      - ``apl_mover_formal``
      - abc pdr, and abc bmc3
      - Proven (unbounded) at chains of two moves, and of three with ``make formal-unbounded``.
-       Bounded at depth 20 (host) and 21 (ACL)
+       Bounded at depth 24 (host) and 25 (ACL)
 
 Reclamation safety
 ~~~~~~~~~~~~~~~~~~
@@ -1304,22 +1304,24 @@ task. The pdr tasks prove every assertion for every depth at this size.
      - CPU time
    * - ``prove`` (host)
      - abc bmc3
-     - Pass, depth 20
-     - 10 s
+     - Pass, depth 24
+     - 20 s
    * - ``unbounded`` (host)
      - abc pdr
      - Proven (unbounded)
      - 35 s
    * - ``acl_prove``
      - abc bmc3
-     - Pass, depth 21
-     - 5 s
+     - Pass, depth 25
+     - 9 s
    * - ``acl_unbounded``
      - abc pdr
      - Proven (unbounded)
      - 17 s
 
-The CPU times are those of ``make formal`` on the tree of ``3f32e44``. In four runs of the same
+The CPU times are those of ``make formal`` on the tree of ``3f32e44``, but for the two bounded
+tasks, which were timed again when their depths grew by four because the mover sends its second
+read only after the first answer. In four runs of the same
 harness, the host pdr task took between 35 and 51 seconds. The chain steps below come from the cover tasks (``cover`` and
 ``acl_cover``), so each bounded depth covers a whole chain at this size.
 
@@ -1332,13 +1334,13 @@ harness, the host pdr task took between 35 and 51 seconds. The chain steps below
      - Planted fault
      - Found at
    * - ``prove`` (host)
-     - step 19
-     - step 16
+     - step 21
+     - step 18
      - The mover copies from the target word instead of the source word.
      - step 12
    * - ``acl_prove``
-     - step 20
-     - step 16
+     - step 22
+     - step 18
      - The mover leaves the write wait in the cycle after a write's grant, without the
        acknowledgement, and goes on to overwrite or clear the old copy.
      - step 16

@@ -12,8 +12,8 @@ acl_unbounded_3 acl_long pdr_mode
 
 [options]
 prove_mode: mode bmc
-host: depth 20
-acl: depth 21
+host: depth 24
+acl: depth 25
 host_long: depth 30
 acl_long: depth 30
 cover_mode: mode cover

@@ -119,12 +119,14 @@ module apl_table_bank_chk
 
   // Reserve every read and commit a cycle ahead, and take each handshake as the grant
   if (!MAINT_REGISTER) begin : gen_reserve
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        slot_used |-> $past(slot_reserve))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_used |-> $past(
+        slot_reserve
+    ))
     else $error("bank %0d: lookup read or commit without a reservation", TABLE_ID);
 
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        $past(slot_reserve) |-> !port_ready)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+        slot_reserve
+    ) |-> !port_ready)
     else $error("bank %0d: maintenance ready in a reserved cycle", TABLE_ID);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -134,11 +136,15 @@ module apl_table_bank_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         port_valid && port_ready && staged && (port_op == MaintStage ||
         (SLICES > 1 && port_op == MaintWrite)) |-> port_op == MaintStage && port_addr == staged_addr)
-    else $error("bank %0d: word operation offered to another address while a word is staged", TABLE_ID);
+    else
+      $error(
+          "bank %0d: word operation offered to another address while a word is staged", TABLE_ID
+      );
 
     cover_reserved_idle :
-    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        $past(slot_reserve) && !slot_used && port_valid);
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+        slot_reserve
+    ) && !slot_used && port_valid);
   end
 
   // Commit only a staged word
@@ -182,7 +188,9 @@ module apl_table_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scrub_write |-> owner == OwnerScrub)
   else $error("bank %0d: scrub written back after another unit reloaded the word", TABLE_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == $past(slot_commit))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_done == $past(
+      slot_commit
+  ))
   else $error("bank %0d: commit_done not in the cycle after the commit", TABLE_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_commit |=> !staged)

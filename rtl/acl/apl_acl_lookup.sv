@@ -148,8 +148,9 @@ module apl_acl_lookup
 
   // Reserve each bucket table a cycle ahead of its read or commit
   for (genvar bank = 0; bank < AclTables; bank++) begin : gen_bucket_reserve
-    assign bucket_reserve_in[bank] = key_valid ||
-        commits(token, TableAclBucket0 + apl_table_t'(bank));
+    assign bucket_reserve_in[bank] = key_valid || commits(
+        token, TableAclBucket0 + apl_table_t'(bank)
+    );
   end
 
   apl_step_delay #(
@@ -238,14 +239,14 @@ module apl_acl_lookup
 
   // Compare the overflow array
   apl_acl_overflow u_overflow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lookup    (compare_pass.valid),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup      (compare_pass.valid),
       .commit_early(commits(read_pass.token, TableOverflow)),
-      .key       (compare_key),
-      .candidates(overflow_candidates),
-      .maint     (overflow_maint),
-      .init_done (overflow_init_done)
+      .key         (compare_key),
+      .candidates  (overflow_candidates),
+      .maint       (overflow_maint),
+      .init_done   (overflow_init_done)
   );
 
   // Decode slot requests
@@ -324,8 +325,9 @@ module apl_acl_lookup
     end
   end
 
-  assign rule_reserve_in = (candidate_pass.valid && candidate_seen)
-      || commits(candidate_pass.token, TableRule);
+  assign rule_reserve_in = (candidate_pass.valid && candidate_seen) || commits(
+      candidate_pass.token, TableRule
+  );
 
   apl_step_delay #(
       .state_t(logic),

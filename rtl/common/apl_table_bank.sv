@@ -191,8 +191,9 @@ module apl_table_bank
 
   // Buffer the request, or take it from the port
   if (MAINT_REGISTER) begin : gen_maint_register
-    localparam int unsigned BufferWidth = $bits(apl_maint_op_e) + BankAddrWidth + SliceWidth
-        + MaintTagWidth + SliceIdWidth;
+    localparam int unsigned BufferWidth = $bits(
+        apl_maint_op_e
+    ) + BankAddrWidth + SliceWidth + MaintTagWidth + SliceIdWidth;
 
     logic request_space;
     logic word_refused;
@@ -200,15 +201,20 @@ module apl_table_bank
     apl_skid #(
         .WIDTH(BufferWidth)
     ) u_request_skid (
-        .clk      (clk),
-        .rst_n    (rst_n && init_done),
-        .in_valid (maint.req_valid),
-        .in_ready (request_space),
-        .in_data  ({maint.req_op, BankAddrWidth'(maint.req_addr), SliceWidth'(maint.req_data),
-                    maint.req_tag, SliceIdWidth'(maint.req_slice)}),
+        .clk(clk),
+        .rst_n(rst_n && init_done),
+        .in_valid(maint.req_valid),
+        .in_ready(request_space),
+        .in_data({
+          maint.req_op,
+          BankAddrWidth'(maint.req_addr),
+          SliceWidth'(maint.req_data),
+          maint.req_tag,
+          SliceIdWidth'(maint.req_slice)
+        }),
         .out_valid(request_valid),
         .out_ready(request_ready),
-        .out_data ({request_op, request_addr, request_data, request_tag, request_slice})
+        .out_data({request_op, request_addr, request_data, request_tag, request_slice})
     );
 
     // Arbitrate the head in the slot's own cycle
@@ -394,10 +400,10 @@ module apl_table_bank
     assign merge_p1         = 1'b0;
     assign merge_write      = 1'b0;
     assign merge_write_next = 1'b0;
-    assign take_slice  = 1'b1;
-    assign keep_slice  = 1'b0;
-    assign kept_lane   = '0;
-    assign kept_ecc    = EccClean;
+    assign take_slice       = 1'b1;
+    assign keep_slice       = 1'b0;
+    assign kept_lane        = '0;
+    assign kept_ecc         = EccClean;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

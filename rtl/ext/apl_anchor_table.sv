@@ -133,8 +133,8 @@ module apl_anchor_table
     assign way_slot[way].read    = probe_in.read;
     assign way_slot[way].commit  = entry.token.valid && entry.token.table_id == TableId;
     assign way_slot[way].reserve = 1'b0;
-    assign way_slot[way].addr   = hash_index[way];
-    assign way_word[way]        = way_slot[way].data;
+    assign way_slot[way].addr    = hash_index[way];
+    assign way_word[way]         = way_slot[way].data;
   end
 
   apl_step_delay #(
@@ -240,7 +240,7 @@ module apl_anchor_table
 
   // Reserve the first extension bank for every probe and for its token
   // The probe's own flop is a cycle ahead of the extension read, before the match is known.
-  assign node_reserve = probe.reserve;
+  assign node_reserve   = probe.reserve;
 
   // Way banks and stash
   apl_inject_fanout #(

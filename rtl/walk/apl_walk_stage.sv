@@ -52,9 +52,9 @@ module apl_walk_stage
 
   // Drive the bank slot
   // A token travels in a slot without a lookup, so read and commit never meet.
-  assign slot.read   = node_valid_in;
+  assign slot.read = node_valid_in;
   assign slot.commit = context_in.token.valid && context_in.token.table_id == TABLE_ID;
-  assign slot.addr   = node_addr_in[BankAddrWidth-1:0];
+  assign slot.addr = node_addr_in[BankAddrWidth-1:0];
 
   // Reserve the next bank for a walk that can go on, or for its token
   // Whether the walk goes on is known only from the node word, so every read of a family that
