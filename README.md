@@ -190,8 +190,9 @@ implementation document give the detail of each run.
 | Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | Not measured on `a50acc7`. Before the crossings were registered, 11 of 16 units passed on `b8e7903`, `c952f42` and `f4e4522`, and `top`, `extension`, `host_table`, `anchor_table` and `front_end` missed setup by 318.7 to 580.8 ps on paths that are now registered. The RTL of every one of those units has changed since (Known issues) | `make pnr` (implementation document, Layout) |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
-| Line and branch coverage of `rtl/` | 90% each | 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension. 99.1% of lines (3,912 of 3,949) and 98.8% of branches (4,739 of 4,796) on `66b2427`, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `489addd`, `66b2427` and `86036e8` |
-| Mutants | 30 rows or more, at most two waived | 50 rows, 49 killed, 1 waived (m010, proved equivalent) on `e36e3bb` (rows m028 and m052 left the table when their lines went). 52 rows, 51 killed, 1 waived (m010, proved equivalent), 681 s on 2 cores, on `66b2427`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `e36e3bb`, `66b2427` and `86036e8` |
+| Line and branch coverage of `rtl/` | 90% each | 99.0% of lines (4,697 of 4,744) and 98.6% of branches (5,656 of 5,739) on `c981e25`. 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c981e25`, `489addd` and `86036e8` |
+| Mutants | 30 rows or more, at most two waived | 63 rows, 62 killed, 1 waived (m010, proved equivalent), 380 s on 8 cores, on `c981e25`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `c981e25` and `86036e8` |
+| `make ci` on a clean clone with an empty HOME, all 8 cores of an idle machine | about half an hour | passed in 28 minutes 26 seconds (lint, elaboration and formal 133 s, `make test` 1,141 s with 164 passed and 7 skipped, coverage 45 s, mutants 380 s with 62 of 63 rows killed and m010 waived), 172 CPU-minutes. Not measured on two cores on this tree (Known issues) | `.ci/run`, `c981e25` |
 | `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) of a machine whose other cores ran layouts and chip synthesis at a load of about 11 to 13 | about half an hour | passed in 80 minutes and 141 CPU-minutes (lint, elaboration and formal 360 s, `make test` 3,491 s with 162 passed and 7 skipped, coverage 46 s at 98.9% of lines and 98.6% of branches, mutants 882 s with 50 of 51 rows killed and m010 waived) on `c5fb553`. On `66b2427` and `86036e8` it took 49 minutes the same way, with 140 and 135 tests | `.ci/run`, `c5fb553` |
 | `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone. Those rows then left the table, and `make mutants` on the table of `e36e3bb` passed in that clone | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
@@ -231,6 +232,9 @@ layout detail.
   the mover send their second read only after the first answer. The route and rule change rates of
   Measured results name trees before this change, and their top-level tests still pass in
   `make test`.
+- The mover's second read now waits for the first answer, so its chains take up to 22 steps, and
+  the bounded and cover depths of `make formal` grew by four. `make formal-unbounded` (chains of
+  three moves, depth 30, outside `make ci`) has not been run since.
 - The bank testbench takes the cycle in which an injection's flip reaches the RAM from the bank's
   internal write-back signal rather than from the specification's timing.
 - The interface document gives a window of 6 cycles in which a stage or slice write can reach a
@@ -284,8 +288,9 @@ layout detail.
 - The ECMP element and member register files are per-command scratch without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` took 80 minutes on two cores of a loaded machine (Measured results), against the half
-  hour it aims at, and 24 minutes of `make test` alone on six workers beside layout runs.
+- `make ci` took 80 minutes on two cores of a loaded machine on `c5fb553` (Measured results),
+  against the half hour it aims at. It was not timed on two cores on `c981e25`, whose 172
+  CPU-minutes on 8 cores point to well over an hour there.
   Each bank, stage and group instance has its own parameters, so Verilator compiles each apart.
   Making them ports would cut the top-level builds (58% of build time) but change layout unit RTL.
 - No test changes the tables with a full ECMP pool or full ACL buckets, because `make capacity`
