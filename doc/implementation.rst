@@ -37,7 +37,7 @@ A layout unit is a module of the design, listed in `syn/units.txt`. A unit large
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. The figures below were printed by `make synth-units` for
-all 85 units on `a50acc7`, four units at a time, with the worst setup slack at the slow corner
+all 85 units on `a50acc7` (later trees change only the text layout of the RTL), four units at a time, with the worst setup slack at the slow corner
 against the port budgets of Port delays (Layout). The table gives the layout units. The units that
 each stands for have similar cell counts and slacks of the same sign (the walk stages 557 to 653 cells and
 +62.9 to +125.4 ps, the node allocators from +456.7 to +538.3 ps), and the default-build node bank
