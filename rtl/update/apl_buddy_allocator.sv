@@ -93,6 +93,7 @@ module apl_buddy_allocator
   order_t                          op_order;
   logic                            op_reserve;
   logic                            op_release;
+  logic                            op_release_next;
   logic       [BlockAddrWidth-1:0] unit_q;
   order_t                          find_order;
   logic                            reserve_used;
@@ -294,13 +295,15 @@ module apl_buddy_allocator
     end
   end
 
+  assign op_release_next = accept ? offer == RequestRelease : op_release;
+
   always_ff @(posedge clk) begin
     if (!rst_n) op_release <= 1'b0;
-    else if (accept) op_release <= offer == RequestRelease;
+    else op_release <= op_release_next;
   end
 
   // Register release busy from the next state
-  assign release_busy_next = (accept ? offer == RequestRelease : op_release)
+  assign release_busy_next = op_release_next
       && (state_next == StateFreeRead || state_next == StateFreeDecode
           || state_next == StateFreeWrite);
 
