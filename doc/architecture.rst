@@ -118,8 +118,8 @@ Every bank also drives an error sideband (``apl_bank_error_t``) to the error log
 ``init_done`` flag.
 
 Among the shared modules, ``apl_skid`` is a two-entry skid buffer with a registered ``in_ready``
-that passes one transfer per cycle at full rate and is emptied by reset, and ``apl_top`` does not
-use it.
+that passes one transfer per cycle at full rate and is emptied by reset. The banks built with
+``MAINT_REGISTER``, the ACL engine's sequencer and the commit sequencer use it.
 
 Lookup pipeline
 ---------------

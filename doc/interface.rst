@@ -372,9 +372,8 @@ latency of the build. Results leave in request order, one per cycle at most.
 
 Every result reaches the output FIFO one cycle before it can first be shown (cycle h + 43 at a
 latency of 44). A result that reaches the FIFO while another is still in it is shown on
-``m_axis_res`` in the cycle after that one leaves, with one exception. When it reached the FIFO in
-the cycle before that one left, and that one had been read from the FIFO's RAM two cycles before it
-left, it is shown one cycle later.
+``m_axis_res`` in the cycle after that one leaves. When it reached the FIFO in the cycle before that
+one left, it can be shown one cycle later.
 
 Let A(t) be the number of requests accepted before cycle t and L(t) the number of results that
 left ``m_axis_res`` before cycle t. After init, ``s_axis_req_tready`` is high in cycle t exactly
