@@ -723,9 +723,10 @@ macros fill a die over 100 µm on a side at 40% is repaired to 60 ps instead, be
 reaches the macros through long wires and delay buffers, and routing took about 35 ps of the hold
 slack that repair had left at the write inputs of node bank 5. The wider margin is not used
 everywhere, because the delay lines of the ACL lookup wrapper would then need more hold buffers
-than repair allows. The ACL lookup wrapper is repaired to 30 ps, because routing took 12 to 20 ps
-of the hold slack that repair had left at the key inputs of its register files, and with the 10 ps
-margin they missed hold by 2.5 ps at the fast corner.
+than repair allows. The ACL lookup wrapper and the host table are repaired to 30 ps, because
+routing took 12 to 20 ps of the hold slack that repair had left at the key inputs of the wrapper's
+register files, and with the 10 ps margin both units missed hold by 2.5 ps at the fast corner, the
+host table at the write data of its probe register file.
 
 Clock tree synthesis of a unit with the 60 ps margin clusters the clock pins of its macros within
 40 µm, in place of the stock 333 µm. With the stock setting, one leaf buffer in the result stage
