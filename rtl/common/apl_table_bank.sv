@@ -98,6 +98,7 @@ module apl_table_bank
   logic                                   scrub_read;
   logic                                   scrub_write;
   logic                                   scrub_capture;
+  logic                                   scrub_load;
   logic                                   scrub_deferred;
   logic              [ BankAddrWidth-1:0] sweep_addr;
 
@@ -444,13 +445,19 @@ module apl_table_bank
   // lookup path's correcting XOR instead of a masked one of its own.
   assign fixed_code = ram_rdata ^ fix_mask;
 
+  // Load the scrub word without the late grant term
+  // A grant overrides it in its own slice, and with slices the merge read reloads the others in
+  // the next cycle, before the register is used. The lookup slot then reaches the register only
+  // through the take branch.
+  assign scrub_load = scrub_read_p1 && !maint_holds && !inject_busy;
+
   for (genvar index = 0; index < SLICES; index++) begin : gen_word
     localparam int unsigned Base = index * SliceCodeWidth;
 
     always_ff @(posedge clk) begin
       if (clearing || (maint_take && take_slice[index])) begin
         word_code[Base+:SliceCodeWidth] <= slice_code;
-      end else if (keep_slice[index] || inject_capture || scrub_capture) begin
+      end else if (keep_slice[index] || inject_capture || scrub_load) begin
         word_code[Base+:SliceCodeWidth] <= inject_capture ? ram_rdata[Base+:SliceCodeWidth] :
             fixed_code[Base+:SliceCodeWidth];
       end
