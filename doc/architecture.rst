@@ -1718,7 +1718,8 @@ fans the injection request out to its banks by table id. Every fan-out registers
 way down and the gathered answer (owned, done and skipped) on the way up, and a bank or allocator
 registers its claim, so every unit boundary on the injection path is driven from a flop. Each target
 reports the cycles from its request to its owned answer as a constant (``owned_latency``, 1 for a
-bank or allocator, 0 for a tie-off), and each fan-out reports 2 more than its slowest child. The
+bank or allocator, 0 for a tie-off), and each fan-out reports 2 more than its slowest child from a
+register, which settles within the depth of the tree after reset. The
 fan-out at the top level answers a request that no target owns (an address or lane that the word
 does not have) with SKIPPED once its slowest child has answered. The ACL bucket banks and the anchor
 ways sit behind three fan-outs and set that wait in every build. A bound checker fails if a child's

@@ -677,6 +677,9 @@ synthesis, the module runs of `make synth` and the layout SDC all apply it.
    * - Chip port (``s_axis_req_*``, ``m_axis_res_*``, ``s_axi_*``, ``s_axil_*``, ``irq``)
      - 2,221.6 ps (0.8)
      - 555.4 ps (0.2)
+   * - Reset (``rst_n``), a chip input through the top's buffer tree
+     -
+     - 833.1 ps (0.3)
    * - Walk and extension stage step (``node_addr_out``, ``node_valid_out``, ``context_out`` to the next stage's ``_in`` ports)
      - 1,527.4 ps (0.55)
      - 1,721.7 ps (0.62)

@@ -25,12 +25,14 @@ set apl_hold(output) 40
 # of wire into the front end, which passes it on to s_axis_req_tready. A walk stage (and an
 # extension stage) steps through its node by 0.55 of the period, and the next stage passes that
 # address and read through buffers to its bank, and compares the commit token of the context, by
-# 0.7. A bank takes its lookup slot at 0.76, from every unit that drives one.
+# 0.7. A bank takes its lookup slot at 0.76, from every unit that drives one. The reset is a chip
+# input that the top's buffer tree takes to every unit within the wire share.
 proc apl_signals {period_ps} {
   set chip [expr {$::apl_share(chip) * $period_ps}]
   set bypass_arc 250
   set bypass_wire 278
   set signals [dict create \
+    in:rst_n [expr {$chip + $::apl_share(wire) * $period_ps}] \
     in:m_axis_res_tready $chip \
     out:credit.release_credit [expr {$chip + $bypass_arc}] \
     in:credit.release_credit [expr {$chip + $bypass_arc + $bypass_wire}]]

@@ -69,7 +69,16 @@ module apl_inject_fanout
     end
   end
 
-  assign upstream.owned_latency = deepest + InjectLatencyWidth'(2);
+  // Register the latency too, although it is a constant of the build
+  // The fan-outs sit in different layout units, where the children's latencies are ports. Reset
+  // holds it at 0, and it settles within the depth of the tree, long before init ends.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upstream.owned_latency <= '0;
+    end else begin
+      upstream.owned_latency <= deepest + InjectLatencyWidth'(2);
+    end
+  end
 
   // Complete a request that no target owns once the deepest target has answered
   if (ANSWER_UNOWNED) begin : gen_answer_unowned
