@@ -403,6 +403,10 @@ module apl_acl_lookup
       .downstream(unit_inject)
   );
 
-  assign init_done = rule_init_done && &bucket_init_done && overflow_init_done;
+  // Gather init in a register, so that no unit passes it on through logic
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else init_done <= rule_init_done && &bucket_init_done && overflow_init_done;
+  end
 
 endmodule

@@ -45,10 +45,18 @@ module apl_bank_scrubber
 
   // Grant port cycles
   // After a deferred correction the word is read again only once the bank's register is free.
-  assign init_write = state == SweepInit && port_free;
-  assign scrub_read = state == SweepIdle && due && port_free && !(waiting && !hold_free);
+  assign init_write  = state == SweepInit && port_free;
+  assign scrub_read  = state == SweepIdle && due && port_free && !(waiting && !hold_free);
   assign scrub_write = state == SweepWriteBack && !cancelled && port_free;
-  assign init_done = state != SweepInit;
+
+  // Report init from a flop, set as the sweep leaves SweepInit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else if (init_write && sweep_addr == BankAddrWidth'(DEPTH - 1)) begin
+      init_done <= 1'b1;
+    end
+  end
 
   // Step the sweep address
   // A correction that lost the bank's register keeps the address, to read the word again.

@@ -283,6 +283,10 @@ module apl_anchor_table
       .entries(stash_entries)
   );
 
-  assign init_done = &way_init_done;
+  // Gather init in a register, so that no unit passes it on through logic
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else init_done <= &way_init_done;
+  end
 
 endmodule

@@ -153,6 +153,10 @@ module apl_extension
           ecc_error: ext_context[ExtLastStage].ecc_error
       };
 
-  assign init_done = anchor_init_done && &bank_init_done;
+  // Gather init in a register, so that no unit passes it on through logic
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else init_done <= anchor_init_done && &bank_init_done;
+  end
 
 endmodule

@@ -240,6 +240,10 @@ module apl_alloc_set
     end
   end
 
-  assign init_done = &allocator_init_done;
+  // Gather init in a register, so that no unit passes it on through logic
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else init_done <= &allocator_init_done;
+  end
 
 endmodule

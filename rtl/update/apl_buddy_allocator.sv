@@ -560,7 +560,11 @@ module apl_buddy_allocator
     for (int order = 0; order < Orders; order++) free_count[MIN_CLASS+order] = count_q[order];
   end
 
-  assign init_done = state != StateInit;
+  // Report init from a flop, as the state leaves StateInit
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else init_done <= state_next != StateInit;
+  end
 
   // Sequence the steps
   always_comb begin
