@@ -712,7 +712,11 @@ of it and its two gates 28 ps.
 Any other arc from an input through logic to an output of one unit gets a negative budget from
 these rows, so the unit fails its timing until the RTL registers the signal on one side of the
 crossing or the signal gets a split row of its own. The units that fail this way are listed under
-Results.
+Results. A part output that reaches an output of its unit through no cell (``route.ext`` of the
+extension, from its last stage) is routing between the part and the unit's consumer, as is a port
+that extraction drops. Extraction lists these bits, and the layout leaves them out of the unit's
+timing, because the shares of the two ends and the wire share between them cover them. The reset
+is a chip input, which the top's buffer tree takes to every unit within the wire share.
 
 Hold takes a skew budget of 20 ps between the clocks of two neighbouring units, which the top
 clock tree must meet. An output must hold for 40 ps after its unit's clock (a minimum output

@@ -14,10 +14,11 @@ APL_FIELDS := $(wordlist 5,$(words $(APL_ROW)),$(APL_ROW))
 export APL_REGISTERED_INPUTS := $(strip $(filter-out %=%,$(APL_FIELDS)) \
   $(patsubst registered=%,%,$(filter registered=%,$(APL_FIELDS))))
 
-# Take the part outputs that leave a flop, as listed at extraction
+# Take the part outputs that leave a flop and the feedthroughs, as listed at extraction
 # The parts of a unit are cut out, and their pins are ports of the unit.
 APL_UNIT_DIR := $(APL_ROOT)/build/pnr/$(APL_UNIT)
 export APL_REGISTERED_PORTS := $(strip $(file < $(APL_UNIT_DIR)/registered.txt))
+export APL_FEEDTHROUGHS = $(APL_UNIT_DIR)/feedthrough.txt
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(word 3,$(APL_ROW))

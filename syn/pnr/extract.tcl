@@ -13,6 +13,18 @@ proc pattern {text} {
   return [string map {[ \\[ ] \\]} $text]
 }
 
+# Name one bit of a port of the JSON netlist as the SDC reads it
+proc port_bit {port body index} {
+  if {[llength [dict get $body bits]] == 1} {
+    return $port
+  }
+  set offset [expr {[dict exists $body offset] ? [dict get $body offset] : 0}]
+  if {[dict exists $body upto] && [dict get $body upto]} {
+    return "$port\[[expr {$offset + [llength [dict get $body bits]] - 1 - $index}]\]"
+  }
+  return "$port\[[expr {$offset + $index}]\]"
+}
+
 proc listing {file args} {
   yosys tee -q -o $file select {*}$args
   set handle [open $file]
@@ -111,7 +123,9 @@ foreach part $parts {
 
 # Drop the ports that reach no cell of the unit
 # A wire that only passes from one part to another, or from a unit port to a part, is routing
-# between units and not logic of this one. An input that drives a kept output bit is kept.
+# between units and not logic of this one. An input that drives a kept output bit is kept, and
+# such a bit driven by an input alone is listed as a feedthrough.
+set feedthroughs {}
 if {[llength $parts]} {
   yosys opt_clean
   yosys write_json $out/unit.json
@@ -139,7 +153,19 @@ if {[llength $parts]} {
     }
   }
 
+  # Name every bit of an input port
   set ports [dict get $netlist ports]
+  set input_bits {}
+  dict for {port body} $ports {
+    if {[dict get $body direction] eq "input"} {
+      set index 0
+      foreach bit [dict get $body bits] {
+        dict set input_bits $bit [port_bit $port $body $index]
+        incr index
+      }
+    }
+  }
+
   dict for {port body} $ports {
     if {[dict get $body direction] ne "output"} {
       continue
@@ -151,8 +177,13 @@ if {[llength $parts]} {
       }
     }
     if {$kept} {
+      set index 0
       foreach bit [dict get $body bits] {
         dict set read $bit 1
+        if {![dict exists $driven $bit] && [dict exists $input_bits $bit]} {
+          lappend feedthroughs [list [dict get $input_bits $bit] [port_bit $port $body $index]]
+        }
+        incr index
       }
     } else {
       yosys delete -port [pattern $name/$port]
@@ -192,4 +223,9 @@ yosys bwmuxmap
 yosys write_verilog -noattr $out/$name.v
 set handle [open $out/registered.txt w]
 puts $handle [join $registered_ports \n]
+close $handle
+set handle [open $out/feedthrough.txt w]
+foreach pair $feedthroughs {
+  puts $handle [join $pair " "]
+}
 close $handle
