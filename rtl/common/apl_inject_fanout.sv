@@ -14,6 +14,7 @@ module apl_inject_fanout
 );
 
   localparam int unsigned WaitWidth = InjectLatencyWidth + 1;
+  localparam int unsigned LatencySteps = 2 ** InjectLatencyWidth - 1;
 
   logic                                valid_q;
   logic       [                   1:0] flip_count_q;
@@ -26,6 +27,7 @@ module apl_inject_fanout
   logic       [           TARGETS-1:0] done;
   logic       [           TARGETS-1:0] skipped;
   logic       [InjectLatencyWidth-1:0] latency      [TARGETS];
+  logic       [      LatencySteps-1:0] longer;
   logic       [InjectLatencyWidth-1:0] deepest;
   logic                                unowned;
   logic                                owned_q;
@@ -61,15 +63,23 @@ module apl_inject_fanout
     assign latency[index] = downstream[index].owned_latency;
   end
 
-  // Add the request and answer flops to the deepest target's latency
+  // Find the deepest target's latency through a thermometer code
+  // A chain of compares across 16 children took 30 logic levels from ports that are constants of
+  // the build but not of a layout unit.
   always_comb begin
-    deepest = '0;
+    longer = '0;
     for (int index = 0; index < TARGETS; index++) begin
-      if (latency[index] > deepest) deepest = latency[index];
+      for (int step = 0; step < LatencySteps; step++) begin
+        longer[step] |= latency[index] > InjectLatencyWidth'(step);
+      end
+    end
+    deepest = '0;
+    for (int step = 0; step < LatencySteps; step++) begin
+      if (longer[step]) deepest = InjectLatencyWidth'(step + 1);
     end
   end
 
-  // Register the latency too, although it is a constant of the build
+  // Add the request and answer flops, and register the sum although it is a constant of the build
   // The fan-outs sit in different layout units, where the children's latencies are ports. Reset
   // holds it at 0, and it settles within the depth of the tree, long before init ends.
   always_ff @(posedge clk) begin
