@@ -30,9 +30,9 @@ module apl_acl_engine
     output apl_table_t                             range_write_table,
     output logic             [RangeIndexWidth-1:0] range_write_index,
     output apl_range_entry_t                       range_write_entry,
-    output apl_table_t                             range_read_table,
     output logic             [RangeIndexWidth-1:0] range_read_index,
-    input  apl_range_entry_t                       range_read_entry,
+    input  apl_range_entry_t                       range_src_entry,
+    input  apl_range_entry_t                       range_dst_entry,
     input  logic                                   range_swapped,
 
     // Rule IDs back from deferred free
@@ -274,7 +274,6 @@ module apl_acl_engine
   assign location_in_overflow = now.location.overflow && 32'(now.location[6:0]) < AclOverflow;
 
   // Read ranges and merge audit lanes
-  assign range_read_table = audit_table;
   assign range_read_index = RangeIndexWidth'(audit_addr);
 
   apl_acl_engine_lane #(
@@ -322,7 +321,8 @@ module apl_acl_engine
       .is_audit_repair     (is_audit_repair),
       .zero_lanes          (zero_lanes),
       .command_bad         (command_bad),
-      .range_read_entry    (range_read_entry),
+      .range_src_entry     (range_src_entry),
+      .range_dst_entry     (range_dst_entry),
       .patterns            (patterns),
       .group_empty         (group_empty),
       .lookup_pending      (lookup_pending),

@@ -32,7 +32,8 @@ module apl_acl_engine_sequencer
     input logic                                  is_audit_repair,
     input logic                                  zero_lanes,
     input logic                                  command_bad,
-    input apl_range_entry_t                      range_read_entry,
+    input apl_range_entry_t                      range_src_entry,
+    input apl_range_entry_t                      range_dst_entry,
 
     // Directory
     input logic [         AclGroups-1:0][AclKeyWidth-1:0] patterns,
@@ -285,7 +286,8 @@ module apl_acl_engine_sequencer
         end else if (is_range_swap) begin
           next.table_id = range_table;
         end else if (is_audit_read && audit_range) begin
-          path_next.reply_data = 128'(range_read_entry);
+          path_next.reply_data = 128'(audit_table == TableDstRange ? range_dst_entry :
+              range_src_entry);
         end else if (is_audit_read || is_audit_write || is_audit_repair) begin
           next.state = StateAuditRead;
         end

@@ -26,10 +26,10 @@ module apl_front_end
     input logic             [RANGE_INDEX_W-1:0] range_write_index,
     input apl_range_entry_t                     range_write_entry,
 
-    // Range table audit reads
-    input  apl_table_t                           range_read_table,
+    // Range table audit reads, one entry of each table
     input  logic             [RANGE_INDEX_W-1:0] range_read_index,
-    output apl_range_entry_t                     range_read_entry,
+    output apl_range_entry_t                     range_src_entry,
+    output apl_range_entry_t                     range_dst_entry,
 
     // Range table swap
     output logic range_swapped,
@@ -55,8 +55,6 @@ module apl_front_end
   logic dst_swap;
   logic [RangeLabels-1:0] src_labels;
   logic [RangeLabels-1:0] dst_labels;
-  apl_range_entry_t src_read_entry;
-  apl_range_entry_t dst_read_entry;
 
   // Intake register and credits
   apl_intake u_intake (
@@ -112,7 +110,7 @@ module apl_front_end
       .write_index(range_write_index),
       .write_entry(range_write_entry),
       .read_index (range_read_index),
-      .read_entry (src_read_entry),
+      .read_entry (range_src_entry),
       .swap       (src_swap),
       .port       (entry_src_port),
       .labels     (src_labels)
@@ -125,13 +123,11 @@ module apl_front_end
       .write_index(range_write_index),
       .write_entry(range_write_entry),
       .read_index (range_read_index),
-      .read_entry (dst_read_entry),
+      .read_entry (range_dst_entry),
       .swap       (dst_swap),
       .port       (entry_dst_port),
       .labels     (dst_labels)
   );
-
-  assign range_read_entry = range_read_table == TableDstRange ? dst_read_entry : src_read_entry;
 
   // ACL key
   // The range matchers compare in cycle 0 and register their labels at the end of cycle 1.

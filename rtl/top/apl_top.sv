@@ -206,9 +206,9 @@ module apl_top
   apl_table_t range_write_table;
   logic [RangeIndexWidth-1:0] range_write_index;
   apl_range_entry_t range_write_entry;
-  apl_table_t range_read_table;
   logic [RangeIndexWidth-1:0] range_read_index;
-  apl_range_entry_t range_read_entry;
+  apl_range_entry_t range_src_entry;
+  apl_range_entry_t range_dst_entry;
   logic range_swapped;
 
   logic acl_key_valid;
@@ -297,9 +297,9 @@ module apl_top
       .range_write_table(range_write_table),
       .range_write_index(range_write_index),
       .range_write_entry(range_write_entry),
-      .range_read_table (range_read_table),
       .range_read_index (range_read_index),
-      .range_read_entry (range_read_entry),
+      .range_src_entry  (range_src_entry),
+      .range_dst_entry  (range_dst_entry),
       .range_swapped    (range_swapped),
       .acl_key_valid    (acl_key_valid),
       .acl_key          (acl_key),
@@ -672,9 +672,9 @@ module apl_top
       .range_write_table  (range_write_table),
       .range_write_index  (range_write_index),
       .range_write_entry  (range_write_entry),
-      .range_read_table   (range_read_table),
       .range_read_index   (range_read_index),
-      .range_read_entry   (range_read_entry),
+      .range_src_entry    (range_src_entry),
+      .range_dst_entry    (range_dst_entry),
       .range_swapped      (range_swapped),
       .rule_release_valid (rule_release_valid),
       .rule_release_ready (rule_release_ready),

@@ -72,7 +72,8 @@ class AclBench:
             "inject_lane",
             "inject_table",
             "inject_addr",
-            "range_read_entry",
+            "range_src_entry",
+            "range_dst_entry",
             "range_swapped",
             "rule_release_valid",
             "rule_release_id",
@@ -196,10 +197,11 @@ class AclBench:
         else:
             dut.rule_release_valid.value = 0
 
-        # Answer range-table audit reads from the active copy
-        which = 1 if int(dut.range_read_table.value) == TABLE_DST_RANGE else 0
-        valid, boundary, labels = self.ranges[which][int(dut.range_read_index.value)]
-        dut.range_read_entry.value = labels | boundary << 16 | valid << 32
+        # Answer range-table audit reads from the active copy of each table
+        index = int(dut.range_read_index.value)
+        for which, port in enumerate((dut.range_src_entry, dut.range_dst_entry)):
+            valid, boundary, labels = self.ranges[which][index]
+            port.value = labels | boundary << 16 | valid << 32
 
     def sample(self):
         dut = self.dut
