@@ -206,7 +206,8 @@ async def reset_counts(dut):
     """Init length and the free counts after reset, allocator by allocator"""
     bench = start(dut)
     init = await bench.reset()
-    longest = max(
+    # The set registers the flag it gathers from its allocators, one cycle after the longest sweep
+    longest = 1 + max(
         sum(-(-(units >> order) // 64) for order in range(largest - smallest + 1))
         for units, smallest, largest in (bench.shapes[client] for client in BLOCK_CLIENTS)
     )
