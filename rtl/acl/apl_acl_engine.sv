@@ -302,7 +302,8 @@ module apl_acl_engine
   apl_acl_engine_sequencer u_sequencer (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .command_accept      (command.valid && command.ready),
+      .command_valid       (command.valid),
+      .out_of_reset        (out_of_reset),
       .rule_id             (rule_id),
       .rule_slot           (rule_slot),
       .rule_mask           (rule_mask),

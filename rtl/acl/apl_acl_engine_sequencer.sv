@@ -10,7 +10,8 @@ module apl_acl_engine_sequencer
     input logic rst_n,
 
     // Decoded command
-    input logic                                  command_accept,
+    input logic                                  command_valid,
+    input logic                                  out_of_reset,
     input logic             [   RuleIdWidth-1:0] rule_id,
     input apl_acl_slot_t                         rule_slot,
     input logic             [   AclKeyWidth-1:0] rule_mask,
@@ -254,7 +255,7 @@ module apl_acl_engine_sequencer
 
     case (now.state)
       StateIdle: begin
-        if (command_accept) next.state = StateDecode;
+        if (command_valid && out_of_reset) next.state = StateDecode;
       end
 
       StateDecode: begin
