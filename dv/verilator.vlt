@@ -22,6 +22,7 @@ public_flat_rd -module "apl_control" -var "post_valid"
 public_flat_rd -module "apl_control" -var "post_ready"
 public_flat_rd -module "apl_control" -var "post_record"
 public_flat_rd -module "apl_control" -var "completion_count"
+public_flat_rd -module "apl_control" -var "command_count"
 
 // The package holds the constants of every unit and build, so a build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*/apl_pkg.sv"

@@ -96,16 +96,27 @@ bind apl_dispatcher apl_handshake_chk #(
     .data ({acl_command.fields, acl_command.seq})
 );
 
-bind apl_dispatcher apl_dispatcher_chk u_dispatcher_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .init_done    (init_done),
-    .fire         (fire),
-    .fire_seq     (head_seq_field),
-    .fence_request(commit.req_valid && own_head.fence),
-    .fence_seq    (own_head.seq),
-    .head_seq     (head_seq),
-    .frees_pending(frees_pending)
+// Bound in the control unit, because it ties the dispatcher to the command queue's count
+bind apl_control apl_dispatcher_chk u_dispatcher_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .take           (command_valid && command_ready),
+    .take_descriptor(command_descriptor),
+    .staged_valid   (u_dispatcher.staged_valid),
+    .skid_valid     (u_dispatcher.u_head_stage.skid_valid),
+    .busy           (dispatcher_busy),
+    .fire           (u_dispatcher.fire),
+    .fire_seq       (u_dispatcher.staged_seq),
+    .dispatched     (command_dispatched),
+    .fence_request  (dispatcher_commit.req_valid && u_dispatcher.own_head.fence),
+    .fence_seq      (u_dispatcher.own_head.seq),
+    .head_seq       (completion_next_seq),
+    .frees_pending  (frees_pending),
+    .command_count  (command_count),
+    .queue_count    (u_command_queue.queue_count),
+    .push_ready     (push_ready),
+    .queue_ready    (u_command_queue.queue_ready)
 );
 
 bind apl_commit_sequencer apl_control_chk u_control_chk (

@@ -9,7 +9,7 @@ bind apl_dispatcher apl_queue_fill_chk #(
     .rst_n     (rst_n),
     .count     (order_count),
     .push_valid(fire),
-    .waiting   (head_valid && init_done)
+    .waiting   (staged_valid && init_done)
 );
 
 // Dispatcher queue of its own completions
@@ -77,7 +77,7 @@ bind apl_top apl_queue_fill_chk #(
     .rst_n     (rst_n),
     .count     (u_control.u_dispatcher.order_count),
     .push_valid(u_control.u_dispatcher.fire),
-    .waiting   (u_control.u_dispatcher.head_valid && u_control.u_dispatcher.init_done)
+    .waiting   (u_control.u_dispatcher.staged_valid && u_control.u_dispatcher.init_done)
 );
 
 // Deferred-free queue at the top level

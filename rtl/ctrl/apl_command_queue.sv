@@ -18,6 +18,9 @@ module apl_command_queue
     input  logic                       head_ready,
     output logic [DescriptorWidth-1:0] head_descriptor,
 
+    // One pulse per command handed to an engine or completed by the dispatcher
+    input logic dispatched,
+
     // Register view
     output logic [CountWidth-1:0] count,
     output logic [CountWidth-1:0] space,
@@ -28,6 +31,12 @@ module apl_command_queue
 
   logic push;
   logic [DescriptorWidth-1:0] stamped;
+  logic [CountWidth-1:0] count_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // The RAM queue never holds more than count, so its own ready and count are not needed.
+  logic queue_ready;
+  logic [CountWidth-1:0] queue_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign push = push_valid && push_ready;
 
@@ -54,14 +63,33 @@ module apl_command_queue
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_valid),
-      .in_ready (push_ready),
+      .in_valid (push),
+      .in_ready (queue_ready),
       .in_data  (stamped),
       .out_valid(head_valid),
       .out_ready(head_ready),
       .out_data (head_descriptor),
-      .count    (count)
+      .count    (queue_count)
   );
+
+  // Count each descriptor from its push until its dispatch
+  // The dispatcher's skid buffer holds up to two descriptors read from the RAM queue, and they
+  // still take queue slots, so that CMD_SPACE and the push ready cover them.
+  always_comb begin
+    count_next = count;
+    if (push && !dispatched) count_next = count + CountWidth'(1);
+    if (!push && dispatched) count_next = count - CountWidth'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count      <= '0;
+      push_ready <= 1'b0;
+    end else begin
+      count      <= count_next;
+      push_ready <= count_next != CountWidth'(CommandQueueDepth);
+    end
+  end
 
   assign space = CountWidth'(CommandQueueDepth) - count;
 

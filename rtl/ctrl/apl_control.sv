@@ -150,6 +150,7 @@ module apl_control
   logic                                       command_valid;
   logic                                       command_ready;
   logic            [     DescriptorWidth-1:0] command_descriptor;
+  logic                                       command_dispatched;
   logic            [   CommandCountWidth-1:0] command_count;
   logic            [   CommandCountWidth-1:0] command_space;
   logic            [            SeqWidth-1:0] command_next_seq;
@@ -223,6 +224,7 @@ module apl_control
       .head_valid     (command_valid),
       .head_ready     (command_ready),
       .head_descriptor(command_descriptor),
+      .dispatched     (command_dispatched),
       .count          (command_count),
       .space          (command_space),
       .next_seq       (command_next_seq)
@@ -258,6 +260,7 @@ module apl_control
       .acl_command    (acl_command),
       .order          (order),
       .commit         (dispatcher_commit),
+      .dispatched     (command_dispatched),
       .busy           (dispatcher_busy)
   );
 

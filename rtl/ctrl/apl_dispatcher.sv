@@ -27,7 +27,10 @@ module apl_dispatcher
     apl_order_if.dispatcher order,
     apl_commit_if.engine    commit,
 
-    // Commands dispatched and not yet through their turn
+    // Dispatch pulse, one cycle late, for the command count
+    output logic dispatched,
+
+    // Commands taken from the queue and not yet through their turn
     output logic busy
 );
 
@@ -47,6 +50,8 @@ module apl_dispatcher
     logic [SeqWidth-1:0] seq;
   } own_entry_t;
 
+  logic staged_valid;
+  logic [DescriptorWidth-1:0] staged_descriptor;
   logic [EngineIdWidth-1:0] check_engine;
   logic check_fence;
   logic check_bad;
@@ -54,7 +59,7 @@ module apl_dispatcher
   logic offer;
   logic [Engines-1:0] engine_ready;
   logic fire;
-  logic [SeqWidth-1:0] head_seq_field;
+  logic [SeqWidth-1:0] staged_seq;
   logic order_ready;
   logic [$clog2(OrderDepth+1)-1:0] order_count;
   order_entry_t order_head;
@@ -68,8 +73,25 @@ module apl_dispatcher
   logic [$clog2(OwnDepth+1)-1:0] own_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Take the queue head into a skid buffer
+  // The head comes from the register file's read data and the engines' ready from their state
+  // decodes, so both arrive late. Dispatching from flops keeps every output of the control unit
+  // off that path.
+  apl_skid #(
+      .WIDTH(DescriptorWidth)
+  ) u_head_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid),
+      .in_ready (head_ready),
+      .in_data  (head_descriptor),
+      .out_valid(staged_valid),
+      .out_ready(fire),
+      .out_data (staged_descriptor)
+  );
+
   apl_command_check u_check (
-      .descriptor(head_descriptor),
+      .descriptor(staged_descriptor),
       .engine    (check_engine),
       .fence     (check_fence),
       .bad       (check_bad)
@@ -77,23 +99,22 @@ module apl_dispatcher
 
   // Complete commands of an absent engine here, so the block never hangs
   assign target = ENGINES_PRESENT[check_engine] ? check_engine : EngineDispatcher;
-  assign head_seq_field = head_descriptor[SeqLsb+:SeqWidth];
+  assign staged_seq = staged_descriptor[SeqLsb+:SeqWidth];
 
-  // Offer the head only with room in the order queue
-  assign offer = head_valid && init_done && order_ready;
+  // Offer a command only with room in the order queue
+  assign offer = staged_valid && init_done && order_ready;
 
   assign route_command.valid = offer && target == EngineRoute;
   assign ecmp_command.valid = offer && target == EngineEcmp;
   assign acl_command.valid = offer && target == EngineAcl;
 
   // Hand each engine the fields it reads
-  // Fill them from the head without a register, because the engines latch them at the handshake.
-  assign route_command.fields = route_fields_of(head_descriptor);
-  assign ecmp_command.fields = ecmp_fields_of(head_descriptor);
-  assign acl_command.fields = acl_fields_of(head_descriptor);
-  assign route_command.seq = head_seq_field;
-  assign ecmp_command.seq = head_seq_field;
-  assign acl_command.seq = head_seq_field;
+  assign route_command.fields = route_fields_of(staged_descriptor);
+  assign ecmp_command.fields = ecmp_fields_of(staged_descriptor);
+  assign acl_command.fields = acl_fields_of(staged_descriptor);
+  assign route_command.seq = staged_seq;
+  assign ecmp_command.seq = staged_seq;
+  assign acl_command.seq = staged_seq;
 
   always_comb begin
     engine_ready = '0;
@@ -104,7 +125,12 @@ module apl_dispatcher
   end
 
   assign fire = offer && engine_ready[target];
-  assign head_ready = fire;
+
+  // Report each dispatch from a flop, because the queue is a layout unit of its own
+  always_ff @(posedge clk) begin
+    if (!rst_n) dispatched <= 1'b0;
+    else dispatched <= fire;
+  end
 
   // Record the order of every dispatched command
   apl_fifo #(
@@ -115,7 +141,7 @@ module apl_dispatcher
       .rst_n    (rst_n),
       .in_valid (fire),
       .in_ready (order_ready),
-      .in_data  ({target, head_seq_field}),
+      .in_data  ({target, staged_seq}),
       .out_valid(order.valid),
       .out_ready(order.ready),
       .out_data (order_head),
@@ -124,14 +150,14 @@ module apl_dispatcher
 
   assign order.engine = order_head.engine;
   assign order.seq = order_head.seq;
-  assign busy = order_count != '0;
+  assign busy = order_count != '0 || staged_valid;
 
   // Queue the commands completed here
   assign own_entry = '{
           fence: check_fence && !check_bad,
           bad: target != check_engine || check_bad,
-          opcode: head_descriptor[7:0],
-          seq: head_seq_field
+          opcode: staged_descriptor[7:0],
+          seq: staged_seq
       };
 
   apl_fifo #(

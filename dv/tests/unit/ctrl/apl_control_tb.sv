@@ -76,7 +76,7 @@ module apl_control_tb
     // Engine stand-ins, route, ECMP and ACL in that order
     output logic [                2:0]                        command_valid,
     input  logic [                2:0]                        command_ready,
-    output logic [DescriptorWidth-1:0]                        head_descriptor,
+    output logic [DescriptorWidth-1:0]                        command_descriptor,
     output logic [                2:0][         SeqWidth-1:0] command_seq,
     input  logic [                2:0]                        engine_free_valid,
     output logic [                2:0]                        engine_free_ready,
@@ -143,8 +143,8 @@ module apl_control_tb
   assign acl_command.ready = command_ready[2];
   assign command_seq = {acl_command.seq, ecmp_command.seq, route_command.seq};
 
-  // Tap the queue head, which the stand-ins sample at their handshake
-  assign head_descriptor = u_control.u_dispatcher.head_descriptor;
+  // Tap the descriptor that the dispatcher offers, which the stand-ins sample at their handshake
+  assign command_descriptor = u_control.u_dispatcher.staged_descriptor;
 
   // Flatten the commit ports
   for (genvar engine = 0; engine < 3; engine++) begin : gen_engine

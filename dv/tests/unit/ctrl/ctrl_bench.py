@@ -251,6 +251,7 @@ class EngineStub:
         self.commits = None
         self.jobs = deque()
         self.received = []
+        self.accepted = []
         self.granted = []
 
     def reset(self):
@@ -294,9 +295,10 @@ class EngineStub:
         i = self.index
         cycle = self.bench.cycle
         if self.bench.get_bit(dut.command_valid, i) and self.bench.get_bit(dut.command_ready, i):
-            data = int(dut.head_descriptor.value).to_bytes(128, "little")
+            data = int(dut.command_descriptor.value).to_bytes(128, "little")
             seq = self.bench.get_field(dut.command_seq, i, 16)
             self.received.append((seq, data))
+            self.accepted.append(cycle)
             commits = [
                 {"table": t, "unlinks": u, "last": l, "frees": list(f), "status": s}
                 for t, u, l, f, s in self.plan(seq, data)

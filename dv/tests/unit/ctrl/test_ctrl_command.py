@@ -4,6 +4,7 @@ import itertools
 
 import cocotb
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
 from cocotbext.axi import AxiBurstType
 
 import apl_sim
@@ -325,6 +326,87 @@ def random_fields(rng, opcode):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_dispatch_behind_held_engine(dut):
+    """Two descriptors wait behind a route command that its engine holds off, and all keep their slots"""
+    bench = await started(dut, 27)
+    rng = bench.rng
+    route, ecmp, acl = bench.engines
+    route.ready_rate = 0.0
+
+    # One valid command for each engine, with random bytes elsewhere
+    commands = []
+    for opcode, fields in (
+        (
+            "ROUTE_INSERT",
+            [(16, 2, rng.randrange(PARAMS["vrf_count"])), (18, 1, 0), (19, 1, 24), (20, 2, rng.randrange(256)), (22, 1, 0)],
+        ),
+        ("NEXT_HOP_WRITE", [(16, 2, rng.randrange(PARAMS["next_hop_depth"])), (19, 1, 1)]),
+        ("RULE_DELETE", [(16, 2, rng.randrange(PARAMS["acl_rules"]))]),
+    ):
+        data = bytearray(rng.randbytes(DESCRIPTOR_BYTES))
+        data[0] = OPCODES[opcode]
+        for offset, size, value in fields:
+            data[offset : offset + size] = value.to_bytes(size, "little")
+        assert not expected_dispatch(bytes(data))[1], f"{opcode} descriptor would be refused"
+        commands.append(bytes(data))
+
+    async def check_space(queued, what):
+        space = await bench.reg_read(HEADER["APL_CMD_SPACE"])
+        count = int(dut.u_control.command_count.value)
+        assert (space, count) == (COMMAND_QUEUE_DEPTH - queued, queued), f"{what}: CMD_SPACE {space}, count {count}"
+
+    # Queue the commands while the route stand-in holds its ready low
+    bench.log.info("push a route, a next-hop and a rule command with the route engine not ready")
+    for queued, data in enumerate(commands, start=1):
+        await bench.push(data)
+        await bench.run(10)
+        await check_space(queued, f"after push {queued}")
+    await bench.until(lambda: bench.get_bit(dut.command_valid, 0), what="route command offered")
+    await bench.run(50)
+    await check_space(len(commands), "while the route command is held")
+    assert not (route.received or ecmp.received or acl.received), "a command passed the held route command"
+    assert not await bench.reg_read(HEADER["APL_STATUS"]) & 2, "IDLE while commands wait"
+
+    # Release the route engine and trace the count cycle by cycle
+    trace = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            taken = int(dut.command_valid.value) & int(dut.command_ready.value)
+            trace.append((int(dut.u_control.command_count.value), bin(taken).count("1")))
+
+    watcher = cocotb.start_soon(watch())
+    bench.log.info("release the route engine")
+    route.ready_rate = 1.0
+    await bench.until(lambda: len(acl.received) == 1, what="rule command dispatched")
+    await bench.run(4)
+    watcher.cancel()
+    for cycle, (count, _) in enumerate(trace):
+        dispatched = sum(taken for _, taken in trace[: max(cycle - 1, 0)])
+        assert count == len(commands) - dispatched, f"count {count} in cycle {cycle} after release, {trace}"
+    assert trace[-1][0] == 0
+
+    # Check the bytes each engine got
+    for seq, (engine, data) in enumerate(zip((route, ecmp, acl), commands)):
+        assert engine.received == [(seq, stamped(data, seq))], f"{engine.name} stand-in got {engine.received}"
+    await check_space(0, "after dispatch")
+    await bench.until(lambda: bench.completion_count() == len(commands), what="completions")
+    records = await bench.read_completions(len(commands))
+    assert [r["seq"] for r in records] == [0, 1, 2] and all(r["status"] == STATUS_OK for r in records)
+    bench.log.info("each engine got its descriptor byte for byte, and the held commands kept their slots")
+
+    # Time a command pushed into the empty queue
+    await bench.push(commands[1])
+    await bench.until(lambda: len(ecmp.accepted) == 2, what="next-hop command accepted")
+    delay = ecmp.accepted[-1] - bench.events["w"][-1]
+    assert delay == 4, f"command accepted {delay} cycles after its pushing beat"
+    assert ecmp.received[-1] == (3, stamped(commands[1], 3))
+    bench.log.info(f"a command pushed into the empty queue was accepted {delay} cycles after its pushing beat")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_absent_engines(dut):
     """Commands of an absent engine complete with BAD_COMMAND, in a build with ECMP and ACL left out"""
     bench = await started(dut, 25)
@@ -398,6 +480,7 @@ FULL_BUILD_TESTS = [
     "test_bad_bursts",
     "test_queue_full",
     "test_dispatch_and_checks",
+    "test_dispatch_behind_held_engine",
     "test_reset_and_first_cycle",
 ]
 
