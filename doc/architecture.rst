@@ -119,7 +119,7 @@ Every bank also drives an error sideband (``apl_bank_error_t``) to the error log
 
 Among the shared modules, ``apl_skid`` is a two-entry skid buffer with a registered ``in_ready``
 that passes one transfer per cycle at full rate and is emptied by reset. The banks built with
-``MAINT_REGISTER``, the ACL engine's sequencer and the commit sequencer use it.
+``MAINT_REGISTER``, the ACL engine's sequencer, the commit sequencer and the dispatcher use it.
 
 Lookup pipeline
 ---------------
@@ -1461,22 +1461,27 @@ range swap is written when the front end copies the table.
 The command queue writes each descriptor into its register files in the cycle after the push,
 from a register, so that no macro write pin is timed from the command window. A descriptor pushed
 in cycle t into an empty queue is at the head in cycle t + 3, one cycle later than a direct write
-would allow. The queue's count, and with it ``CMD_SPACE`` and the push ready, includes the
-descriptor from the push on. ``STATUS.IDLE`` and ``EPOCH.HOLD`` are registered in the control
-unit, so each shows its condition one cycle after it holds. The completion queue writes its
-records directly.
+would allow. The dispatcher takes the head into a two-entry skid buffer (``apl_skid``) and
+dispatches from its output, so the command is offered to its engine from cycle t + 4. The head
+descriptor leaves a register file and the engines' ready leaves their state decodes, and both
+arrive late in the cycle. Dispatching from the buffer keeps them off every output of the control
+unit. The queue's count, and with it ``CMD_SPACE`` and the push ready, includes a descriptor from
+its push until its dispatch, also while it waits in the skid buffer. The dispatcher reports each
+dispatch to the queue from a flop, so a command dispatched in cycle d frees its slot in cycle
+d + 2. ``STATUS.IDLE`` and ``EPOCH.HOLD`` are registered in the control unit, so each shows its
+condition one cycle after it holds. The completion queue writes its records directly.
 
 The dispatcher hands each command to its engine in queue order and records the engine and the
 sequence number in a 16-entry order queue, from which the commit sequencer takes each turn. The
 commands that the dispatcher completes itself (NOP, FENCE and refused commands) wait for their
-turn in a 4-entry queue of their own. A command stays at the head of the command queue while the
+turn in a 4-entry queue of their own. A command waits at the output of the skid buffer while the
 order queue or, for its own commands, the dispatcher's queue is full, and the sequencer grants a
 turn only while the completion queue has room. No entry is ever offered to a full queue.
 
 The engines do not see the whole descriptor. Each engine's ``apl_command_if`` carries the
 sequence number and a packed structure of the fields that the engine reads, defined in ``apl_pkg``
-together with the function that fills it. The dispatcher fills the three structures from the queue
-head without a register, and the engine latches its structure with the handshake. Every field
+together with the function that fills it. The dispatcher fills the three structures from the
+output of its skid buffer, and the engine latches its structure with the handshake. Every field
 keeps its descriptor width, because the engine checks it at full width. Where the layouts of one
 engine's commands share bytes, the structure carries those bytes once and the engine names the
 fields within them. The route engine, for example, takes the index and kind of an insert and the

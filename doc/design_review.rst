@@ -28,7 +28,8 @@ own, and from the built changes: the banks' slot reservation, flop ready and buf
 67), the registered error-injection path (68 to 75), the allocators' registered offer (76 to 79),
 the control unit's grant decided a cycle ahead (80 to 85), the ACL engine's request buffers and
 registered answer chain (86 to 89), and the host update's flop outputs and the layout extraction
-(90 to 93). Every fix is part of :doc:`architecture` and
+(90 to 93). Findings 94 to 96 come from the review of the dispatcher's skid buffer on the command
+queue head. Every fix is part of :doc:`architecture` and
 :doc:`interface`. The last column names the test or run that covers each finding (paths below
 ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
 cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
@@ -649,10 +650,10 @@ sound.
        byte check of strobe merge and zero fill.
      - low
      - The route (194 bits), ECMP (833) and ACL (745) structures carry every byte of their own
-       commands at full width and are filled by one function per engine in ``apl_pkg``, without a
-       register, so an engine latches the fields of the head it takes. The checkers take the
-       structure's width, the engine testbenches fill it with the same functions, and the control
-       testbench checks the dispatcher's head descriptor.
+       commands at full width and are filled by one function per engine in ``apl_pkg`` from the
+       output of the dispatcher's skid buffer, so an engine latches the fields of the command it
+       takes. The checkers take the structure's width, the engine testbenches fill it with the same
+       functions, and the control testbench checks the descriptor that the dispatcher offers.
      - ``unit/ctrl/test_ctrl_command.py`` (``test_descriptor_bursts``),
        ``unit/route/test_route_engine.py``, ``unit/ecmp/test_ecmp_*.py``,
        ``unit/acl_engine/test_acl_engine.py``
@@ -1038,3 +1039,36 @@ sound.
        last one is not checked while idle, because the target registers hold random values until
        the first command.
      - ``unit/host_update/test_host_update.py``, ``unit/host_update/test_anchor_update.py``
+   * - 94
+     - With the command queue's count ending where the skid buffer takes the head, 32 descriptors
+       pushed before init read ``CMD_SPACE`` 2, because the buffer holds two of them while the
+       dispatcher waits for init. Software that trusts ``CMD_SPACE`` then pushes 34, against the
+       32 that the interface allows.
+     - medium
+     - The queue counts a descriptor from its push until its dispatch. The dispatcher reports each
+       dispatch from a flop (``dispatched``, flop-driven in the ``command_queue`` row), and the
+       count, ``CMD_SPACE`` and the registered push ready follow pushes and dispatches. The RAM
+       queue inside holds at most that count and is unchanged.
+     - ``unit/ctrl/test_ctrl_command.py`` (``test_queue_full``,
+       ``test_dispatch_behind_held_engine``), checker ``apl_dispatcher_chk`` (the count equals the
+       RAM queue, the skid buffer and the dispatch pulse)
+   * - 95
+     - A command held by a full order queue or a full own queue waits in the skid buffer and no
+       longer counts, so ``CMD_SPACE`` reads 32 behind a full order queue, and with every queue
+       full at the top level it stays at 1 and never shows a full queue.
+     - medium
+     - The count of finding 94. Up to two descriptors in the skid buffer keep their slots, so
+       ``CMD_SPACE`` reads 0 and a push waits whenever 32 descriptors are queued or waiting in the
+       dispatcher. ``STATUS.IDLE`` stays low while the buffer holds a command.
+     - ``unit/ctrl/test_ctrl_sequencer.py`` (``test_dispatch_queues_full``),
+       ``top/test_top_queues.py`` (``QueueFillTest``)
+   * - 96
+     - The control testbench's engine stand-ins sample the queue head at their handshake, and the
+       dispatcher's queue fill checkers take the queue head's valid as a command waiting. With the
+       skid buffer the head is a later descriptor, so the stand-ins record the wrong bytes and the
+       checkers watch the wrong command.
+     - low
+     - The testbench taps the skid buffer's output, which the engines latch, and the checkers'
+       waiting terms use its valid.
+     - ``unit/ctrl/test_ctrl_command.py`` (``test_descriptor_bursts``,
+       ``test_dispatch_behind_held_engine``), ``u_order_fill_chk`` and ``u_order_top_fill_chk``

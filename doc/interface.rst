@@ -806,14 +806,14 @@ of other members, and s = floor(N / (m + 1)).
 
 Acceptance and the commit request do not show at the ports, but each is a fixed number of cycles
 from a cycle that does. After init, a command pushed into an empty command queue while no command
-is in progress is accepted 3 cycles after its pushing beat (the beat at offset 0x78). A commit
+is in progress is accepted 4 cycles after its pushing beat (the beat at offset 0x78). A commit
 request made while the command has its turn, the completion queue is not full and the epoch can
 advance (Antipolo-LPM architecture, section Commits, tokens and epochs) is granted in the cycle
 after it. It is granted 2 cycles after it when the command's last free was taken in the cycle
 before the request. The token enters in the first cycle after the grant in which ``s_axis_req``
 accepts no request, and the completion is counted in ``CPL_COUNT`` 2 cycles after that cycle.
 Under these conditions the completion of a command in the table is counted in ``CPL_COUNT`` at
-most the table's value plus 8 cycles after its pushing beat. A member remove that takes the pool
+most the table's value plus 9 cycles after its pushing beat. A member remove that takes the pool
 reserve is the exception, because it commits twice.
 
 A member command on a 256-bucket group takes at most about 2,200 cycles, so route and ACL commands
@@ -1300,7 +1300,8 @@ extension.
      - ``CMD_SPACE``
      - RO
      - 32
-     - free command queue slots
+     - free command queue slots. A descriptor takes a slot at its pushing beat and frees it 2
+       cycles after its engine, or the dispatcher for its own commands, accepts it
    * - 0x094
      - ``CMD_NEXT_SEQ``
      - RO

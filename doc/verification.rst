@@ -211,7 +211,16 @@ Unit tests
        ``test_free_stage_holds_grant`` fills the free stage with the deferred-free queue not ready
        and requires no grant or token for 50 cycles and HOLD set. ``test_error_log_pop_race``
        applies ``ERRLOG_POP`` before, in and after the cycle the log takes a burst, on a full log
-       and on a one-entry log that sees its entry again
+       and on a one-entry log that sees its entry again. ``test_dispatch_behind_held_engine``
+       queues a next-hop and a rule command behind a route command whose engine is not ready. It
+       checks ``CMD_SPACE`` and the queue's count after each push and while held, the count in
+       every cycle after the release, and the bytes that each engine gets, and it requires a command
+       pushed into an empty queue to be accepted 4 cycles after its pushing beat. The engine
+       stand-ins sample the descriptor at the output of the dispatcher's skid buffer. The bound
+       ``apl_dispatcher_chk`` asserts that the skid buffer takes commands and the dispatcher hands
+       them on in sequence order, that the dispatcher is busy while the buffer holds a command,
+       and that the command count equals the RAM queue's entries, the buffer's and a dispatch of
+       the cycle before
    * - ``unit/alloc/test_*.py``
      - buddy split and merge, reserve, Pending and Full, bounded latency, uncorrectable bitmap
        words, epoch unit release rule with an empty epoch, full deferred-free queue (in the epoch
@@ -1029,6 +1038,10 @@ entry width besides the depth, and each ``apl_queue_fill_chk`` has its own depth
    * - Reset with lookups in flight, and with a command at the head of the queue
      - ``apl_intake_chk``, ``apl_control_chk``
      - ``cover_reset_in_traffic``, ``cover_reset_with_command``
+
+The RAM queue inside the command queue is never full while a push is offered, because the command
+queue also counts the descriptors in the dispatcher's skid buffer and takes no push at 32, so its
+full point is excluded. ``test_queue_full`` fills the command queue itself with a push waiting.
 
 Without long prefixes the deferred-free queue cannot fill at the top level, so its full point there
 is excluded. A freeing commit enters only when the epoch after the current one has no lookups and no
