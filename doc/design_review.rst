@@ -29,7 +29,8 @@ own, and from the built changes: the banks' slot reservation, flop ready and buf
 the control unit's grant decided a cycle ahead (80 to 85), the ACL engine's request buffers and
 registered answer chain (86 to 89), and the host update's flop outputs and the layout extraction
 (90 to 93). Findings 94 to 96 come from the review of the dispatcher's skid buffer on the command
-queue head. Every fix is part of :doc:`architecture` and
+queue head. Findings 97 and 98 come from the review of loading a buffered bank's code-word register
+when a word operation is offered rather than granted, which was not built. Every fix is part of :doc:`architecture` and
 :doc:`interface`. The last column names the test or run that covers each finding (paths below
 ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
 cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
@@ -1072,3 +1073,23 @@ sound.
        waiting terms use its valid.
      - ``unit/ctrl/test_ctrl_command.py`` (``test_descriptor_bursts``,
        ``test_dispatch_behind_held_engine``), ``u_order_fill_chk`` and ``u_order_top_fill_chk``
+   * - 97
+     - A buffered bank that loads its code-word register on the offer takes it from a deferred
+       scrub correction in a cycle whose slot then refuses the stage. With lookups on two of every
+       three cycles the correction is read again in each free cycle, the offer preempts it in the
+       next, and the stage is refused in both busy cycles, so neither the stage nor the correction
+       ever completes and the route command hangs.
+     - high
+     - Not built. The register still loads on the grant. The scrub load of the register no longer
+       waits for the grant, because the grant overrides it in its own slice and, with slices, the
+       merge read reloads the others before the register is used. That takes the lookup slot off
+       the scrub term, which was the anchor way's path to the register.
+     - ``make synth-unit-anchor_way_0``, ``unit/bank/test_table_bank.py``,
+       ``unit/bank/test_table_bank_slices.py``
+   * - 98
+     - With the load on the offer, a stage refused by a lookup read into a staged word of the same
+       address would be written by a commit in the next cycle before its grant. No engine sends a
+       commit while a stage to that bank is unanswered, so no build shows it.
+     - low
+     - Not built, as finding 97. With the load on the grant a commit writes only granted stages.
+     - None needed
