@@ -37,24 +37,20 @@ A layout unit is a module of the design, listed in `syn/units.txt`. A unit large
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. The figures below were printed by `make synth-units` for
-all 85 units on `a50acc7` (later trees change only the text layout of the RTL), four units at a time, with the worst setup slack at the slow corner
-against the port budgets of Port delays (Layout). The table gives the layout units. The units that
-each stands for have similar cell counts and slacks of the same sign (the walk stages 557 to 653 cells and
-+62.9 to +125.4 ps, the node allocators from +456.7 to +538.3 ps), and the default-build node bank
-5 has 10,231 cells and +218.1 ps.
+all 85 units on `eb75960`, two units at a time beside layout runs (26 minutes), with the worst setup
+slack at the slow corner against the port budgets of Port delays (Layout). The table gives the
+layout units. The units that each stands for have similar cell counts and slacks of the same sign
+(the walk stages 557 to 653 cells and +62.9 to +125.4 ps, the node allocators from +471.7 to
++520.4 ps), and the default-build node bank 5 has 10,235 cells and +201.6 ps.
 
-84 of the 85 units meet 360 MHz. The least margins are +39.3 ps in the front end, on the credit
-return to the commit token's taken flag, and +44.9 ps in the short-A bank, on its slot commit into
-the buffered maintenance port. The anchor way bank misses by 2.1 ps, from its slot read (arriving
-at 0.76 of the period) through the grant of its buffered port to the enable of the whole code-word
-register (20 logic levels). Loading that register when a word operation is offered rather than when
-it is granted would take the slot off the path, a change that has not been made (Known issues in
-the README). The route engine (68,689 cells), the host update (41,561) and the anchor update
-(40,218) are over the 40,000-cell bound of a layout unit.
+All 85 units meet 360 MHz. The least margins are +52.8 ps in the short-A bank, on its slot commit
+into the buffered maintenance port, and +54.9 ps in the anchor way bank, on its slot read to the
+RAM address. The route engine (68,689 cells), the host update (41,564) and the anchor update
+(40,298) are over the 40,000-cell bound of a layout unit.
 
 Every arc that entered a unit and left it through logic in the same cycle is cut by a register on
-one side of its crossing, and the input that the register now drives is listed as flop-driven on
-the consumer's row of `syn/units.txt`:
+one side of its crossing or moved into one unit, and an input that a register now drives is listed
+as flop-driven on the consumer's row of `syn/units.txt`:
 
 - a bank opens its maintenance port from the lookup slot's reservation, which the slot's owner
   raises from a flop a cycle ahead, so ``maint.req_ready`` and ``maint.commit_done`` leave flops
@@ -70,6 +66,12 @@ the consumer's row of `syn/units.txt`:
 - the ACL engine drives its slot and rule requests from two-entry buffers and its pattern and range
   writes from registers, and each ACL group registers its link of the answer chain
 - the host and anchor updates drive ``done`` and their handshake outputs from flops
+- the dispatcher takes the command queue's head into a two-entry skid buffer and dispatches from
+  it, and the queue counts a descriptor until a flop reports its dispatch
+- every unit drives its init flag from a flop, and every injection fan-out registers the latency it
+  reports
+- the front end passes both range tables' audit entries to the ACL engine's sequencer, which selects
+  one, and the sequencer takes the command handshake from the valid and its own idle state
 
 .. list-table::
    :header-rows: 1
@@ -83,15 +85,15 @@ the consumer's row of `syn/units.txt`:
      - Failing path
    * - `top`
      - every other unit
-     - 930
-     - 261
-     - 2,290.4
+     - 855
+     - 265
+     - 1,820.7
      -
    * - `front_end`
      - `u_src_range`, `u_dst_range`
-     - 2,232
+     - 2,150
      - 997
-     - 39.3
+     - 75.3
      -
    * - `src_range`
      -
@@ -125,76 +127,76 @@ the consumer's row of `syn/units.txt`:
      -
    * - `root_bank`
      -
-     - 1,437
-     - 248
-     - 157.0
+     - 1,613
+     - 251
+     - 160.6
      -
    * - `short_a_bank`
      -
-     - 6,651
-     - 1,439
-     - 44.9
+     - 6,670
+     - 1,442
+     - 52.8
      -
    * - `short_b_bank`
      -
-     - 1,928
-     - 281
-     - 91.2
+     - 1,970
+     - 284
+     - 218.7
      -
    * - `node_bank_8`
      -
-     - 2,329
-     - 248
-     - 283.4
+     - 2,564
+     - 251
+     - 283.6
      -
    * - `node_bank_6`
      -
-     - 1,895
-     - 251
-     - 392.8
+     - 1,885
+     - 254
+     - 405.9
      -
    * - `node_bank_5`
      -
-     - 2,787
-     - 263
-     - 280.6
+     - 2,705
+     - 266
+     - 292.8
      -
    * - `result_stage`
      -
-     - 13,525
-     - 2,503
+     - 13,673
+     - 2,516
      - 188.8
      -
    * - `host_table`
      - `u_way0_bank`, `u_way1_bank`
-     - 15,186
-     - 2,654
-     - 599.6
+     - 15,162
+     - 2,659
+     - 607.9
      -
    * - `host_way_0`
      -
-     - 13,718
-     - 1,412
-     - 302.6
+     - 13,802
+     - 1,415
+     - 331.9
      -
    * - `extension`
      - `u_anchor_table`, 15 stages and 15 banks
-     - 1,038
-     - 578
+     - 980
+     - 583
      - 1,285.4
      -
    * - `anchor_table`
      - `gen_way[0].u_bank`, `gen_way[1].u_bank`
-     - 15,945
-     - 2,313
-     - 426.9
+     - 15,738
+     - 2,318
+     - 355.1
      -
    * - `anchor_way_0`
      -
-     - 19,564
-     - 2,813
-     - -2.1
-     - ``slot.read`` to ``_34769_``
+     - 19,530
+     - 2,816
+     - 54.9
+     -
    * - `ext_stage_2`
      -
      - 562
@@ -215,21 +217,21 @@ the consumer's row of `syn/units.txt`:
      -
    * - `ext_bank_2`
      -
-     - 1,826
-     - 236
-     - 386.5
+     - 1,813
+     - 239
+     - 383.3
      -
    * - `acl_lookup`
      - groups, overflow array, priority unit, rule bank
-     - 2,784
-     - 1,742
-     - 760.4
+     - 2,778
+     - 1,747
+     - 777.1
      -
    * - `acl_group`
      - `u_table0`, `u_table1`
-     - 5,056
-     - 1,099
-     - 582.3
+     - 5,071
+     - 1,103
+     - 582.7
      -
    * - `acl_bucket_table`
      - `u_bank`
@@ -239,9 +241,9 @@ the consumer's row of `syn/units.txt`:
      -
    * - `acl_bucket_bank`
      -
-     - 38,737
-     - 3,713
-     - 326.3
+     - 38,878
+     - 3,716
+     - 305.0
      -
    * - `acl_overflow`
      -
@@ -251,27 +253,27 @@ the consumer's row of `syn/units.txt`:
      -
    * - `acl_priority`
      -
-     - 12,378
+     - 12,605
      - 792
-     - 1,249.3
+     - 1,285.4
      -
    * - `acl_rule_bank`
      -
-     - 2,127
-     - 252
-     - 349.1
+     - 2,152
+     - 255
+     - 250.3
      -
    * - `control`
      - `u_command_queue`, `u_completion_queue`, `u_registers`
-     - 11,700
-     - 2,139
-     - 369.0
+     - 18,602
+     - 3,930
+     - 302.5
      -
    * - `command_queue`
      -
-     - 1,269
-     - 1,070
-     - 661.5
+     - 1,315
+     - 1,077
+     - 661.8
      -
    * - `completion_queue`
      -
@@ -287,9 +289,9 @@ the consumer's row of `syn/units.txt`:
      -
    * - `error_log`
      -
-     - 38,260
+     - 38,261
      - 4,128
-     - 569.0
+     - 594.9
      -
    * - `route_engine`
      - `u_host`, `gen_anchor.u_anchor`
@@ -299,15 +301,15 @@ the consumer's row of `syn/units.txt`:
      -
    * - `host_update`
      -
-     - 41,561
+     - 41,564
      - 4,600
-     - 376.7
+     - 236.5
      -
    * - `anchor_update`
      -
-     - 40,218
+     - 40,298
      - 4,541
-     - 293.4
+     - 317.1
      -
    * - `ecmp_manager`
      -
@@ -317,57 +319,57 @@ the consumer's row of `syn/units.txt`:
      -
    * - `acl_engine`
      - `u_sequencer`
-     - 32,078
+     - 32,069
      - 6,360
-     - 608.2
+     - 550.6
      -
    * - `acl_engine_sequencer`
      -
-     - 18,889
+     - 19,027
      - 2,834
-     - 455.2
+     - 448.5
      -
    * - `alloc_set`
      - 16 allocators
-     - 12,521
-     - 2,230
-     - 465.1
+     - 12,512
+     - 2,235
+     - 429.9
      -
    * - `alloc_node_1`
      -
-     - 5,591
-     - 749
-     - 456.7
+     - 5,595
+     - 766
+     - 511.1
      -
    * - `alloc_node_6`
      -
-     - 5,792
-     - 786
-     - 543.1
+     - 5,813
+     - 803
+     - 500.8
      -
    * - `alloc_node_5`
      -
-     - 7,224
-     - 985
-     - 449.9
+     - 7,282
+     - 1,002
+     - 471.7
      -
    * - `alloc_result`
      -
-     - 9,907
-     - 1,357
-     - 525.2
+     - 9,900
+     - 1,374
+     - 491.3
      -
    * - `alloc_bucket`
      -
-     - 4,627
-     - 543
-     - 481.8
+     - 4,642
+     - 560
+     - 502.0
      -
    * - `alloc_ext_2`
      -
-     - 5,418
-     - 719
-     - 511.8
+     - 5,550
+     - 736
+     - 477.6
      -
 
 
