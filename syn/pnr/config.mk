@@ -108,12 +108,13 @@ APL_DENSE_PIN_EDGE := 0.0549
 # edges.
 APL_TRACK_PIN_EDGE := 0.0274
 
-# Keep the pins of the ACL group and the ACL engine's sequencer two tracks apart
+# Keep the pins of the ACL group, the ACL engine's sequencer and the control unit two tracks apart
 # With a pin on every track the group's 3,589 pins took a 37 µm die, and detailed routing still had
 # one violation after 53 passes. Two tracks apart on M4 to M7 they take a die of about 62 µm. The
 # sequencer's 8,511 pins on every track of a 73 µm die left 37 violations after eight passes, and
-# two tracks apart they take a 147 µm die.
-ifneq ($(filter acl_group acl_engine_sequencer,$(APL_UNIT)),)
+# two tracks apart they take a 147 µm die. The control unit on every track kept two M5 spacing
+# violations between its clock pin and the neighbouring pins through every pass.
+ifneq ($(filter acl_group acl_engine_sequencer control,$(APL_UNIT)),)
   APL_TRACK_PIN_EDGE :=
 endif
 
