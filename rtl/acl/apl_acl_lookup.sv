@@ -100,6 +100,7 @@ module apl_acl_lookup
   logic               [      AclTables-1:0]               bucket_commit;
   logic               [      AclTables-1:0]               bucket_reserve_in;
   logic               [      AclTables-1:0]               bucket_reserve;
+  logic               [  AclCandidates-1:0]               candidate_valid;
   logic                                                   candidate_seen;
   logic                                                   rule_reserve_in;
   logic                                                   rule_init_done;
@@ -318,12 +319,13 @@ module apl_acl_lookup
   );
 
   // Reserve the rule table for a lookup with a candidate, since one of them will win
-  always_comb begin
-    candidate_seen = 1'b0;
-    for (int index = 0; index < AclCandidates; index++) begin
-      candidate_seen = candidate_seen || candidates[index].valid;
-    end
+  // Reduce the valid bits as a vector, which synthesis builds as a tree. A loop of ORs became a
+  // chain of 45 gates across the default build's 225 candidates.
+  for (genvar index = 0; index < AclCandidates; index++) begin : gen_candidate_valid
+    assign candidate_valid[index] = candidates[index].valid;
   end
+
+  assign candidate_seen = |candidate_valid;
 
   assign rule_reserve_in = (candidate_pass.valid && candidate_seen) || commits(
       candidate_pass.token, TableRule
