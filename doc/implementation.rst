@@ -408,9 +408,9 @@ every module below it, so its `top` row repeats the chip's count and the `front_
      - +1,555.6
      - `make synth-small`
    * - 1/16 scale
-     - 1,985,687
-     - 176,985
-     - +638.2
+     - 2,049,407
+     - 192,560
+     - +702.4
      - 0
      - +1,555.6
      - `make synth` (`synth-scale16`)
@@ -762,44 +762,39 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass, did not
 finish or left out a report.
 
-The units below were laid out before the crossings were registered, when they met 360 MHz in
-`make synth-units` against the port budgets above, less the route engine, which is over 40,000
-cells, and with the front end. The RTL of each of them has changed since, so the table records
-those runs and no layout has been made of `a50acc7`. They were laid out on `b8e7903`,
-three at a time on two cores each beside unit and chip synthesis and `make ci` at a load of about
-10 to 13 on 8 cores. `acl_priority` was laid out on one core on `c952f42`, whose RTL and
-constraints are those of `b8e7903` but for that unit's own `registered=` entry, and `front_end` on
-`f4e4522`, which adds its own entries and those of the range matchers and the ECMP manager. Slack is in ps, and
-runtime and peak memory are summed and taken over the flow's steps.
+The units below were laid out on `eb75960`, three at a time on two cores each beside unit and chip
+synthesis at a load of about 8 on 8 cores, in the order of the table. The run was stopped after
+them, when the whole-chip timing run of the default build needed the memory, so the 32 other layout
+units have no layout of this tree (Known issues in the README). Slack is in ps, and runtime and
+peak memory are summed and taken over the flow's steps.
 
 .. csv-table::
    :header-rows: 1
 
    Layout unit, Tree, Cells, Area (µm²), Utilization, Setup WC, Hold WC, Setup BC, Hold BC, DRC, Runtime, Peak memory, Result
-   `top`, `b8e7903`, 628, 102, 52.9%, -580.8, 7.0, -409.2, 16.3, 0, 2 min, 1.1 GB, fails setup
-   `walk_stage_8`, `b8e7903`, "1,370", 193, 47.6%, 37.3, 9.3, 136.0, 15.6, 0, 6 min, 1.3 GB, pass
-   `walk_stage_6`, `b8e7903`, "1,429", 200, 47.0%, 52.2, 10.9, 143.4, 16.2, 0, 5 min, 1.3 GB, pass
-   `walk_stage_5`, `b8e7903`, "1,204", 173, 48.2%, 38.5, 13.8, 136.8, 14.8, 0, 5 min, 1.3 GB, pass
-   `root_stage`, `b8e7903`, "1,124", 155, 51.2%, 621.2, 11.7, 959.5, 8.5, 0, 4 min, 1.2 GB, pass
-   `ext_stage_2`, `b8e7903`, "1,176", 172, 47.9%, 65.9, 12.2, 148.0, 15.6, 0, 4 min, 1.3 GB, pass
-   `ext_stage_9`, `b8e7903`, "1,252", 178, 49.3%, 69.7, 8.1, 150.0, 16.0, 0, 4 min, 1.2 GB, pass
-   `ext_stage_16`, `b8e7903`, "1,409", 195, 48.3%, 63.1, 9.8, 146.8, 16.6, 0, 5 min, 1.3 GB, pass
-   `extension`, `b8e7903`, 914, 227, 44.9%, -498.5, -13.4, -374.7, -16.9, 0, 5 min, 1.3 GB, fails setup and hold
-   `host_table`, `b8e7903`, "17,999", "2,915", 41.9%, -367.6, 11.3, -318.7, -2.5, 0, 75 min, 6.4 GB, fails setup and fast-corner hold
-   `anchor_table`, `b8e7903`, "18,832", "2,428", 41.5%, -368.2, 8.9, -318.9, 10.7, 0, 57 min, 5.9 GB, fails setup
-   `acl_bucket_table`, `b8e7903`, "7,674", 693, 8.2%, 333.3, 18.2, 747.3, 14.9, 0, 21 min, 5.8 GB, pass
-   `command_queue`, `b8e7903`, "8,177", "3,231", 33.0%, 481.8, 11.2, 796.9, 8.8, 0, 28 min, 4.2 GB, pass
-   `registers`, `b8e7903`, "14,069", "1,225", 52.2%, 257.5, 56.0, 421.1, 21.1, 0, 66 min, 3.6 GB, pass
-   `acl_priority`, "`c952f42`, one core", "16,306", "1,797", 44.5%, 865.6, 57.7, 991.7, 23.2, 0, 68 min, 4.2 GB, pass
-   `front_end`, `f4e4522`, "3,865", 594, 46.6%, -455.2, 43.4, -359.3, 10.5, 0, 10 min, 1.8 GB, fails setup
+   `top`, `eb75960`, "2,180", 244, 21.3%, 521.0, 13.0, 847.0, 15.7, 0, 6 min, 1.7 GB, pass
+   `front_end`, `eb75960`, "3,605", 576, 45.2%, 68.8, 41.7, 197.1, 17.6, 0, 10 min, 2.3 GB, pass
+   `src_range`, `eb75960`, "27,561", "3,707", 41.0%, 200.7, 87.7, 619.7, 21.7, 0, 58 min, 8.2 GB, pass
+   `control`, `eb75960`, "25,009", "3,353", 44.0%, 99.1, 46.2, 404.2, 18.9, 2, 85 min, 7.9 GB, fails with 2 DRC violations
+   `command_queue`, `eb75960`, "7,350", "3,174", 32.5%, 416.7, 11.0, 746.4, 1.3, 0, 23 min, 4.7 GB, pass
+   `completion_queue`, `eb75960`, "2,118", "1,083", 33.5%, 627.5, 44.1, 857.2, 3.2, 0, 7 min, 1.9 GB, pass
+   `root_stage`, `eb75960`, "1,143", 156, 50.3%, 603.0, 15.3, 952.8, 8.4, 0, 3 min, 1.2 GB, pass
+   `walk_stage_8`, `eb75960`, "1,324", 188, 47.8%, 29.9, 12.5, 134.1, 8.9, 0, 4 min, 1.2 GB, pass
+   `walk_stage_6`, `eb75960`, "1,442", 199, 48.0%, 27.7, 11.5, 133.6, 11.9, 0, 4 min, 1.3 GB, pass
+   `walk_stage_5`, `eb75960`, "1,212", 176, 48.7%, 58.6, 11.2, 145.7, 15.0, 0, 3 min, 1.2 GB, pass
+   `ext_stage_2`, `eb75960`, "1,189", 174, 48.0%, 40.6, 13.2, 137.5, 9.4, 0, 4 min, 1.2 GB, pass
+   `ext_stage_9`, `eb75960`, "1,230", 176, 48.9%, 49.4, 9.8, 141.9, 16.4, 0, 3 min, 1.3 GB, pass
+   `ext_stage_16`, `eb75960`, "1,341", 191, 47.2%, 59.2, 11.9, 143.9, 14.7, 0, 3 min, 1.3 GB, pass
+   `extension`, `eb75960`, "1,929", 319, 45.3%, 669.7, 12.3, 914.5, 16.7, 0, 6 min, 1.6 GB, pass
+   `short_b_bank`, `eb75960`, "3,061", "1,800", 41.4%, 86.5, 66.1, 369.4, 21.1, 0, 9 min, 2.1 GB, pass
+   `acl_rule_bank`, `eb75960`, "3,705", "2,482", 36.1%, 202.5, 49.2, 427.8, 1.1, 0, 10 min, 2.7 GB, pass
 
-Every net of these units is routed with no DRC violation. Eleven pass. The four units with parts
-that fail (`top`, `extension`, `host_table` and `anchor_table`) missed on the error-injection
-answer, which each gathered from its banks' ``inject.done`` outputs by OR and passed on to its
-parent in the same cycle, and the extension wrapper also missed hold on it. Every fan-out now
-registers that answer. The host table also missed hold at the fast corner by 2.5 ps, from a key
-input to the write data of its probe register file, whose hold time is 50 ps. The front end missed
-on the range table write, which the ACL engine now drives from a register.
+Every net of these units is routed. Fifteen pass. The control unit meets setup and hold at both
+corners, but detailed routing kept two M5 spacing violations between its clock pin and the
+neighbouring ``route_commit.req_completion`` pins at the die edge through every pass. Its pins had
+been placed on every track. They are now kept two tracks apart, as the ACL group's and the
+sequencer's are, and that layout has not been run. The ACL rule bank and the command queue
+meet hold at the fast corner by 1.1 and 1.3 ps.
 
 Detailed routing of a unit on a large die needs more memory than its cell count suggests. On
 earlier trees the root bank (4,428 cells on a 187 µm die) took 7.5 GB, node bank 5 (264 µm) 9.0 GB,

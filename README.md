@@ -182,12 +182,12 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,737. `route_engine` (68,689), `host_update` (41,561) and `anchor_update` (40,218) are over (Known issues) | `make synth-units`, `a50acc7` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | 84 of 85 units meet it, least the front end at +39.3 ps and the short-A bank at +44.9 ps. The anchor way bank misses by 2.1 ps from its slot read to its code-word register (Known issues). 8 minutes, four units at a time | `make synth-units`, `a50acc7` |
-| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2` | `make synth-small`, `b8e7903` |
-| The same, 1/16-scale build | 0 or more | +638.2 ps, 0 failing endpoints (1,985,687 cells, 176,985 flops), credit bypass +1,555.6 ps. The worst path runs from the command queue's register file through the control unit back to the queue's head register (56 logic levels). 54 minutes with `SYNTH_JOBS=2` beside layout runs at a load of about 12 | `make synth` (`synth-scale16`), `b8e7903` |
+| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,878. `route_engine` (68,689), `host_update` (41,564) and `anchor_update` (40,298) are over (Known issues) | `make synth-units`, `eb75960` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | all 85 units meet it, least the short-A bank at +52.8 ps and the anchor way bank at +54.9 ps. 26 minutes, two units at a time beside layout runs | `make synth-units`, `eb75960` |
+| Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2`. Not run on `eb75960` | `make synth-small`, `b8e7903` |
+| The same, 1/16-scale build | 0 or more | +702.4 ps, 0 failing endpoints (2,049,407 cells, 192,560 flops), credit bypass +1,555.6 ps. The worst path runs inside the route engine's planner (55 logic levels). Module runs 35 minutes with `SYNTH_JOBS=2` beside layout runs, and the timing run 9 minutes | `make synth` (`synth-scale16`), `eb75960` |
 | The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
-| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | Not measured on `a50acc7`. Before the crossings were registered, 11 of 16 units passed on `b8e7903`, `c952f42` and `f4e4522`, and `top`, `extension`, `host_table`, `anchor_table` and `front_end` missed setup by 318.7 to 580.8 ps on paths that are now registered. The RTL of every one of those units has changed since (Known issues) | `make pnr` (implementation document, Layout) |
+| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 16 of 48 units laid out, 15 pass: `top`, `front_end`, `src_range`, `command_queue`, `completion_queue`, `root_stage`, the three walk stage units, the three extension stage units, `extension`, `short_b_bank` and `acl_rule_bank`, least setup slack +27.7 ps (walk stage 6) and least hold slack +1.1 ps (ACL rule bank, fast corner). `control` meets timing but keeps 2 DRC violations. The other 32 units were not laid out on this tree (Known issues). Three at a time on two cores each, 110 minutes | `make pnr` (implementation document, Layout), `eb75960` |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 99.0% of lines (4,697 of 4,744) and 98.6% of branches (5,656 of 5,739) on `c981e25`. 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c981e25`, `489addd` and `86036e8` |
@@ -203,25 +203,28 @@ Each entry is a missing feature, a missed or unmeasured target, or a weakness fo
 review, with its reason. The implementation document (Layout, Single units) gives the
 layout detail.
 
-- On `a50acc7` the anchor way bank misses 360 MHz in `make synth-units` by 2.1 ps, from its slot
-  read (at 0.76 of the period) through the grant of its buffered maintenance port to the enable of
-  its whole code-word register. A pointer form of the request buffer was reviewed and dropped,
-  because the buffer's flops are not on that path. Loading the code-word register when a word
-  operation is offered rather than when it is granted would take the slot read off the path, a
-  change that needs its own review and has not been made. The other 84 units meet 360 MHz.
-- No unit has been laid out on `a50acc7`, and `make synth` of both builds was last run on
-  `b8e7903`, so the registered crossings are checked by unit synthesis only. The layout rows are
-  from `b8e7903`, `c952f42` and `f4e4522`, before the crossings were registered. There `top`,
-  `extension`, `host_table` and `anchor_table` missed setup by 318.7 to 580.8 ps on the
-  error-injection answer gathered by OR through them, which every fan-out now registers, the
-  extension and host table missed hold by up to 16.9 ps, and `front_end` missed by 455.2 ps on the
-  range table write, which the ACL engine now drives from a register. The host table's 2.5 ps
-  fast-corner hold miss, on a key input into its probe register file, has no change behind it.
-- The unit synthesis keeps parts as black boxes and so does not time the paths of a wrapper through
-  its parts' pins. Timing the control unit's extracted netlist with its part pins as ports shows
-  four arcs from the command queue's head descriptor to the queue's head ready and the engines'
-  command valids missing by up to 919.8 ps, a path that predates the registered crossings and that
-  only the control unit's layout would time.
+- Of the 48 layout units, 16 were laid out on `eb75960`, and 15 of them pass at 2,777 ps at both
+  corners. The control unit meets setup and hold (+99.1 ps setup, +18.9 ps fast-corner hold) but
+  keeps two M5 spacing violations between its clock pin and its neighbouring pins at the die edge,
+  because its pins were placed on every track. Its pins are now kept two tracks apart, a layout that
+  has not been run. The other 32 units have no layout of this tree, because the run was stopped to
+  give the default build's chip timing its memory and `make ci` its cores: `root_bank`,
+  `short_a_bank`, `node_bank_8`, `node_bank_6`, `node_bank_5`, `result_stage`, `host_table`,
+  `host_way_0`, `anchor_table`, `anchor_way_0`, `ext_bank_2`, `acl_lookup`, `acl_group`,
+  `acl_bucket_table`, `acl_bucket_bank`, `acl_overflow`, `acl_priority`, `registers`, `error_log`,
+  `ecmp_manager`, `acl_engine`, `acl_engine_sequencer`, `alloc_set`, `alloc_node_1`, `alloc_node_6`,
+  `alloc_node_5`, `alloc_result`, `alloc_bucket`, `alloc_ext_2`, `route_engine`, `host_update` and
+  `anchor_update`. Of these, the result stage (16.8 GB), the ECMP manager (15.2 GB) and the ACL
+  engine's sequencer (14.6 GB) took more memory than two other runs leave on a 23 GB machine on
+  earlier trees, and the ACL bucket bank was stopped by the kernel at 21.6 GB, so it does not fit
+  that machine as one run. The route engine (68,689 cells) and the host and anchor updates (41,564
+  and 40,298) are over the 40,000-cell bound of a layout unit.
+- Unit synthesis keeps parts as black boxes and does not time a wrapper's paths through its parts'
+  pins, so only a layout finds an arc from a part pin through the wrapper's logic to another pin.
+  The floorplan timing of the extracted netlists found such arcs in the top, the extension, the
+  front end, the control unit, the allocator set and the ACL engine, and the RTL of `eb75960`
+  registers or moves each of them. Units with parts that have no layout of this tree may still
+  have such arcs.
 - The walk and extension stages reserve the next stage's bank slot for every lookup of a family
   that uses that stage, whether or not its walk goes on, because the walk's next read is known only
   from the node word in the cycle of the read. A walk bank under full lookup load therefore has only
@@ -232,9 +235,6 @@ layout detail.
   the mover send their second read only after the first answer. The route and rule change rates of
   Measured results name trees before this change, and their top-level tests still pass in
   `make test`.
-- The mover's second read now waits for the first answer, so its chains take up to 22 steps, and
-  the bounded and cover depths of `make formal` grew by four. `make formal-unbounded` (chains of
-  three moves, depth 30, outside `make ci`) has not been run since.
 - The bank testbench takes the cycle in which an injection's flip reaches the RAM from the bank's
   internal write-back signal rather than from the specification's timing.
 - The interface document gives a window of 6 cycles in which a stage or slice write can reach a
