@@ -387,8 +387,11 @@ flop. `make synth-small` does the same for the small build, whose linked netlist
 (`build/synth/small.v`) the netlist checks use. The counts below are taken after buffering, and
 ABC's plain delay mapper gives more cells than the unit runs. The chip report counts a unit with
 every module below it, so its `top` row repeats the chip's count and the `front_end` and
-`acl_lookup` rows include their range matchers and groups. Each row is a run from scratch on
-`b8e7903` at 2,777 ps.
+`acl_lookup` rows include their range matchers and groups. The small build's row is a run from
+scratch on `b8e7903`, and the other two on `eb75960`, all at 2,777 ps. On `eb75960` the default
+build missed by 471.0 ps at one endpoint, through a chain of 45 OR gates that a loop had made of the
+ACL lookup's 225 candidate valid bits. `edcee00` reduces them as a vector, and its row takes the
+module runs of `eb75960` with the ACL lookup and the top synthesized again on `edcee00`.
 
 .. list-table::
    :header-rows: 1
@@ -415,19 +418,18 @@ every module below it, so its `top` row repeats the chip's count and the `front_
      - +1,555.6
      - `make synth` (`synth-scale16`)
    * - default
-     - 3,152,584
-     - 285,905
-     - +394.9
+     - 3,212,666
+     - 301,582
+     - +407.5
      - 0
      - +1,555.6
      - `make synth` (`synth-default`)
 
-The 1/16-scale and default builds took 54 and 56 minutes two module runs at a time
-(`SYNTH_JOBS=2`), one after the other beside layout runs at a load of about 12, and the small build
-28 minutes after them. The default build's worst path (+394.9 ps, 70 logic
-levels) runs inside the ACL engine from its rule directory through the sequencer to the rule table
-update, and the worst path of the 1/16-scale build (+638.2 ps, 56 levels) from the command queue's
-register file through the control unit to the queue's head register.
+The 1/16-scale and default builds took 35 and 42 minutes of module runs two at a time
+(`SYNTH_JOBS=2`), one after the other beside layout runs, and 9 and 10 minutes of chip timing. The
+default build's worst path (+407.5 ps, 70 logic levels) runs from the ACL engine's rule directory
+into its sequencer, and the worst path of the 1/16-scale build (+702.4 ps, 55 levels) inside the
+route engine's planner.
 
 The sequencer drives the slot and rule table ports from two-entry skid buffers, and the slot port
 in the ACL lookup selects the addressed bank's ready as an AND-OR. The buffers raise the sequencer

@@ -186,7 +186,7 @@ implementation document give the detail of each run.
 | Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | all 85 units meet it, least the short-A bank at +52.8 ps and the anchor way bank at +54.9 ps. 26 minutes, two units at a time beside layout runs | `make synth-units`, `eb75960` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2`. Not run on `eb75960` | `make synth-small`, `b8e7903` |
 | The same, 1/16-scale build | 0 or more | +702.4 ps, 0 failing endpoints (2,049,407 cells, 192,560 flops), credit bypass +1,555.6 ps. The worst path runs inside the route engine's planner (55 logic levels). Module runs 35 minutes with `SYNTH_JOBS=2` beside layout runs, and the timing run 9 minutes | `make synth` (`synth-scale16`), `eb75960` |
-| The same, default build | 0 or more | +394.9 ps, 0 failing endpoints (3,152,584 cells, 285,905 flops), credit bypass +1,555.6 ps. The worst path runs inside the ACL engine from its rule directory through the sequencer to the rule table update (70 logic levels). 56 minutes with `SYNTH_JOBS=2` beside layout runs | `make synth` (`synth-default`), `b8e7903` |
+| The same, default build | 0 or more | +407.5 ps, 0 failing endpoints (3,212,666 cells, 301,582 flops), credit bypass +1,555.6 ps. The worst path runs from the ACL engine's rule directory into its sequencer (70 logic levels). On `eb75960` the build missed by 471.0 ps at one endpoint, a chain of 45 OR gates over the ACL lookup's 225 candidate valid bits into its rule reservation. `edcee00` reduces them as a vector, and this figure re-synthesizes only the ACL lookup module (and the top) of that run on `edcee00` before timing the chip. Module runs 42 minutes with `SYNTH_JOBS=2` beside layout runs, the timing run 10 minutes | `make synth` (`synth-default`), `eb75960` and `edcee00` |
 | Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 16 of 48 units laid out, 15 pass: `top`, `front_end`, `src_range`, `command_queue`, `completion_queue`, `root_stage`, the three walk stage units, the three extension stage units, `extension`, `short_b_bank` and `acl_rule_bank`, least setup slack +27.7 ps (walk stage 6) and least hold slack +1.1 ps (ACL rule bank, fast corner). `control` meets timing but keeps 2 DRC violations. The other 32 units were not laid out on this tree (Known issues). Three at a time on two cores each, 110 minutes | `make pnr` (implementation document, Layout), `eb75960` |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
