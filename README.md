@@ -301,8 +301,8 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Seven rows left the table (verification plan, Mutants).
-- `route_engine` (68,689 cells), `host_update` (41,561) and `anchor_update` (40,218) are over the
-  40,000-cell bound of a layout unit on `a50acc7`, so they cannot be laid out as they stand. The
+- `route_engine` (68,689 cells), `host_update` (41,564) and `anchor_update` (40,298) are over the
+  40,000-cell bound of a layout unit on `eb75960`, so they cannot be laid out as they stand. The
   route engine's long-prefix modules need to be layout units of their own, and the host table
   update, which both table updates instantiate, has to shrink.
 - The min build has no extension, so no test builds a small nonzero extension depth other than
@@ -314,8 +314,7 @@ layout detail.
   extension, and the extension bank depths are still the plan's starting point (4K nodes, 256 at
   1/16 scale).
 - The whole-chip runs of `make synth` time the chip flop to flop without wire delay, from netlists
-  sized against the unit budgets, in which the units that miss their budgets are sized for paths
-  that they cannot meet.
+  sized against the unit budgets.
 - No mutant row sits on the long-prefix lines (anchor compare, inline compare, precedence,
   extension step, form change, anchor bucket invalidation).
 - The make-before-break proof covers the shared mover at its proof sizes. No proof takes the
