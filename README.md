@@ -132,9 +132,9 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make capacity-full` | the full-size capacity run on the default build | 3 to 3.6 hours on one core |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
-| `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 19 minutes with two units at a time beside layout runs |
-| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 54 minutes for the 1/16-scale build and 56 for the default build, two module runs at a time beside layout runs |
-| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 5 minutes for a walk stage and 57 to 75 for the host and anchor tables, on two cores each |
+| `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 26 minutes with two units at a time beside layout runs |
+| `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 44 minutes for the 1/16-scale build and 52 for the default build, two module runs at a time beside layout runs |
+| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 3 to 4 minutes for a walk stage, 58 for the range matcher and 85 for the control unit, on two cores each |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
