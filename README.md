@@ -190,9 +190,9 @@ implementation document give the detail of each run.
 | Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 16 of 48 units laid out, 15 pass: `top`, `front_end`, `src_range`, `command_queue`, `completion_queue`, `root_stage`, the three walk stage units, the three extension stage units, `extension`, `short_b_bank` and `acl_rule_bank`, least setup slack +27.7 ps (walk stage 6) and least hold slack +1.1 ps (ACL rule bank, fast corner). `control` meets timing but keeps 2 DRC violations. The other 32 units were not laid out on this tree (Known issues). Three at a time on two cores each, 110 minutes | `make pnr` (implementation document, Layout), `eb75960` |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
-| Line and branch coverage of `rtl/` | 90% each | 99.0% of lines (4,697 of 4,744) and 98.6% of branches (5,656 of 5,739) on `c981e25`. 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `c981e25`, `489addd` and `86036e8` |
-| Mutants | 30 rows or more, at most two waived | 63 rows, 62 killed, 1 waived (m010, proved equivalent), 380 s on 8 cores, on `c981e25`. m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `c981e25` and `86036e8` |
-| `make ci` on a clean clone with an empty HOME, all 8 cores of an idle machine | about half an hour | passed in 28 minutes 26 seconds (lint, elaboration and formal 133 s, `make test` 1,141 s with 164 passed and 7 skipped, coverage 45 s, mutants 380 s with 62 of 63 rows killed and m010 waived), 172 CPU-minutes. Not measured on two cores on this tree (Known issues) | `.ci/run`, `c981e25` |
+| Line and branch coverage of `rtl/` | 90% each | 99.0% of lines (4,744 of 4,791) and 98.6% of branches (5,717 of 5,800) on `8f683a6`, 99.0% (4,697 of 4,744) and 98.6% (5,656 of 5,739) on `c981e25`. 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `8f683a6`, `c981e25`, `489addd` and `86036e8` |
+| Mutants | 30 rows or more, at most two waived | 63 rows, 62 killed, 1 waived (m010, proved equivalent), 402 s on six cores, on `8f683a6` (380 s on 8 cores on `c981e25`). m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `8f683a6`, `c981e25` and `86036e8` |
+| `make ci` on a clean clone with an empty HOME, six cores (`taskset -c 0-5`) while the other two ran chip synthesis | about half an hour | passed in 34 minutes 36 seconds (lint, elaboration and formal 164 s, `make test` 1,446 s with 164 passed and 7 skipped, coverage 54 s at 99.0% of lines and 98.6% of branches, mutants 402 s with 62 of 63 rows killed and m010 waived), 180 CPU-minutes. Not measured on two cores on this tree (Known issues) | `.ci/run`, `8f683a6` (`edcee00` and later change only the ACL lookup's candidate reduction and documents) |
 | `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) of a machine whose other cores ran layouts and chip synthesis at a load of about 11 to 13 | about half an hour | passed in 80 minutes and 141 CPU-minutes (lint, elaboration and formal 360 s, `make test` 3,491 s with 162 passed and 7 skipped, coverage 46 s at 98.9% of lines and 98.6% of branches, mutants 882 s with 50 of 51 rows killed and m010 waived) on `c5fb553`. On `66b2427` and `86036e8` it took 49 minutes the same way, with 140 and 135 tests | `.ci/run`, `c5fb553` |
 | `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone. Those rows then left the table, and `make mutants` on the table of `e36e3bb` passed in that clone | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
@@ -289,8 +289,8 @@ layout detail.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
 - `make ci` took 80 minutes on two cores of a loaded machine on `c5fb553` (Measured results),
-  against the half hour it aims at. It was not timed on two cores on `c981e25`, whose 172
-  CPU-minutes on 8 cores point to well over an hour there.
+  against the half hour it aims at. It was not timed on two cores on `8f683a6`, whose 180
+  CPU-minutes on six cores point to about an hour and a half there.
   Each bank, stage and group instance has its own parameters, so Verilator compiles each apart.
   Making them ports would cut the top-level builds (58% of build time) but change layout unit RTL.
 - No test changes the tables with a full ECMP pool or full ACL buckets, because `make capacity`
