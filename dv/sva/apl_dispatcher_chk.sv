@@ -32,15 +32,13 @@ module apl_dispatcher_chk
   endclocking
   default disable iff (!rst_n || $time == 0);
 
-  localparam int unsigned SeqLsb = 16;
-
   logic [SeqWidth-1:0] take_seq;
   logic [SeqWidth-1:0] expected_take_seq;
   logic [COUNT_WIDTH-1:0] staged_count;
   logic [SeqWidth-1:0] expected_seq;
 
   // Take every command from the queue in sequence order
-  assign take_seq = take_descriptor[SeqLsb+:SeqWidth];
+  assign take_seq = take_descriptor[DescriptorSeqLsb+:SeqWidth];
 
   always_ff @(posedge clk) begin
     if (!rst_n) expected_take_seq <= '0;

@@ -813,6 +813,7 @@ package apl_pkg;
 
   localparam int unsigned DescriptorBytes = 128;
   localparam int unsigned DescriptorWidth = DescriptorBytes * 8;
+  localparam int unsigned DescriptorSeqLsb = 16;
   localparam int unsigned CompletionBytes = 32;
   localparam int unsigned CompletionWidth = CompletionBytes * 8;
 

@@ -27,8 +27,6 @@ module apl_command_queue
     output logic [  SeqWidth-1:0] next_seq
 );
 
-  localparam int unsigned SeqLsb = 16;
-
   logic push;
   logic [DescriptorWidth-1:0] stamped;
   logic [CountWidth-1:0] count_next;
@@ -43,7 +41,7 @@ module apl_command_queue
   // Stamp the sequence number over the software value
   always_comb begin
     stamped = push_descriptor;
-    stamped[SeqLsb+:SeqWidth] = next_seq;
+    stamped[DescriptorSeqLsb+:SeqWidth] = next_seq;
   end
 
   always_ff @(posedge clk) begin

@@ -36,7 +36,6 @@ module apl_dispatcher
 
   localparam int unsigned OrderDepth = 16;
   localparam int unsigned OwnDepth = 4;
-  localparam int unsigned SeqLsb = 16;
 
   typedef struct packed {
     logic [EngineIdWidth-1:0] engine;
@@ -99,7 +98,7 @@ module apl_dispatcher
 
   // Complete commands of an absent engine here, so the block never hangs
   assign target = ENGINES_PRESENT[check_engine] ? check_engine : EngineDispatcher;
-  assign staged_seq = staged_descriptor[SeqLsb+:SeqWidth];
+  assign staged_seq = staged_descriptor[DescriptorSeqLsb+:SeqWidth];
 
   // Offer a command only with room in the order queue
   assign offer = staged_valid && init_done && order_ready;
