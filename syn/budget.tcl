@@ -67,6 +67,10 @@ proc apl_flop_outputs {} {
     set flop 0
     set logic 0
     foreach cell [get_fanin -flat -only_cells -to $port] {
+      # Skip the design's own instance, which the fan-in lists as a cell of the top module
+      if {[get_property $cell is_hierarchical]} {
+        continue
+      }
       if {[dict exists $registers [get_full_name $cell]]} {
         set flop 1
       } elseif {![regexp {^(BUF|INV|HB\d|CKINV|CKBUF)} [get_property $cell ref_name]]} {

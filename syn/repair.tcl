@@ -40,6 +40,9 @@ if {$name eq "apl_top"} {
   }
   apl_port_budget $period_ps $registered {} 0
 }
+
+# Time data pins only
+# Placement builds the reset tree, so the reset delay of a module netlist means nothing yet.
 set_false_path -from [get_ports -quiet rst_n]
 source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
 
