@@ -203,7 +203,7 @@ PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_TIMEOUT ?= 180m
 
-.PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-unit-%)
+.PHONY: pnr pnr-report check-registered $(PNR_UNITS:%=pnr-unit-%)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
@@ -213,6 +213,15 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS)
+
+# Trace the registered= inputs of syn/units.txt to their flops, each unit in its own build
+# Set REGISTERED_BUILD to check every unit against that build instead.
+REGISTERED_BUILD ?=
+
+check-registered:
+	@test -n "$(FLOW_HOME)" || { echo "registered: FLOW_HOME is not set" >&2; exit 1; }
+	$(MAKE) $(patsubst %,$(APL_SYNTH_DIR)/%.il,$(or $(REGISTERED_BUILD),$(UNIT_BUILDS)))
+	APL_BUILD=$(REGISTERED_BUILD) yosys -q -l $(APL_SYNTH_DIR)/registered.log -c syn/registered.tcl
 
 # Cut the unit out of its elaborated build, then run the stock flow on it
 # MAKEFLAGS is cleared so that the flow's own make does not join this jobserver.

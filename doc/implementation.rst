@@ -713,6 +713,20 @@ crosses 278 ps of wire and leaves the front end as ``s_axis_req_tready`` against
 share. The arc had 100 ps at first, but in the result stage's layout the port buffers took 75 ps
 of it and its two gates 28 ps.
 
+You can check the ``registered=`` entries with `make check-registered`. For every input bit that
+an entry names, it follows the net in the elaborated build through assignments and port
+connections across the hierarchy to the first cell that drives it. The bit passes only where that
+cell is a flop, or a read of a flop array at a constant address, which is one word's flop once the
+array is mapped. A bit driven by logic, a constant, a chip input or nothing fails, and the check
+prints each failing bit with the type and path of its driver and exits with an error. Each unit is
+checked in its own build, and `REGISTERED_BUILD=default` checks every unit against the default
+build instead. `make pnr` does not run it. On `4190955` it took 32 s and 1.9 GB for both builds
+after their elaboration, and it failed only on bits tied to zero. These are 1,503 bits of five
+units in the 1/16-scale build (`acl_lookup`, `acl_group`, `epoch_unit`, `registers` and
+`error_log`), among them the slice index of the ACL rule port, which the top ties to zero while
+the ACL engine drives x onto it. Against the default build the same units fail on 1,275 bits. No
+listed input is driven through logic, and a tie carries no timing path.
+
 Any other arc from an input through logic to an output of one unit gets a negative budget from
 these rows, so the unit fails its timing until the RTL registers the signal on one side of the
 crossing or the signal gets a split row of its own. The units that fail this way are listed under

@@ -56,6 +56,38 @@ proc part_path {fields part} {
   return "$instance.$part"
 }
 
+# Escape the brackets of a generate-block name for a selection
+proc pattern {text} {
+  return [string map {[ \\[ ] \\]} $text]
+}
+
+# Name one bit of a port of the JSON netlist as the SDC reads it
+proc port_bit {port body index} {
+  if {[llength [dict get $body bits]] == 1} {
+    return $port
+  }
+  set offset [expr {[dict exists $body offset] ? [dict get $body offset] : 0}]
+  if {[dict exists $body upto] && [dict get $body upto]} {
+    return "$port\[[expr {$offset + [llength [dict get $body bits]] - 1 - $index}]\]"
+  }
+  return "$port\[[expr {$offset + $index}]\]"
+}
+
+# List what a selection gives, one entry a line
+proc selection {file args} {
+  yosys tee -q -o $file select {*}$args
+  set handle [open $file]
+  set lines [split [string trim [read $handle]] \n]
+  close $handle
+  file delete $file
+  return [lsearch -all -inline -not -exact $lines ""]
+}
+
+# List the names that a selection gives, the last part of each
+proc listing {file args} {
+  return [lmap line [selection $file {*}$args] {lindex [split $line /] end}]
+}
+
 # Print unit names, or one field of one unit, for make
 if {[info exists argv0] && [file tail $argv0] eq "units.tcl"} {
   if {[catch {read_units [file join [file dirname $argv0] units.txt]} units]} {

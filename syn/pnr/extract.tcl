@@ -9,37 +9,6 @@ set name [dict get $fields module]
 set module [unit_module $fields]
 set parts [dict get $fields parts]
 
-proc pattern {text} {
-  return [string map {[ \\[ ] \\]} $text]
-}
-
-# Name one bit of a port of the JSON netlist as the SDC reads it
-proc port_bit {port body index} {
-  if {[llength [dict get $body bits]] == 1} {
-    return $port
-  }
-  set offset [expr {[dict exists $body offset] ? [dict get $body offset] : 0}]
-  if {[dict exists $body upto] && [dict get $body upto]} {
-    return "$port\[[expr {$offset + [llength [dict get $body bits]] - 1 - $index}]\]"
-  }
-  return "$port\[[expr {$offset + $index}]\]"
-}
-
-proc listing {file args} {
-  yosys tee -q -o $file select {*}$args
-  set handle [open $file]
-  set lines [split [string trim [read $handle]] \n]
-  close $handle
-  file delete $file
-  set names {}
-  foreach line $lines {
-    if {$line ne ""} {
-      lappend names [lindex [split $line /] end]
-    }
-  }
-  return $names
-}
-
 # Keep one unit of the elaborated build
 yosys read_rtlil $::env(APL_SYNTH_DIR)/$build.il
 yosys hierarchy -top $module

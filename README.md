@@ -134,6 +134,7 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 26 minutes with two units at a time beside layout runs |
 | `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 44 minutes for the 1/16-scale build and 52 for the default build, two module runs at a time beside layout runs |
+| `make check-registered` | traces every `registered=` input of `syn/units.txt` to its driver in the elaborated build and fails on a bit that no flop drives | needs the elaborated checkpoints, which read the ASAP7 libraries. 32 s and 1.9 GB for both builds after their elaboration |
 | `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 3 to 4 minutes for a walk stage, 58 for the range matcher and 85 for the control unit, on two cores each |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
@@ -244,9 +245,10 @@ layout detail.
   unit runs, and every wire share assumes that the two units of a crossing are neighbours. No
   top-level floorplan or clock tree checks the wire shares or the 20 ps hold skew budget between
   units.
-- A unit treats an input as flop-driven where `syn/units.txt` says so (`registered=`). The producer
-  checks only the outputs that its own netlist shows leave a flop, so a wrong `registered=` entry
-  would go unnoticed. No run checks the entries against the producers' netlists.
+- A unit treats an input as flop-driven where `syn/units.txt` says so (`registered=`).
+  `make check-registered` traces these inputs to their drivers, but `make pnr` does not run it, and
+  it fails on this tree because 1,503 of the listed bits are tied to zero rather than driven from a
+  flop (implementation document, Port delays).
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
   which only the wire share of the budgets and the whole-chip run (without wire delay) time.
 - No top-level test queues a route, ECMP or host-table audit read right behind the commit of
