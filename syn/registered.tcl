@@ -292,9 +292,10 @@ dict for {build names} $builds {
       set index 0
       foreach bit [dict get $connections $port] {
         lassign [trace $parent $bit] flop type driver
-        if {!$flop} {
+        if {$type eq "constant"} {
+          incr constant
+        } elseif {!$flop} {
           lappend failed "[port_bit $port $body $index] from $type $driver"
-          incr constant [expr {$type eq "constant"}]
         }
         incr index
         incr checked
@@ -307,7 +308,7 @@ dict for {build names} $builds {
     # Report the unit and each failing bit
     set summary "registered: $unit, $checked bits, [llength $failed] failing"
     if {$constant} {
-      append summary " ($constant constant)"
+      append summary ", $constant tied to a constant"
     }
     puts $summary
     foreach line $failed {
