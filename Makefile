@@ -207,7 +207,7 @@ PNR_TIMEOUT ?= 180m
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
-	$(MAKE) $(APL_SYNTH_DIR)/scale16.il
+	$(MAKE) check-registered
 	$(MAKE) -j $(PNR_JOBS) --output-sync=target -k $(PNR_UNITS:%=pnr-unit-%); status=$$?; \
 	  $(MAKE) pnr-report || status=1; exit $$status
 
@@ -215,7 +215,8 @@ pnr-report:
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS)
 
 # Trace the registered= inputs of syn/units.txt to their flops, each unit in its own build
-# Set REGISTERED_BUILD to check every unit against that build instead.
+# Set REGISTERED_BUILD to check every unit against that build instead. A bit tied to a constant
+# passes, because it carries no timing path.
 REGISTERED_BUILD ?=
 
 check-registered:
