@@ -30,7 +30,8 @@ the control unit's grant decided a cycle ahead (80 to 85), the ACL engine's requ
 registered answer chain (86 to 89), and the host update's flop outputs and the layout extraction
 (90 to 93). Findings 94 to 96 come from the review of the dispatcher's skid buffer on the command
 queue head. Findings 97 and 98 come from the review of loading a buffered bank's code-word register
-when a word operation is offered rather than granted, which was not built. Every fix is part of :doc:`architecture` and
+when a word operation is offered rather than granted, which was not built. Findings 99 to 103 come
+from a review of the timing sign-off scripts against their documents. Every fix is part of :doc:`architecture` and
 :doc:`interface`. The last column names the test or run that covers each finding (paths below
 ``dv/tests``), and a planned test is described until it exists. The recomputed budgets held: 41
 cycles of latency at two cycles per table step (60 at three), the per-step logic at 2.78 ns, the
@@ -1093,3 +1094,44 @@ sound.
      - low
      - Not built, as finding 97. With the load on the grant a commit writes only granted stages.
      - None needed
+   * - 99
+     - The search for outputs that leave a flop took the fan-in of each output, which lists the
+       unit's own instance as a cell. Its name matches no buffer, so every output was taken as
+       driven through logic and got the logic deadline (0.5) in place of the flop deadline (0.07).
+       A neighbour that takes the signal as flop-driven assumes it by 0.1, so the two shares of
+       such a crossing could add up to 1.4 periods.
+     - high
+     - The search skips hierarchical instances. On the completion queue it now finds 25 of 281
+       outputs, the walk stage 110 of 157. Every layout row before the fix is withdrawn.
+     - ``make synth-units``, ``make pnr``
+   * - 100
+     - Nothing checked that an input listed as flop-driven (``registered=``) is driven by a flop.
+     - medium
+     - `make check-registered` traces each listed bit to its driver, and `make pnr` runs it
+       first. Every listed bit is a flop or a tie, and the ACL rule port's slice index, which has
+       a tie and an unused engine port as drivers, left its entry.
+     - ``make check-registered``
+   * - 101
+     - The reset budget assumes a buffer tree from the chip pin to every unit within the wire
+       share, but extraction drops the top's wires to its parts, and the synthesis runs leave
+       ``rst_n`` untimed, so no run builds or times it.
+     - medium
+     - Not built. Listed in the README's known issues.
+     - None
+   * - 102
+     - Each unit output drives 2 fF in its own run, so the extra driver delay of a longer wire to
+       the neighbour comes out of the wire share alone (83.3 ps on a flop-driven crossing, with the
+       skew).
+     - medium
+     - Not built. Listed in the README's known issues.
+     - None
+   * - 103
+     - The documents said that a bank's lookup slot reaches only its RAM pins, read register and
+       commit flags, that the feedthrough of ``route.ext`` takes the wire share, and named only one
+       leg of the credit bypass. A buffered bank's slot also holds its request ready, the
+       feedthrough has 138.9 ps between the walk step's deadline and the result stage's arrival,
+       and the bypass also sets the commit token's taken flag.
+     - low
+     - The implementation document (Port delays) states each as it is. Each leg times within its
+       rows.
+     - ``make synth-units``

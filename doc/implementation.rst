@@ -19,10 +19,10 @@ timing"). None of these targets is part of `make ci`:
      - Why it is outside CI
    * - `make synth-units`
      - each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget
-     - 8 minutes with two units at a time (`UNIT_JOBS=2`)
+     - 26 minutes with two units at a time (`UNIT_JOBS=2`) beside layout runs
    * - `make synth`
      - the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build)
-     - 21 minutes for the default build with three module runs at a time and 22 minutes for the 1/16-scale build with two, each with its chip timing (8.7 GB for the default build)
+     - 35 minutes of module runs for the 1/16-scale build and 42 for the default build with two at a time beside layout runs, then 9 and 10 minutes for the chip timing
    * - `make pnr`
      - the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout
      - 14 to 18 minutes for a walk stage and 32 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine
@@ -444,8 +444,10 @@ Layout
 ------
 
 `make pnr` lays out the 1/16-scale build unit by unit. Every instance of the build, `apl_top`
-and its wrappers included, belongs to exactly one layout unit of `syn/units.txt`, and
-`syn/pnr/units.txt` lists the units that `make pnr` runs with the units that each stands for.
+and its wrappers included, belongs to a layout unit or to a unit with the same logic and macros as
+one (Layout units), and `syn/pnr/units.txt` lists the units that `make pnr` runs with the units of
+`syn/units.txt` that each stands for. The epoch unit is a unit of its own in unit synthesis and
+part of `alloc_set` in layout.
 `syn/pnr/extract.tcl` cuts a unit out of the elaborated build (`build/synth/scale16.il`), so it
 keeps the parameters and interface widths of its instance in `apl_top`. The stock OpenROAD flow
 in `$FLOW_HOME` then takes it from synthesis to routing with one configuration
@@ -462,7 +464,7 @@ from a unit port straight to a part, holds no logic of the unit and is left to t
 between units. The parts are not placed as macros from their own abstracts.
 
 The core of a unit is sized for 40% utilization. A unit whose synthesized cells take less than
-40 µm² (`top`, for one) gets a fixed core of 10 µm by 10 µm instead, because a core sized by
+40 µm² gets a fixed core of 10 µm by 10 µm instead, because a core sized by
 utilization would leave no room for the tap cells and the placer's density bound.
 
 A unit with many ports gets a die sized for its pins as well. The pin placer keeps two tracks
@@ -575,7 +577,7 @@ Layout units
    * - `error_log`
      - itself
    * - `route_engine`
-     - the route engine without host update
+     - the route engine without its host and anchor updates
    * - `acl_engine`
      - the ACL engine without its sequencer
    * - `alloc_set`
@@ -705,27 +707,29 @@ its node from the bank's registered word and delivers the next address by 0.55 o
 next stage passes it and its read through buffers to its bank and compares the commit token of
 the context by 0.7, and the bank has the rest of the period to the RAM pins. The slot's
 ``reserve`` is not on that row, because its owner drives it from a flop a cycle ahead, and the bank
-rows list it as flop-driven. The bank's arbitration and its maintenance ready take the reservation
-rather than the late slot, so the slot reaches only the RAM pins, the read register and the commit
-flags. The credit bypass
+rows list it as flop-driven. The bank's arbitration takes the reservation rather than the late
+slot. In a bank with a buffered maintenance port the slot's use also holds the request ready, and
+through it the skid buffer, the code-word load and the response flops, which the bank times from
+the slot's arrival like its RAM pins, read register and commit flags. The credit bypass
 enters the result stage as the chip input ``m_axis_res_tready`` (555.4 ps), takes 250 ps there,
 crosses 278 ps of wire and leaves the front end as ``s_axis_req_tready`` against the chip's output
 share. The arc had 100 ps at first, but in the result stage's layout the port buffers took 75 ps
-of it and its two gates 28 ps.
+of it and its two gates 28 ps. In the front end the bypass also sets the commit token's taken flag,
+which leaves against the logic deadline and reaches the control unit at the logic arrival, so that
+leg adds up to the period as well.
 
-You can check the ``registered=`` entries with `make check-registered`. For every input bit that
-an entry names, it follows the net in the elaborated build through assignments and port
-connections across the hierarchy to the first cell that drives it. The bit passes only where that
-cell is a flop, or a read of a flop array at a constant address, which is one word's flop once the
-array is mapped. A bit driven by logic, a constant, a chip input or nothing fails, and the check
-prints each failing bit with the type and path of its driver and exits with an error. Each unit is
-checked in its own build, and `REGISTERED_BUILD=default` checks every unit against the default
-build instead. `make pnr` does not run it. On `4190955` it took 32 s and 1.9 GB for both builds
-after their elaboration, and it failed only on bits tied to zero. These are 1,503 bits of five
-units in the 1/16-scale build (`acl_lookup`, `acl_group`, `epoch_unit`, `registers` and
-`error_log`), among them the slice index of the ACL rule port, which the top ties to zero while
-the ACL engine drives x onto it. Against the default build the same units fail on 1,275 bits. No
-listed input is driven through logic, and a tie carries no timing path.
+`make pnr` first checks the ``registered=`` entries (`make check-registered`). For every input
+bit that an entry names, the check follows the net in the elaborated build through assignments
+and port connections across the hierarchy to the first cell that drives it. The bit passes where
+that cell is a flop, or a read of a flop array at a constant address, which is one word's flop
+once the array is mapped, and where it is tied to a constant, which carries no timing path. A bit
+driven by logic, by a chip input, by several drivers or by nothing fails, and the check prints it
+with the type and path of its driver. Each unit is checked in its own build, and
+`REGISTERED_BUILD=default` checks every unit against the default build instead. On `3b4d400` every
+listed bit passes, 1,502 of them tied (the unused size classes of the free counts, unused error
+events, the start of the ACL answer chain and unused tag bits), in 33 s and 1.9 GB for both builds.
+The slice index of the ACL rule port has two drivers, the interface's tie to zero and the ACL
+engine's unused port, so the ACL lookup's entry lists the fields of that port without it.
 
 Any other arc from an input through logic to an output of one unit gets a negative budget from
 these rows, so the unit fails its timing until the RTL registers the signal on one side of the
@@ -733,14 +737,19 @@ crossing or the signal gets a split row of its own. The units that fail this way
 Results. A part output that reaches an output of its unit through no cell (``route.ext`` of the
 extension, from its last stage) is routing between the part and the unit's consumer, as is a port
 that extraction drops. Extraction lists these bits, and the layout leaves them out of the unit's
-timing, because the shares of the two ends and the wire share between them cover them. The reset
-is a chip input, which the top's buffer tree takes to every unit within the wire share.
+timing, because the shares of the two ends cover them. For ``route.ext`` these are the walk step's
+deadline in the last extension stage (0.55) and the result stage's logic arrival (0.6), which
+leave 138.9 ps for the wire across the extension. The reset is a chip input, and every unit takes
+it at the chip's share and the wire share (0.3). No run builds or times its distribution between
+the units (Known issues in the README).
 
 Hold takes a skew budget of 20 ps between the clocks of two neighbouring units, which the top
 clock tree must meet. An output must hold for 40 ps after its unit's clock (a minimum output
 delay of -40 ps), so an input changes no sooner than 20 ps after its own unit's clock (its minimum
-input delay). The port delays of a layout are measured from the clock pin of one flop of the unit,
-because its neighbours' flops sit on the same clock tree within that skew. From an ideal clock,
+input delay). The port delays of a layout are measured from the clock pin of one flop of the unit (the
+first that the timer lists), because its neighbours' flops sit on the same clock tree within that
+skew. No clock uncertainty is set, so jitter is not budgeted. `make synth` times setup only, and
+its chip SDC gives the chip ports a minimum delay of 20 ps. From an ideal clock,
 every input would miss hold by the whole insertion delay, which is about 120 ps at the fast
 corner. Hold is repaired to a 10 ps margin, because the routed parasitics of the first walk
 stage left it 2.5 ps short at the slow corner without one. A unit with a macro whose cells and

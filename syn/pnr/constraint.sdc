@@ -10,8 +10,7 @@ apl_port_budget $::env(APL_PERIOD_PS) [split $::env(APL_REGISTERED_INPUTS) ", "]
 
 # Leave feedthroughs to the crossing they belong to
 # A part output that reaches a unit output through no cell is routing between the part and the
-# unit's consumer, like a port that extraction drops, and the shares of the two ends and the wire
-# share between them cover it.
+# unit's consumer, like a port that extraction drops, and the shares of the two ends cover it.
 set handle [open $::env(APL_FEEDTHROUGHS)]
 foreach line [split [string trim [read $handle]] \n] {
   if {$line ne ""} {

@@ -134,7 +134,7 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
 | `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 26 minutes with two units at a time beside layout runs |
 | `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 44 minutes for the 1/16-scale build and 52 for the default build, two module runs at a time beside layout runs |
-| `make check-registered` | traces every `registered=` input of `syn/units.txt` to its driver in the elaborated build and fails on a bit that no flop drives | needs the elaborated checkpoints, which read the ASAP7 libraries. 32 s and 1.9 GB for both builds after their elaboration |
+| `make check-registered` | traces every `registered=` input of `syn/units.txt` to its driver in the elaborated build and fails on a bit that logic, a chip input, several drivers or no driver feeds. `make pnr` runs it first | needs the elaborated checkpoints, which read the ASAP7 libraries. 33 s and 1.9 GB for both builds after their elaboration |
 | `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 3 to 4 minutes for a walk stage, 58 for the range matcher and 85 for the control unit, on two cores each |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
@@ -224,8 +224,10 @@ layout detail.
   pins, so only a layout finds an arc from a part pin through the wrapper's logic to another pin.
   The floorplan timing of the extracted netlists found such arcs in the top, the extension, the
   front end, the control unit, the allocator set and the ACL engine, and the RTL of `eb75960`
-  registers or moves each of them. Units with parts that have no layout of this tree may still
-  have such arcs.
+  registers or moves each of them. On `4190955` the floorplan timing of the nine units with parts
+  that have no layout of that RTL (`route_engine`, `acl_engine`, `alloc_set`, `host_table`,
+  `anchor_table`, `registers`, `acl_lookup`, `acl_group` and `acl_bucket_table`) is positive, least
+  +310.6 ps in the route engine, but it is timed before buffering and placement.
 - The walk and extension stages reserve the next stage's bank slot for every lookup of a family
   that uses that stage, whether or not its walk goes on, because the walk's next read is known only
   from the node word in the cycle of the read. A walk bank under full lookup load therefore has only
@@ -245,10 +247,16 @@ layout detail.
   unit runs, and every wire share assumes that the two units of a crossing are neighbours. No
   top-level floorplan or clock tree checks the wire shares or the 20 ps hold skew budget between
   units.
-- A unit treats an input as flop-driven where `syn/units.txt` says so (`registered=`).
-  `make check-registered` traces these inputs to their drivers, but `make pnr` does not run it, and
-  it fails on this tree because 1,503 of the listed bits are tied to zero rather than driven from a
-  flop (implementation document, Port delays).
+- Every unit output drives a 2 fF load in its unit's run. The extra delay of a longer wire between
+  two units counts against the wire share alone, which is 83.3 ps on a flop-driven crossing,
+  skew included. At the slow corner a flop reaches its port through the flow's port buffer in
+  102 ps at 2 fF and 253 ps at 50 fF.
+- No run builds or times the reset between the units. Each unit takes `rst_n` at 0.3 of the period
+  as a chip input through a buffer tree, but extraction drops the top's wires to its parts, so no
+  layout holds that tree, and the unit and chip synthesis runs leave `rst_n` untimed.
+- The units that hold chip ports take the chip's share at their own pins, so the route from the
+  block pin to the unit has no share. The credit bypass adds up to exactly the period with it.
+- No clock uncertainty is set in any run, so clock jitter has no budget.
 - The ACL slot request (670 bits of data) reaches the 17 ACL banks as wires between layout units,
   which only the wire share of the budgets and the whole-chip run (without wire delay) time.
 - No top-level test queues a route, ECMP or host-table audit read right behind the commit of
