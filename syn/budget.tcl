@@ -57,10 +57,14 @@ proc apl_chip_port {name} {
 }
 
 # Find the outputs that leave a flop through buffers and inverters alone
+# A RAM macro is no flop here, because its access time does not fit the flop deadline, and
+# extraction gives its outputs to the consumer as logic.
 proc apl_flop_outputs {} {
   set registers {}
   foreach cell [all_registers -cells] {
-    dict set registers [get_full_name $cell] 1
+    if {![get_property $cell is_memory]} {
+      dict set registers [get_full_name $cell] 1
+    }
   }
   set outputs {}
   foreach port [all_outputs] {
