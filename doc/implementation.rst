@@ -19,13 +19,13 @@ timing"). None of these targets is part of `make ci`:
      - Why it is outside CI
    * - `make synth-units`
      - each layout unit of `syn/units.txt` synthesized alone at 1/16 scale with Yosys (slang front end, ASAP7 RVT cells at the slow corner, fakeram macros and the unit's `parts=` instances as black boxes), buffered and timed at 360 MHz by OpenROAD against a stated port budget
-     - 26 minutes with two units at a time (`UNIT_JOBS=2`) beside layout runs
+     - 12 minutes with two units at a time (`UNIT_JOBS=2`) beside layout runs
    * - `make synth`
      - the whole 1/16-scale and default builds: one Yosys run per kept module, each module netlist buffered and sized by OpenROAD against its port budget, then linked and timed in OpenSTA (`make synth-small` does the same for the small build)
      - 35 minutes of module runs for the 1/16-scale build and 42 for the default build with two at a time beside layout runs, then 9 and 10 minutes for the chip timing
    * - `make pnr`
      - the stock OpenROAD flow from synthesis to routing on each layout unit of `syn/pnr/units.txt` at 1/16 scale, then `syn/pnr/report.py`; see Layout
-     - 14 to 18 minutes for a walk stage and 32 minutes for the epoch unit (12,000 cells), each on two cores of a loaded machine
+     - 3 to 4 minutes for a walk stage, 58 for the range matcher and 75 for the control unit, each on two cores of a loaded machine
    * - `make netlist`
      - the route churn test (`RouteChurnTest`) on the synthesized small netlist in Verilator, and a reset from unknown state on the same netlist in Icarus
      - gate-level simulation, run after `make synth-small`
@@ -37,16 +37,20 @@ A layout unit is a module of the design, listed in `syn/units.txt`. A unit large
 as a whole is laid out in parts along its module boundaries: its row names the sub-instances
 (`parts=`) that are units of their own, and `make synth-units` keeps them as black boxes and times
 only the paths that stay outside them. The figures below were printed by `make synth-units` for
-all 85 units on `eb75960`, two units at a time beside layout runs (26 minutes), with the worst setup
+all 85 units on `2d094c1`, two units at a time beside layout runs (12 minutes), with the worst setup
 slack at the slow corner against the port budgets of Port delays (Layout). The table gives the
 layout units. The units that each stands for have similar cell counts and slacks of the same sign
-(the walk stages 557 to 653 cells and +62.9 to +125.4 ps, the node allocators from +471.7 to
-+520.4 ps), and the default-build node bank 5 has 10,235 cells and +201.6 ps.
+(the walk stages 557 to 653 cells and +62.9 to +91.3 ps, the node allocators 5,595 to 5,813 cells
+and +85.7 ps), and the default-build node bank 5 has 10,235 cells and +85.9 ps. Many units' worst
+path runs from a flop to an output port against the flop deadline (0.07), which leaves about
++86 ps before layout.
 
-All 85 units meet 360 MHz. The least margins are +52.8 ps in the short-A bank, on its slot commit
-into the buffered maintenance port, and +54.9 ps in the anchor way bank, on its slot read to the
-RAM address. The route engine (68,689 cells), the host update (41,564) and the anchor update
-(40,298) are over the 40,000-cell bound of a layout unit.
+All 85 units meet 360 MHz. The least margins are +2.5 ps in the ECMP manager, from a flop through
+two buffers and an inverter to the allocator request ``alloc.alloc_size[1]`` against the flop
+deadline, +52.8 ps in the short-A bank, on its slot commit into the buffered maintenance port, and
++54.9 ps in the anchor way bank, on its slot read to the RAM address. The route engine (68,689
+cells), the host update (41,775) and the anchor update (40,350) are over the 40,000-cell bound of a
+layout unit.
 
 Every arc that entered a unit and left it through logic in the same cycle is cut by a register on
 one side of its crossing or moved into one unit, and an input that a register now drives is listed
@@ -99,13 +103,13 @@ as flop-driven on the consumer's row of `syn/units.txt`:
      -
      - 22,452
      - 4,304
-     - 441.9
+     - 91.3
      -
    * - `root_stage`
      -
      - 476
      - 221
-     - 614.1
+     - 91.3
      -
    * - `walk_stage_8`
      -
@@ -123,13 +127,13 @@ as flop-driven on the consumer's row of `syn/units.txt`:
      -
      - 562
      - 263
-     - 114.7
+     - 91.3
      -
    * - `root_bank`
      -
      - 1,613
      - 251
-     - 160.6
+     - 85.7
      -
    * - `short_a_bank`
      -
@@ -141,55 +145,55 @@ as flop-driven on the consumer's row of `syn/units.txt`:
      -
      - 1,970
      - 284
-     - 218.7
+     - 85.7
      -
    * - `node_bank_8`
      -
      - 2,564
      - 251
-     - 283.6
+     - 85.7
      -
    * - `node_bank_6`
      -
      - 1,885
      - 254
-     - 405.9
+     - 85.7
      -
    * - `node_bank_5`
      -
      - 2,705
      - 266
-     - 292.8
+     - 84.9
      -
    * - `result_stage`
      -
      - 13,673
      - 2,516
-     - 188.8
+     - 86.8
      -
    * - `host_table`
      - `u_way0_bank`, `u_way1_bank`
      - 15,162
      - 2,659
-     - 607.9
+     - 88.6
      -
    * - `host_way_0`
      -
      - 13,802
      - 1,415
-     - 331.9
+     - 85.7
      -
    * - `extension`
      - `u_anchor_table`, 15 stages and 15 banks
      - 980
      - 583
-     - 1,285.4
+     - 91.3
      -
    * - `anchor_table`
      - `gen_way[0].u_bank`, `gen_way[1].u_bank`
      - 15,738
      - 2,318
-     - 355.1
+     - 86.9
      -
    * - `anchor_way_0`
      -
@@ -201,175 +205,175 @@ as flop-driven on the consumer's row of `syn/units.txt`:
      -
      - 562
      - 263
-     - 114.9
+     - 91.3
      -
    * - `ext_stage_9`
      -
      - 560
      - 263
-     - 104.5
+     - 91.3
      -
    * - `ext_stage_16`
      -
      - 650
      - 263
-     - 111.5
+     - 91.3
      -
    * - `ext_bank_2`
      -
      - 1,813
      - 239
-     - 383.3
+     - 85.7
      -
    * - `acl_lookup`
      - groups, overflow array, priority unit, rule bank
-     - 2,778
+     - 2,794
      - 1,747
-     - 777.1
+     - 89.8
      -
    * - `acl_group`
      - `u_table0`, `u_table1`
      - 5,071
      - 1,103
-     - 582.7
+     - 91.3
      -
    * - `acl_bucket_table`
      - `u_bank`
      - 3,316
      - 122
-     - 693.8
+     - 91.3
      -
    * - `acl_bucket_bank`
      -
      - 38,878
      - 3,716
-     - 305.0
+     - 87.5
      -
    * - `acl_overflow`
      -
      - 36,824
      - 6,976
-     - 491.4
+     - 88.0
      -
    * - `acl_priority`
      -
      - 12,605
      - 792
-     - 1,285.4
+     - 91.3
      -
    * - `acl_rule_bank`
      -
      - 2,152
      - 255
-     - 250.3
+     - 85.7
      -
    * - `control`
      - `u_command_queue`, `u_completion_queue`, `u_registers`
      - 18,602
      - 3,930
-     - 302.5
+     - 79.5
      -
    * - `command_queue`
      -
      - 1,315
      - 1,077
-     - 661.8
+     - 85.7
      -
    * - `completion_queue`
      -
      - 233
      - 44
-     - 694.9
+     - 86.9
      -
    * - `registers`
      - `u_error_log`
      - 7,484
      - 308
-     - 854.4
+     - 87.0
      -
    * - `error_log`
      -
      - 38,261
      - 4,128
-     - 594.9
+     - 86.9
      -
    * - `route_engine`
      - `u_host`, `gen_anchor.u_anchor`
      - 68,689
      - 8,872
-     - 241.5
+     - 86.9
      -
    * - `host_update`
      -
-     - 41,564
+     - 41,775
      - 4,600
-     - 236.5
+     - 85.7
      -
    * - `anchor_update`
      -
-     - 40,298
+     - 40,350
      - 4,541
-     - 317.1
+     - 85.7
      -
    * - `ecmp_manager`
      -
-     - 34,492
+     - 35,281
      - 6,137
-     - 249.4
+     - 2.5
      -
    * - `acl_engine`
      - `u_sequencer`
      - 32,069
      - 6,360
-     - 550.6
+     - 86.9
      -
    * - `acl_engine_sequencer`
      -
-     - 19,027
+     - 19,047
      - 2,834
-     - 448.5
+     - 86.9
      -
    * - `alloc_set`
      - 16 allocators
      - 12,512
      - 2,235
-     - 429.9
+     - 86.9
      -
    * - `alloc_node_1`
      -
      - 5,595
      - 766
-     - 511.1
+     - 85.7
      -
    * - `alloc_node_6`
      -
      - 5,813
      - 803
-     - 500.8
+     - 85.7
      -
    * - `alloc_node_5`
      -
      - 7,282
      - 1,002
-     - 471.7
+     - 85.7
      -
    * - `alloc_result`
      -
      - 9,900
      - 1,374
-     - 491.3
+     - 85.7
      -
    * - `alloc_bucket`
      -
      - 4,642
      - 560
-     - 502.0
+     - 85.7
      -
    * - `alloc_ext_2`
      -
-     - 5,550
+     - 5,497
      - 736
-     - 477.6
+     - 85.7
      -
 
 
@@ -787,46 +791,66 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass, did not
 finish or left out a report.
 
-The units below were laid out on `eb75960`, three at a time on two cores each beside unit and chip
-synthesis at a load of about 8 on 8 cores, in the order of the table. The run was stopped after
-them, when the whole-chip timing run of the default build needed the memory, so the 32 other layout
-units have no layout of this tree (Known issues in the README). Slack is in ps, and runtime and
-peak memory are summed and taken over the flow's steps.
+The units below were laid out on `2d094c1`, three at a time on two cores each in the order of the
+table, beside `.ci/run` and unit synthesis on the other two cores of an 8-core machine, in 3 hours
+15 minutes. The run was stopped for time after them, with `registers`, `error_log` and
+`acl_overflow` unfinished, so the other 18 layout units have no layout of this tree (Known issues
+in the README). Slack is in ps, and runtime and peak memory are summed and taken over the flow's
+steps.
 
 .. csv-table::
    :header-rows: 1
 
    Layout unit, Tree, Cells, Area (µm²), Utilization, Setup WC, Hold WC, Setup BC, Hold BC, DRC, Runtime, Peak memory, Result
-   `top`, `eb75960`, "2,180", 244, 21.3%, 521.0, 13.0, 847.0, 15.7, 0, 6 min, 1.7 GB, pass
-   `front_end`, `eb75960`, "3,605", 576, 45.2%, 68.8, 41.7, 197.1, 17.6, 0, 10 min, 2.3 GB, pass
-   `src_range`, `eb75960`, "27,561", "3,707", 41.0%, 200.7, 87.7, 619.7, 21.7, 0, 58 min, 8.2 GB, pass
-   `control`, `eb75960`, "25,009", "3,353", 44.0%, 99.1, 46.2, 404.2, 18.9, 2, 85 min, 7.9 GB, fails with 2 DRC violations
-   `command_queue`, `eb75960`, "7,350", "3,174", 32.5%, 416.7, 11.0, 746.4, 1.3, 0, 23 min, 4.7 GB, pass
-   `completion_queue`, `eb75960`, "2,118", "1,083", 33.5%, 627.5, 44.1, 857.2, 3.2, 0, 7 min, 1.9 GB, pass
-   `root_stage`, `eb75960`, "1,143", 156, 50.3%, 603.0, 15.3, 952.8, 8.4, 0, 3 min, 1.2 GB, pass
-   `walk_stage_8`, `eb75960`, "1,324", 188, 47.8%, 29.9, 12.5, 134.1, 8.9, 0, 4 min, 1.2 GB, pass
-   `walk_stage_6`, `eb75960`, "1,442", 199, 48.0%, 27.7, 11.5, 133.6, 11.9, 0, 4 min, 1.3 GB, pass
-   `walk_stage_5`, `eb75960`, "1,212", 176, 48.7%, 58.6, 11.2, 145.7, 15.0, 0, 3 min, 1.2 GB, pass
-   `ext_stage_2`, `eb75960`, "1,189", 174, 48.0%, 40.6, 13.2, 137.5, 9.4, 0, 4 min, 1.2 GB, pass
-   `ext_stage_9`, `eb75960`, "1,230", 176, 48.9%, 49.4, 9.8, 141.9, 16.4, 0, 3 min, 1.3 GB, pass
-   `ext_stage_16`, `eb75960`, "1,341", 191, 47.2%, 59.2, 11.9, 143.9, 14.7, 0, 3 min, 1.3 GB, pass
-   `extension`, `eb75960`, "1,929", 319, 45.3%, 669.7, 12.3, 914.5, 16.7, 0, 6 min, 1.6 GB, pass
-   `short_b_bank`, `eb75960`, "3,061", "1,800", 41.4%, 86.5, 66.1, 369.4, 21.1, 0, 9 min, 2.1 GB, pass
-   `acl_rule_bank`, `eb75960`, "3,705", "2,482", 36.1%, 202.5, 49.2, 427.8, 1.1, 0, 10 min, 2.7 GB, pass
+   `top`, `2d094c1`, "2,184", 245, 21.4%, 12.4, 13.2, 110.8, 16.1, 0, 5 min, 1.7 GB, pass
+   `front_end`, `2d094c1`, "3,602", 578, 45.3%, 36.8, 46.1, 122.8, 17.7, 0, 8 min, 1.8 GB, pass
+   `src_range`, `2d094c1`, "27,547", "3,705", 41.0%, 36.1, 86.2, 113.2, 22.4, 0, 58 min, 8.5 GB, pass
+   `root_stage`, `2d094c1`, "1,150", 158, 50.7%, 56.8, 14.9, 131.9, 8.2, 0, 3 min, 1.2 GB, pass
+   `walk_stage_8`, `2d094c1`, "1,380", 192, 48.8%, 27.8, 11.0, 128.9, 8.9, 0, 4 min, 1.2 GB, pass
+   `walk_stage_6`, `2d094c1`, "1,399", 196, 47.4%, 25.3, 7.5, 129.1, 11.0, 0, 4 min, 1.3 GB, pass
+   `walk_stage_5`, `2d094c1`, "1,211", 176, 48.7%, 53.2, 10.1, 129.8, 14.9, 0, 4 min, 1.2 GB, pass
+   `root_bank`, `2d094c1`, "5,087", "13,942", 40.5%, 8.5, 87.7, 110.1, 27.9, 0, 15 min, 5.6 GB, pass
+   `short_a_bank`, `2d094c1`, "8,061", "1,146", 42.1%, 23.9, 40.5, 121.5, 18.9, 0, 17 min, 3.1 GB, pass
+   `short_b_bank`, `2d094c1`, "3,058", "1,801", 41.5%, 39.7, 64.9, 123.3, 21.3, 0, 8 min, 2.1 GB, pass
+   `node_bank_8`, `2d094c1`, "4,092", "3,442", 35.9%, 5.3, 47.7, 106.8, 11.1, 0, 10 min, 4.1 GB, pass
+   `host_way_0`, `2d094c1`, "20,818", "6,384", 43.8%, -7.0, 88.6, 100.0, 23.8, 0, 38 min, 7.8 GB, fails slow-corner setup at -7.0 ps
+   `extension`, `2d094c1`, "1,947", 320, 45.5%, 10.1, 7.8, 110.1, 15.1, 0, 5 min, 1.7 GB, pass
+   `anchor_way_0`, `2d094c1`, "28,929", "7,534", 43.7%, -26.3, 81.3, 96.7, 23.5, 0, 50 min, 10.0 GB, fails slow-corner setup at -26.3 ps
+   `ext_stage_2`, `2d094c1`, "1,198", 175, 48.2%, 42.3, 12.8, 132.0, 9.5, 0, 3 min, 1.2 GB, pass
+   `ext_stage_9`, `2d094c1`, "1,189", 173, 48.1%, 48.3, 8.5, 129.2, 16.0, 0, 4 min, 1.3 GB, pass
+   `ext_stage_16`, `2d094c1`, "1,341", 190, 47.1%, 55.7, 11.8, 131.6, 14.8, 0, 4 min, 1.3 GB, pass
+   `ext_bank_2`, `2d094c1`, "2,563", "1,049", 32.5%, 35.0, 40.9, 120.0, 8.5, 0, 5 min, 2.0 GB, pass
+   `acl_priority`, `2d094c1`, "16,307", "1,796", 44.5%, 53.8, 60.0, 129.3, 21.4, 0, 23 min, 4.5 GB, pass
+   `acl_rule_bank`, `2d094c1`, "3,811", "2,490", 36.2%, 19.4, 50.4, 113.0, 17.1, 0, 11 min, 2.7 GB, pass
+   `control`, `2d094c1`, "25,191", "3,376", 38.3%, 0.1, 48.1, 100.7, 16.6, 0, 75 min, 8.5 GB, pass
+   `completion_queue`, `2d094c1`, "2,040", "1,078", 33.4%, 37.2, 42.4, 123.5, 2.4, 0, 7 min, 1.9 GB, pass
+   `alloc_node_1`, `2d094c1`, "6,973", "1,118", 41.0%, 30.0, 46.8, 120.8, 19.1, 0, 19 min, 2.8 GB, pass
+   `alloc_node_6`, `2d094c1`, "6,915", "1,120", 41.2%, 26.6, 48.1, 117.2, 18.4, 0, 17 min, 2.8 GB, pass
+   `alloc_node_5`, `2d094c1`, "8,561", "2,145", 40.6%, 28.1, 49.5, 118.1, 13.6, 0, 22 min, 3.6 GB, pass
+   `alloc_result`, `2d094c1`, "12,057", "3,608", 40.8%, 26.0, 48.3, 117.4, 21.8, 0, 25 min, 4.7 GB, pass
+   `alloc_bucket`, `2d094c1`, "5,939", 975, 41.1%, 26.9, 46.7, 119.2, 19.1, 0, 14 min, 3.6 GB, pass
+   `alloc_ext_2`, `2d094c1`, "6,696", "1,079", 41.0%, 24.9, 46.5, 116.7, 18.8, 0, 14 min, 2.7 GB, pass
+   `node_bank_6`, `2d094c1`, "5,788", "7,217", 22.0%, -1.5, 86.6, 97.3, 22.4, 0, 12 min, 3.7 GB, fails slow-corner setup at -1.5 ps
+   `command_queue`, `2d094c1`, "7,158", "3,161", 32.3%, 21.3, 12.1, 118.6, 7.8, 0, 16 min, 4.5 GB, pass
 
-Every net of these units is routed. Fifteen pass. The control unit meets setup and hold at both
-corners, but detailed routing kept two M5 spacing violations between its clock pin and the
-neighbouring ``route_commit.req_completion`` pins at the die edge through every pass. Its pins had
-been placed on every track. They are now kept two tracks apart, as the ACL group's and the
-sequencer's are, and that layout has not been run. The ACL rule bank and the command queue
-meet hold at the fast corner by 1.1 and 1.3 ps.
+Every net of these units is routed with no DRC violation. The least setup slack of a passing unit
+is +0.1 ps (the control unit) and the least hold slack +2.4 ps (the completion queue, fast corner).
+Three banks fail at the slow corner on the flop deadline (0.07 of the period) of outputs that leave
+their response register through a hold buffer, placed for the 40 ps that an output must hold
+after its clock (Port delays), and the output buffer. In the anchor way bank the flop of
+``maint.rsp_data[447]`` reaches ``slot.data[447]`` through 118.96 ps of clock to output, the hold
+buffer (47.4 ps) and the output buffer (57.9 ps), 26.3 ps late. In the host way bank the flop of
+``maint.rsp_data[160]`` reaches its port 7.0 ps late, and in node bank 6 the flop of
+``maint.rsp_ecc[1]`` 1.5 ps late, where its output buffer drives 14.7 fF of wire to the pin of a
+die at 22% utilization.
 
 Detailed routing of a unit on a large die needs more memory than its cell count suggests. On
-earlier trees the root bank (4,428 cells on a 187 µm die) took 7.5 GB, node bank 5 (264 µm) 9.0 GB,
-the ACL engine's sequencer (147 µm) 14.6 GB and the ECMP manager 15.2 GB. The ACL bucket bank (a
-198 µm die) was stopped by the kernel at 21.6 GB, 80% through its first detailed routing pass, so
-it does not fit a 23 GB machine as one run. The ACL engine and the overflow array passed 11 and
-13 GB in their first pass.
+earlier trees node bank 5 (264 µm) took 9.0 GB, the ACL engine's sequencer (147 µm) 14.6 GB, the
+ECMP manager 15.2 GB and the result stage 16.8 GB with four threads; the result stage was stopped
+by the kernel at 21.9 GB with three threads beside other runs. The ACL bucket bank (a 198 µm die
+with 103 macros) was stopped by the kernel at 21.6 GB, 80% through its first detailed routing
+pass, so it does not fit a 23 GB machine as one run. The ACL engine and the overflow array passed
+11 and 13 GB in their first pass.
 
 Single units
 ~~~~~~~~~~~~

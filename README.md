@@ -132,10 +132,10 @@ by unit, because the whole block is far past 40,000 cells (implementation docume
 | `make capacity-full` | the full-size capacity run on the default build | 3 to 3.6 hours on one core |
 | `make formal-unbounded` | the unbounded make-before-break proofs of both cuckoo mover builds with chains of three moves, and their covers | 6 minutes of CPU time, 5 of them in the host proof |
 | `make mutants-equivalent` | the eqy proof that mutant m010 is equivalent at the result stage of the small build | 36 minutes and 1,058 seconds of CPU time on one shared core, tree `e2e6a17` |
-| `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 26 minutes with two units at a time beside layout runs |
+| `make synth-units` | each layout unit synthesized alone at 1/16 scale, sized and timed at 360 MHz against its port budget | 12 minutes with two units at a time beside layout runs |
 | `make synth`, `make synth-small` | the 1/16-scale and default builds, or the small build, synthesized module by module and timed as one chip, stopping on a net driven by logic and by x | 44 minutes for the 1/16-scale build and 52 for the default build, two module runs at a time beside layout runs |
 | `make check-registered` | traces every `registered=` input of `syn/units.txt` to its driver in the elaborated build and fails on a bit that logic, a chip input, several drivers or no driver feeds. `make pnr` runs it first | needs the elaborated checkpoints, which read the ASAP7 libraries. 33 s and 1.9 GB for both builds after their elaboration |
-| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 3 to 4 minutes for a walk stage, 58 for the range matcher and 85 for the control unit, on two cores each |
+| `make pnr`, `make pnr-report` | the stock OpenROAD flow from synthesis to routing on each layout unit, and the table of their results. The extraction stops on a net driven by logic and by x | 3 to 4 minutes for a walk stage, 58 for the range matcher and 75 for the control unit, on two cores each |
 | `make netlist` | `make netlist-sim` (the route churn test) and `make netlist-reset` (a reset from unknown state) on the synthesized small netlist | gate-level simulation, after `make synth-small` |
 | `make model`, `make model-bugs` | the Murphi ordering models (`dv/murphi/`, needs the `rumur` package), and copies with broken rules, each of which must give a counterexample | run when the protocol changes |
 | `pytest -m long dv/tests/top/test_top_builds.py` | the top-level build test on the max build and on the small build with 1,024 VRFs | the init sweep of a 1,024-VRF build alone is 524,288 cycles |
@@ -183,18 +183,18 @@ implementation document give the detail of each run.
 | Capacity at full size, default build (verification plan, Full-size capacity) | 128K IPv4 and 32K IPv6 prefixes, 8K rules and 4K groups without TABLE_FULL, free counts back at reset values | all in, no TABLE_FULL, 8,192 lookups with 0 mismatches, all 96 free counts and every ACL use count back after the deletes. 3 hours 35 minutes on one core beside layout runs and `make ci` | `make capacity-full`, `86036e8` |
 | 8,192-rule set placed outside the overflow array, default build | at least 90% | 99.34% (all 8,192 accepted, 54 in the overflow array, the rules that cover no group pattern) | `make capacity-full`, `86036e8` |
 | 512-rule set placed outside the overflow array, 1/16 scale | at least 90% | 99.6% (all 512 accepted, 2 in the overflow array), 58,329 lookups, 0 mismatches | `make test` (`test_top_acl.py`, `test_top_acl_placement_scale16`), `a89a319` |
-| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,878. `route_engine` (68,689), `host_update` (41,564) and `anchor_update` (40,298) are over (Known issues) | `make synth-units`, `eb75960` |
-| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | all 85 units meet it, least the short-A bank at +52.8 ps and the anchor way bank at +54.9 ps. 26 minutes, two units at a time beside layout runs | `make synth-units`, `eb75960` |
+| Cells per layout unit, 1/16 scale | under 40,000 | 82 of 85 units, largest the ACL bucket bank at 38,878. `route_engine` (68,689), `host_update` (41,775) and `anchor_update` (40,350) are over (Known issues) | `make synth-units`, `2d094c1` |
+| Setup slack per layout unit at 360 MHz, slow corner, 1/16 scale, against port budgets that add up across each crossing | 0 or more | all 85 units meet it, least the ECMP manager at +2.5 ps (a flop through two buffers and an inverter to an allocator request, against the flop deadline), the short-A bank at +52.8 ps and the anchor way bank at +54.9 ps. 12 minutes, two units at a time beside layout runs | `make synth-units`, `2d094c1` |
 | Whole-chip setup slack at 360 MHz, slow corner, small build | 0 or more | +659.1 ps, 0 failing endpoints (1,822,163 cells, 223,639 flops), credit bypass +1,555.6 ps. 28 minutes with `SYNTH_JOBS=2`. Not run on `eb75960` | `make synth-small`, `b8e7903` |
 | The same, 1/16-scale build | 0 or more | +702.4 ps, 0 failing endpoints (2,049,407 cells, 192,560 flops), credit bypass +1,555.6 ps. The worst path runs inside the route engine's planner (55 logic levels). Module runs 35 minutes with `SYNTH_JOBS=2` beside layout runs, and the timing run 9 minutes | `make synth` (`synth-scale16`), `eb75960` |
 | The same, default build | 0 or more | +407.5 ps, 0 failing endpoints (3,212,666 cells, 301,582 flops), credit bypass +1,555.6 ps. The worst path runs from the ACL engine's rule directory into its sequencer (70 logic levels). On `eb75960` the build missed by 471.0 ps at one endpoint, a chain of 45 OR gates over the ACL lookup's 225 candidate valid bits into its rule reservation. `edcee00` reduces them as a vector, and this figure re-synthesizes only the ACL lookup module (and the top) of that run on `edcee00` before timing the chip. Module runs 42 minutes with `SYNTH_JOBS=2` beside layout runs, the timing run 10 minutes | `make synth` (`synth-default`), `eb75960` and `edcee00` |
-| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 16 of 48 units laid out, 15 pass: `top`, `front_end`, `src_range`, `command_queue`, `completion_queue`, `root_stage`, the three walk stage units, the three extension stage units, `extension`, `short_b_bank` and `acl_rule_bank`, least setup slack +27.7 ps (walk stage 6) and least hold slack +1.1 ps (ACL rule bank, fast corner). `control` meets timing but keeps 2 DRC violations. The other 32 units were not laid out on this tree (Known issues). Three at a time on two cores each, 110 minutes | `make pnr` (implementation document, Layout), `eb75960` |
+| Layout units at 2,777 ps against the same budgets, 1/16 scale | every net routed, no DRC violation, no negative setup or hold slack at both corners | 30 of 48 units laid out: 27 pass, least setup slack +0.1 ps (`control`) and least hold slack +2.4 ps (`completion_queue`, fast corner), and the host way bank, the anchor way bank and node bank 6 fail slow-corner setup by 7.0, 26.3 and 1.5 ps (Known issues). The other 18 units were stopped unfinished or not started (Known issues). Three at a time on two cores each, 3 hours 15 minutes | `make pnr` (implementation document, Layout), `2d094c1` |
 | Route churn on the synthesized small netlist | one top-level test passes | 8,908 lookups, 0 mismatches, 0 tready cycles. No library or top-model build stopped on a port mismatch. 30 minutes for 145 libraries two at a time and the run | `make netlist-sim`, `86036e8` |
 | Control outputs after reset from unknown state, small netlist in Icarus | every valid and ready output and `irq` known | all 13 known from the last reset cycle to cycle 1,084, request port open in cycle 1,025 with the output ready, three results as the model gives them 41 cycles after their requests. 7 minutes 21 seconds | `make netlist-reset`, `86036e8` |
 | Line and branch coverage of `rtl/` | 90% each | 99.0% of lines (4,744 of 4,791) and 98.6% of branches (5,717 of 5,800) on `8f683a6`, 99.0% (4,697 of 4,744) and 98.6% (5,656 of 5,739) on `c981e25`. 98.9% of lines (4,503 of 4,551) and 98.6% of branches (5,412 of 5,487) on `489addd`, with the extension, and 99.1% (3,911 of 3,948) and 98.8% (4,737 of 4,794) on `86036e8`. Every cover point is hit or excluded with its reason | `make coverage` (in `make ci`), `8f683a6`, `c981e25`, `489addd` and `86036e8` |
 | Mutants | 30 rows or more, at most two waived | 63 rows, 62 killed, 1 waived (m010, proved equivalent), 402 s on six cores, on `8f683a6` (380 s on 8 cores on `c981e25`). m057 reverts the range swap wait of design review finding 37. `86036e8` has the first 51 rows, of which 50 are killed | `make mutants` (in `make ci`), `8f683a6`, `c981e25` and `86036e8` |
-| `make ci` on a clean clone with an empty HOME, six cores (`taskset -c 0-5`) while the other two ran chip synthesis | about half an hour | passed in 34 minutes 36 seconds (lint, elaboration and formal 164 s, `make test` 1,446 s with 164 passed and 7 skipped, coverage 54 s at 99.0% of lines and 98.6% of branches, mutants 402 s with 62 of 63 rows killed and m010 waived), 180 CPU-minutes. Not measured on two cores on this tree (Known issues) | `.ci/run`, `8f683a6` (`edcee00` and later change only the ACL lookup's candidate reduction and documents) |
-| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) of a machine whose other cores ran layouts and chip synthesis at a load of about 11 to 13 | about half an hour | passed in 80 minutes and 141 CPU-minutes (lint, elaboration and formal 360 s, `make test` 3,491 s with 162 passed and 7 skipped, coverage 46 s at 98.9% of lines and 98.6% of branches, mutants 882 s with 50 of 51 rows killed and m010 waived) on `c5fb553`. On `66b2427` and `86036e8` it took 49 minutes the same way, with 140 and 135 tests | `.ci/run`, `c5fb553` |
+| `make ci` on a clean clone with an empty HOME, six cores (`taskset -c 0-5`) while the other two ran chip synthesis | about half an hour | passed in 34 minutes 36 seconds (lint, elaboration and formal 164 s, `make test` 1,446 s with 164 passed and 7 skipped, coverage 54 s at 99.0% of lines and 98.6% of branches, mutants 402 s with 62 of 63 rows killed and m010 waived), 180 CPU-minutes. Two cores: next row | `.ci/run`, `8f683a6` (`edcee00` and later change only the ACL lookup's candidate reduction and documents) |
+| `make ci` on a clean clone with an empty HOME, two cores (`taskset -c 6,7`) of an 8-core machine whose other six cores ran layouts at a load of about 8 | about half an hour | passed in 90 minutes 43 seconds and 175 CPU-minutes (lint, elaboration and formal 385 s, `make test` 3,886 s with 164 passed and 7 skipped, coverage 61 s at 99.0% of lines (4,740 of 4,787) and 98.6% of branches (5,713 of 5,796), mutants 1,099 s with 62 of 63 rows killed and m010 waived). On `c5fb553` it took 80 minutes the same way with 162 tests | `.ci/run`, `2d094c1` |
 | `make ci` on a clean clone with an empty HOME, 8 cores shared with a layout run and unit synthesis at a load of about 17 | about half an hour | lint, elaboration and formal 162 s, `make test` 1,066 s with 162 passed and 7 skipped, coverage 41 s, mutants 277 s, 26 minutes in all. The mutant phase failed on rows m028 and m052, whose lines had gone. Those rows then left the table, and `make mutants` on the table of `e36e3bb` passed in that clone | `.ci/run`, `489addd` |
 | `make ci` on all 8 cores, one of them shared | about half an hour | 19 minutes (lint, elaboration and formal 134 s, `make test` 676 s, coverage 28 s, mutants 277 s) | `.ci/run`, `143b521` (the code of `722a683`) |
 
@@ -204,22 +204,24 @@ Each entry is a missing feature, a missed or unmeasured target, or a weakness fo
 review, with its reason. The implementation document (Layout, Single units) gives the
 layout detail.
 
-- Of the 48 layout units, 16 were laid out on `eb75960`, and 15 of them pass at 2,777 ps at both
-  corners. The control unit meets setup and hold (+99.1 ps setup, +18.9 ps fast-corner hold) but
-  keeps two M5 spacing violations between its clock pin and its neighbouring pins at the die edge,
-  because its pins were placed on every track. Its pins are now kept two tracks apart, a layout that
-  has not been run. The other 32 units have no layout of this tree, because the run was stopped to
-  give the default build's chip timing its memory and `make ci` its cores: `root_bank`,
-  `short_a_bank`, `node_bank_8`, `node_bank_6`, `node_bank_5`, `result_stage`, `host_table`,
-  `host_way_0`, `anchor_table`, `anchor_way_0`, `ext_bank_2`, `acl_lookup`, `acl_group`,
-  `acl_bucket_table`, `acl_bucket_bank`, `acl_overflow`, `acl_priority`, `registers`, `error_log`,
-  `ecmp_manager`, `acl_engine`, `acl_engine_sequencer`, `alloc_set`, `alloc_node_1`, `alloc_node_6`,
-  `alloc_node_5`, `alloc_result`, `alloc_bucket`, `alloc_ext_2`, `route_engine`, `host_update` and
-  `anchor_update`. Of these, the result stage (16.8 GB), the ECMP manager (15.2 GB) and the ACL
-  engine's sequencer (14.6 GB) took more memory than two other runs leave on a 23 GB machine on
-  earlier trees, and the ACL bucket bank was stopped by the kernel at 21.6 GB, so it does not fit
-  that machine as one run. The route engine (68,689 cells) and the host and anchor updates (41,564
-  and 40,298) are over the 40,000-cell bound of a layout unit.
+- Of the 48 layout units, 30 were laid out on `2d094c1` (Measured results). The host way bank, the
+  anchor way bank and node bank 6 fail slow-corner setup by 7.0, 26.3 and 1.5 ps on outputs that
+  leave their response register: clock to output, a hold buffer for the 40 ps output hold and the
+  output buffer take more than the flop deadline of 0.07 of the period. The RTL and the flow have
+  no remedy for them yet. `registers`, `error_log` and `acl_overflow` were stopped unfinished, and
+  the other 15 units have no layout of this tree, because the run was stopped for time:
+  `node_bank_5`, `result_stage`, `host_table`, `anchor_table`, `acl_lookup`, `acl_group`,
+  `acl_bucket_table`, `acl_bucket_bank`, `ecmp_manager`, `acl_engine`, `acl_engine_sequencer`,
+  `alloc_set`, `route_engine`, `host_update` and `anchor_update`. Of these, the result stage
+  (16.8 GB with four threads, and stopped by the kernel at 21.9 GB with three beside other runs), the ECMP manager
+  (15.2 GB) and the ACL engine's sequencer (14.6 GB) took more memory than two other runs leave on
+  a 23 GB machine on earlier trees, and the ACL bucket bank was stopped by the kernel at 21.6 GB,
+  so it does not fit that machine as one run. The route engine (68,689 cells) and the host
+  and anchor updates are over the 40,000-cell bound of a layout unit.
+- `make synth` of the 1/16-scale and default builds has not been run on `2d094c1`. Its module runs
+  size each module against the port budgets, whose flop deadline reaches the outputs that leave a
+  flop only since `b59658b` (design review finding 99), so the chip figures of Measured results
+  are of the earlier budgets.
 - Unit synthesis keeps parts as black boxes and does not time a wrapper's paths through its parts'
   pins, so only a layout finds an arc from a part pin through the wrapper's logic to another pin.
   The floorplan timing of the extracted netlists found such arcs in the top, the extension, the
@@ -298,9 +300,8 @@ layout detail.
 - The ECMP element and member register files are per-command scratch without SECDED.
 - An error injection waits while its bank holds a staged word, so it completes only after the
   engine's commit.
-- `make ci` took 80 minutes on two cores of a loaded machine on `c5fb553` (Measured results),
-  against the half hour it aims at. It was not timed on two cores on `8f683a6`, whose 180
-  CPU-minutes on six cores point to about an hour and a half there.
+- `make ci` took 90 minutes 43 seconds on two cores on `2d094c1` (Measured results), three
+  quarters of the two hours that a CI run may take and three times the half hour it aims at.
   Each bank, stage and group instance has its own parameters, so Verilator compiles each apart.
   Making them ports would cut the top-level builds (58% of build time) but change layout unit RTL.
 - No test changes the tables with a full ECMP pool or full ACL buckets, because `make capacity`
@@ -311,8 +312,8 @@ layout detail.
   build overrides other than the four tested ranges are built only at their preset values.
 - Mutant m010 survives its test and is waived as equivalent, proven by `make mutants-equivalent`
   outside `make ci`. Seven rows left the table (verification plan, Mutants).
-- `route_engine` (68,689 cells), `host_update` (41,564) and `anchor_update` (40,298) are over the
-  40,000-cell bound of a layout unit on `eb75960`, so they cannot be laid out as they stand. The
+- `route_engine` (68,689 cells), `host_update` (41,775) and `anchor_update` (40,350) are over the
+  40,000-cell bound of a layout unit on `2d094c1`, so they cannot be laid out as they stand. The
   route engine's long-prefix modules need to be layout units of their own, and the host table
   update, which both table updates instantiate, has to shrink.
 - The min build has no extension, so no test builds a small nonzero extension depth other than
