@@ -791,9 +791,8 @@ and hold slack are 0 or more at both corners. Two units run at a time on two cor
 from the reports and logs under `build/pnr/<unit>`, and fails on a unit that did not pass, did not
 finish or left out a report.
 
-The units below were laid out on `2d094c1`, three at a time on two cores each in the order of the
-table, beside `.ci/run` and unit synthesis on the other two cores of an 8-core machine, in 3 hours
-15 minutes. The run was stopped for time after them, with `registers`, `error_log` and
+The units below were laid out on `2d094c1`, three at a time on two cores each, beside `.ci/run`
+and unit synthesis on the other two cores of an 8-core machine, in 3 hours 15 minutes. The run was stopped for time after them, with `registers`, `error_log` and
 `acl_overflow` unfinished, so the other 18 layout units have no layout of this tree (Known issues
 in the README). Slack is in ps, and runtime and peak memory are summed and taken over the flow's
 steps.

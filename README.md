@@ -213,11 +213,11 @@ layout detail.
   `node_bank_5`, `result_stage`, `host_table`, `anchor_table`, `acl_lookup`, `acl_group`,
   `acl_bucket_table`, `acl_bucket_bank`, `ecmp_manager`, `acl_engine`, `acl_engine_sequencer`,
   `alloc_set`, `route_engine`, `host_update` and `anchor_update`. Of these, the result stage
-  (16.8 GB with four threads, and stopped by the kernel at 21.9 GB with three beside other runs), the ECMP manager
-  (15.2 GB) and the ACL engine's sequencer (14.6 GB) took more memory than two other runs leave on
-  a 23 GB machine on earlier trees, and the ACL bucket bank was stopped by the kernel at 21.6 GB,
-  so it does not fit that machine as one run. The route engine (68,689 cells) and the host
-  and anchor updates are over the 40,000-cell bound of a layout unit.
+  (16.8 GB with four threads, and stopped by the kernel at 21.9 GB with three beside other runs),
+  the ECMP manager (15.2 GB) and the ACL engine's sequencer (14.6 GB) took more memory than two
+  other runs leave on a 23 GB machine on earlier trees, and the ACL bucket bank was stopped by the
+  kernel at 21.6 GB, so it does not fit that machine as one run. The route engine and the two
+  table updates are also over the cell bound of a layout unit (below).
 - `make synth` of the 1/16-scale and default builds has not been run on `2d094c1`. Its module runs
   size each module against the port budgets, whose flop deadline reaches the outputs that leave a
   flop only since `b59658b` (design review finding 99), so the chip figures of Measured results
